@@ -1,0 +1,755 @@
+=====================================
+icterine-psk interface specification
+=====================================
+
+icterine-psk demodulates up to 64 PSK carriers that share one input stream. Every
+clock, at most one complex sample of one channel enters at ``s_axis``. The sample
+passes through a pipeline that every channel shares and that never stalls. Each
+stage keeps the state of every channel in a RAM row indexed by the channel
+number, so a channel's output depends only on its own input samples and its own
+register writes. Soft decisions leave at ``m_axis``, six bits per coded bit,
+with the channel, the modulation and a frame start flag in TUSER.
+
+This document is what you verify against. Where a number is given here, the
+reference model and the tests use that number.
+
+Builds
+======
+
+Both builds come from one RTL source. The top module is ``ipk_demod``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large build
+     - Small build
+   * - ``NUM_CH`` (channels)
+     - 64
+     - 8
+   * - ``MAX_SPS`` (samples per symbol)
+     - 32
+     - 16
+   * - Halfband stages
+     - 3
+     - 2
+   * - TUSER channel field, both ports
+     - 6 bits
+     - 6 bits
+
+One clock, ``clk``, runs the sample stream, the datapath and the APB port at
+333 MHz. The reset ``rst_n`` is synchronous and active low.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - Input beat present
+   * - ``s_axis_tdata``
+     - in
+     - 32
+     - ``[15:0]`` I, ``[31:16]`` Q, two's complement
+   * - ``s_axis_tuser``
+     - in
+     - 6
+     - Channel number
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Output beat present
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - Output beat accepted
+   * - ``m_axis_tdata``
+     - out
+     - 24
+     - Three 6-bit LLRs, ``LLR0`` in ``[5:0]``, ``LLR1`` in ``[11:6]``, ``LLR2`` in ``[17:12]``, ``[23:18]`` zero
+   * - ``m_axis_tuser``
+     - out
+     - 10
+     - ``[5:0]`` channel, ``[7:6]`` modulation code, ``[8]`` frame start, ``[9]`` slip
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB4 enable
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 write
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - Byte address, bits ``[1:0]`` ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - Byte strobes; a write with any strobe low is refused
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - Transfer complete
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - Read data
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - Transfer refused, no state changed
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled event is pending
+
+Input stream
+------------
+
+``s_axis`` has no TREADY. A beat is taken in every cycle in which
+``s_axis_tvalid`` is high. The channelizer ahead of the block must keep one rule:
+a channel never has beats in two consecutive cycles. A single channel may
+therefore use every second cycle, and any mix of channels may fill every cycle.
+A beat is discarded, and counted in ``IN_DISCARDED``, when its channel is not
+below ``NUM_CH``, when the channel is disabled, or while the channel is being
+applied (see Configuration). Every other beat is accepted and counted in
+``IN_ACCEPTED``. Nothing accepted is ever lost before the output FIFOs.
+
+Output stream
+-------------
+
+``m_axis`` follows the AXI4-Stream rules. Once ``m_axis_tvalid`` is high, the
+beat stays unchanged until ``m_axis_tready`` is high. One beat is one payload
+symbol. Unique-word symbols are not output. ``m_axis_tuser[8]`` marks the first
+payload symbol of a frame, and ``m_axis_tuser[9]`` marks the first payload
+symbol of the first frame after a cycle slip was corrected. Within a channel,
+symbols leave in the order in which they were received. Across channels the
+order is free. The arbiter serves the channels with waiting symbols in
+round-robin order, one symbol per turn.
+
+Modulations and bit mapping
+===========================
+
+Constellation points have unit magnitude and lie at the angles below. The
+point index ``g`` carries the bits ``b0 b1 b2`` given by the binary reflected
+Gray code of ``g``, ``b0`` being the most significant bit. ``LLR0`` belongs to
+``b0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Code
+     - Angle of point ``g``
+     - Bits of point ``g``
+   * - BPSK
+     - 0
+     - ``g * 180`` degrees
+     - ``b0 = g``
+   * - QPSK
+     - 1
+     - ``g * 90`` degrees
+     - ``g = 0, 1, 2, 3`` carry ``00, 01, 11, 10``
+   * - 8PSK
+     - 2
+     - ``g * 45`` degrees
+     - ``g = 0 .. 7`` carry ``000, 001, 011, 010, 110, 111, 101, 100``
+
+Code 3 is reserved and behaves as QPSK. Unused LLR fields are zero.
+
+Frames
+======
+
+A frame is ``FRAME_LEN`` symbols: the unique word of ``UW_LEN`` symbols followed
+by ``FRAME_LEN - UW_LEN`` payload symbols. UW symbol ``i`` is ``+1`` when bit
+``i`` of the UW pattern is 0 and ``-1`` when it is 1. Both points exist in every
+modulation, so the unique word looks the same whatever the modulation.
+``UW_LEN`` is a multiple of 4 from 16 to 64, and ``FRAME_LEN`` is 128 to 8191.
+
+Soft decisions
+==============
+
+For a received symbol ``y``, amplitude ``A`` and complex noise variance
+``sigma2`` (both estimated on the unique word), the demapper computes the
+max-log LLR of bit ``b``::
+
+   L_b = (2 A / sigma2) * ( max over s with b = 0 of Re(y conj(s))
+                          - max over s with b = 1 of Re(y conj(s)) )
+
+A positive LLR favours bit value 0. The output field is
+``sat(round(L_b / 2^(LLR_SHIFT - 2)), -31, +31)`` in two's complement, so the
+default ``LLR_SHIFT = 3`` gives a step of 2 nats. The value -32 is never output.
+
+Processing chain
+================
+
+The stages are listed in pipeline order. Each paragraph states what the stage
+computes for one channel. The RTL uses fixed point. The reference model uses
+floating point with the same structure and the same delays in symbols.
+
+Ingress and AGC
+---------------
+
+The ingress multiplies each accepted sample by the channel's gain ``2^G`` and
+rounds it to 12 bits, with saturation. ``G`` is in log2 units, with a resolution
+of 1/64 and a range of -8 to +16, and starts at 0 when the session starts. The
+channel's accepted samples are grouped in blocks of 256. Over block ``b`` the
+ingress measures the mean power ``P_b`` of its 12-bit output and its log2
+``L_b`` (approximation error at most 0.05). The gain for block ``b + 2`` is::
+
+   G(b+2) = clamp( G(b+1) + (T - L_b) / 2 * 2^-AGC_SHIFT , -8, +16 )
+
+where ``T = log2(2048^2) - AGC_TARGET / 16`` is the target power. With the
+default ``AGC_TARGET = 0x70`` the output sits 21 dB below full scale. The AGC
+holds the total power of the channel's input band, noise included.
+
+Decimator
+---------
+
+Three halfband stages A, B and C (two in the small build, B and C) each halve the
+sample rate. A channel uses ``k`` stages, the last ``k`` of the chain, with
+``k`` chosen from its samples per symbol ``SPS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SPS``
+     - ``k``
+     - Stages used
+   * - 2.0 to below 4.0
+     - 0
+     - none
+   * - 4.0 to below 8.0
+     - 1
+     - C
+   * - 8.0 to below 16.0
+     - 2
+     - B, C
+   * - 16.0 to 32.0
+     - 3
+     - A, B, C
+
+After decimation the ratio is ``r = SPS / 2^k``, from 2.0 to 4.0. When ``r`` is
+2.8 or more, a 19-tap non-decimating anti-alias filter follows. A decimating
+stage outputs the filtered sample for every second input sample of the channel,
+the first output coming with the second input sample of the session. Delay
+lines start at zero. The coefficients, in Q1.15 and symmetric (``h[n-1-i] =
+h[i]``), are listed from ``h[0]`` to the centre tap:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - Taps
+     - ``h[0]`` to centre
+   * - A
+     - 7
+     - -1068, 0, 9260, 16384
+   * - B
+     - 11
+     - 254, 0, -1766, 0, 9704, 16384
+   * - C
+     - 19
+     - 72, 0, -334, 0, 1020, 0, -2711, 0, 10145, 16384
+   * - Anti-alias
+     - 19
+     - 447, 0, -785, 0, 1527, 0, -3117, 0, 10306, 16012
+
+Each filter output is rounded to 12 bits with saturation.
+
+Timing front
+------------
+
+The timing front resamples the channel to two samples per symbol with a cubic
+Lagrange interpolator. Let ``x[n]`` be the channel's decimated samples, ``x[n] =
+0`` for ``n < 0``. When ``x[n]`` arrives, the front interpolates between
+``x[n-2]`` and ``x[n-1]`` at the fraction ``mu`` from ``x[n-2]``::
+
+   y = c0 x[n-3] + c1 x[n-2] + c2 x[n-1] + c3 x[n]
+   c0 = -mu (mu - 1) (mu - 2) / 6
+   c1 =  (mu + 1) (mu - 1) (mu - 2) / 2
+   c2 = -(mu + 1) mu (mu - 2) / 2
+   c3 =  (mu + 1) mu (mu - 1) / 6
+
+The timing NCO holds ``tau``, the time of the next output in input samples
+measured from ``x[n-2]``, 2 integer and 30 fraction bits, zero at the session
+start. For each input sample the front emits an output with ``mu = tau`` while
+``tau < 1`` and adds the current output interval ``T`` to ``tau`` after each
+output; it then subtracts 1. Because ``T`` is at least 0.9998, an input sample
+yields zero, one or two outputs. Outputs alternate between on-time and mid,
+starting with an on-time output numbered symbol 0. The symbol number counts
+on-time outputs modulo 2^16. A mid output carries the number of the on-time
+output before it.
+
+``T`` is ``T_nom = r / 2`` until the front has emitted on-time output 16 of the
+session. From then on, when the front emits on-time output ``n``, it loads
+``T = T_{n-16}``, the value that the timing back computed from the matched
+filter output of symbol ``n - 16``.
+
+Carrier front
+-------------
+
+The carrier front multiplies every interpolated sample by ``exp(-j 2 pi
+theta)``, where ``theta`` is the carrier phase in cycles. ``theta`` starts at 0
+and advances by ``f / 2`` after every interpolated sample, ``f`` being the
+frequency in cycles per symbol::
+
+   f = f_off + f_loop
+
+``f_loop`` is 0 until on-time output 16 of the session, and from on-time output
+``n`` on it is ``F_{n-16}``, the value that the carrier back computed for symbol
+``n - 16``. ``f_off`` starts at 0. A phase step posted by the frame sync for
+symbol ``S`` is applied just before the on-time sample of symbol ``S`` is
+rotated: ``theta`` increases by the step's phase, and ``f_off`` is either
+increased by the step's frequency or, for a loop restart, set to 0.
+
+Matched filter and symbol gain
+------------------------------
+
+The matched filter is a 33-tap root-raised-cosine filter at two samples per
+symbol. Its coefficients are one of four sets loaded over APB, chosen per
+channel by ``RRC_SET``. A set holds ``h[0]`` to ``h[16]`` in Q1.15, ``h[16]``
+being the centre tap and ``h[32-i] = h[i]``. On each visit the filter shifts the
+slot's zero, one or two samples into the channel's delay line (zeros at the
+session start) and computes one output: for the on-time sample when the slot
+carries one, otherwise for the slot's single mid sample. A mid sample that
+shares a slot with an on-time sample therefore has no output. The output for
+sample ``m`` is centred on sample ``m - 16``, so it belongs to symbol
+``n - 8``, where ``n`` is the symbol number of sample ``m``.
+
+Every output is multiplied by the channel's symbol gain ``2^Gs``, with ``Gs`` in
+log2 units, resolution 1/64, starting at 0. The symbol gain works in blocks of
+32 on-time outputs. From the mean power ``Ps`` of block ``c`` after the gain,
+the gain for block ``c + 2`` is ``Gs(c+2) = Gs(c+1) + (log2(A_ref^2) - log2(Ps)) / 4``
+with ``A_ref = 512`` on the 12-bit output scale. Detector gains are stated for
+outputs at this reference.
+
+Timing back
+-----------
+
+The Gardner detector works on on-time outputs ``y_j`` and the mid output
+``y_{j-1/2}`` between ``y_{j-1}`` and ``y_j``::
+
+   e_j = Re( conj(y_{j-1/2}) (y_{j-1} - y_j) ) / A_ref^2
+
+``e_j`` is negative when the on-time samples are late. When the mid output is
+missing, or when ``y_{j-1}`` is not from this session, there is no update:
+``e_j`` is treated as absent. The PI filter gives::
+
+   v_j = Kp_t e_j + I_j          I_{j+1} = I_j + Ki_t e_j
+
+and the back writes ``T_j = T_nom (1 + v_j)`` into the timing ring for symbol
+``j``. Without an update, ``v_j = I_j``. The gains are ``TLOOP.KP`` and
+``TLOOP.KI`` in tracking, each multiplied by ``2^T_BOOST`` and ``2^(2 T_BOOST)``
+in acquisition (see Frame sync for the switch).
+
+Carrier back
+------------
+
+The carrier back works on on-time outputs. In frequency mode it uses the
+delay-and-multiply discriminator with the modulation removed by the ``M``-th
+power, ``M`` being 2, 4 or 8::
+
+   e_j = Im( (y_j conj(y_{j-1}))^M ) / A_ref^(2M)
+   I_{j+1} = I_j + K_f e_j          F_j = I_j
+
+In the two phase modes it uses the decision-directed detector, with ``d_j`` the
+nearest constellation point of unit magnitude::
+
+   e_j = Im( y_j conj(d_j) ) / A_ref
+   F_j = I_j + Kp_c e_j              I_{j+1} = I_j + Ki_c e_j
+
+``K_f`` is ``ACQ.FLL_GAIN``. ``Kp_c`` and ``Ki_c`` are ``CLOOP.KP`` and
+``CLOOP.KI`` in phase tracking mode, and multiplied by ``2^C_BOOST`` and
+``2^(2 C_BOOST)`` in phase acquisition mode. The integrator ``I`` is in cycles
+per symbol and carries over from frequency to phase mode. The back writes
+``F_j`` into the carrier ring for symbol ``j``. Frequency mode is the mode at the
+session start. Mode changes come from the frame sync at a posted symbol.
+
+Loop delay
+----------
+
+In both loops, the correction computed from the matched-filter output of symbol
+``j`` takes effect at the front with on-time output ``j + 16``. The loop delay,
+matched filter included, is therefore 16 symbols for every channel and every
+slot pattern. The rings hold 16 entries per channel. The RTL must write ring
+entry ``j`` before the front reads it, for any slot pattern, and an assertion
+checks this.
+
+Loop gains
+----------
+
+A gain field is 16 bits: ``[7:0]`` mantissa ``M`` and ``[12:8]`` exponent
+``E``, with the value ``M * 2^-(E + 8)``. ``[15:13]`` are reserved and read as
+written. Gains for a noise bandwidth ``BLT`` follow the standard second-order
+design with damping 0.707 and a detector slope ``Kd`` at ``A_ref``::
+
+   theta = BLT / (zeta + 1 / (4 zeta))
+   Kp = 4 zeta theta / ((1 + 2 zeta theta + theta^2) Kd)
+   Ki = 4 theta^2 / ((1 + 2 zeta theta + theta^2) Kd)
+
+The slopes used are ``Kd = 2 pi`` per cycle for the carrier detector and the
+Gardner slope per symbol of timing error that the reference model measures for
+roll-off 0.20 (stated in the model's ``loop_gains`` function). The reference
+model shows both loops stable at the 16-symbol delay for BLT up to 0.01.
+
+Frame sync
+----------
+
+The frame sync works on on-time outputs, numbered by symbol, in one of three
+states per channel: SEARCH, VERIFY and LOCK. ``N`` is ``UW_LEN``, and the
+unique word is split into four quarters of ``N / 4`` symbols.
+
+In SEARCH it keeps the hard decisions ``h_j = sgn(Re y_j) + i sgn(Im y_j)``
+(``sgn(0) = +1``) of the last ``N`` symbols. For each symbol ``j`` it forms the
+quarter correlations ``p_m = sum u_i h_{j-N+1+i}`` over the quarter ``m`` and
+the metric ``Lambda = sum |p_m|``, with ``|a + ib|`` approximated as
+``max(|a|, |b|) + min(|a|, |b|) / 2``. A hit, when ``Lambda >= SEARCH_TH * 1.5 N /
+256`` and at least ``N`` symbols have been seen, moves to VERIFY with the next
+unique word expected to end at ``E = j + FRAME_LEN``.
+
+In VERIFY and LOCK it accumulates, over the expected unique word
+``E - N + 1 .. E``, the soft quarter correlations ``P_m = sum u_i y_i`` and the
+power ``W = sum |y_i|^2``. At ``E`` it forms ``C = P_0 + P_1 + P_2 + P_3``. The
+unique word is found when ``|C|^2 >= VERIFY_TH * W * N / 256``. Then:
+
+* ``A = |C| / N`` and ``sigma2 = W / N - A^2``, both kept for the demapper.
+  ``sigma2`` is never taken below ``A^2 / 1024``.
+* In VERIFY: the frequency error is ``df = arg(sum_{m=1..3} P_m conj(P_{m-1})) /
+  (2 pi N / 4)`` cycles per symbol and the phase at ``E`` is ``ph = arg(C) / (2
+  pi) + df (N - 1) / 2``. The frame sync posts a phase step for ``S = E + 24``
+  with phase ``ph + df * 24`` and frequency ``df``, switches the carrier back to
+  phase acquisition mode at ``S`` and moves to LOCK. Because the unique word is
+  known data, ``arg(C)`` has no M-fold ambiguity.
+* In LOCK: the residual phase ``ph = arg(C) / (2 pi)`` is rounded to the nearest
+  multiple ``k / M``. A nonzero ``k`` is a cycle slip. The frame sync posts a
+  phase step of ``k / M`` (for 8PSK, of ``ph``) for ``S = E + 24``, and rotates
+  the payload symbols ``E + 1 .. S - 1`` by the same amount itself, since they
+  passed the carrier front before the step. A slip sets the slip flag on the
+  next released frame. At the first unique word found in LOCK the carrier back
+  switches to phase tracking mode and the timing back to tracking gains, both at
+  ``S``.
+
+When the unique word is not found, VERIFY returns to SEARCH. In LOCK the miss is
+counted, and after ``MISS_LIMIT`` consecutive misses the channel returns to
+SEARCH. The carrier loop then restarts at ``S``: frequency mode, integrator 0,
+``f_off`` 0, acquisition gains for the timing loop.
+
+In LOCK the payload after each expected unique word is released to the demapper,
+with the frame start flag on its first symbol, except for the payload that
+follows the unique word that moved the channel into LOCK. A frame whose unique
+word was missed is still released while the channel stays in LOCK.
+
+Demapper and output FIFOs
+-------------------------
+
+The demapper rotates a marked symbol by the frame sync's correction, computes
+the LLRs above with the noise estimate of the last found unique word, and
+writes the symbol into the channel's output FIFO of 16 entries. When the FIFO is
+full, the symbol is dropped and the channel drops every later symbol up to its
+next frame start. Dropped symbols and frames are counted.
+
+Configuration
+=============
+
+Each channel has shadow registers and an active copy. Firmware writes the shadow
+registers and then sets ``CTRL.COMMIT``. A rising edge of ``CTRL.ENABLE``, a
+``CTRL.RESTART`` and a ``CTRL.COMMIT`` while the channel is in SEARCH all apply
+the shadow by a restart of the channel:
+
+1. The channel's epoch advances. Samples of the channel that are still in the
+   pipeline no longer update anything and produce no output.
+2. Every context of the channel is reset, its mailboxes are emptied and its
+   output FIFO is flushed. The flushed symbols are counted as dropped.
+3. The shadow registers are copied to the active copy.
+4. A new session starts with the first beat of the channel that arrives 17 or
+   more cycles after the access phase of the write. Beats of the channel in the
+   16 cycles before are discarded and counted.
+
+The write that starts an apply holds ``s_apb_pready`` low for 16 cycles. A
+``CTRL.COMMIT`` while the channel is in VERIFY or LOCK is held pending and
+applied at the channel's next unique word: every stage from the timing front on
+switches on the first symbol after the unique word, and the ingress and
+decimator switch at a deterministic input sample. While a commit is pending,
+``STATUS.COMMIT_PENDING`` reads 1 and a write to the channel's shadow registers
+is refused. Clearing ``CTRL.ENABLE`` stops the channel's input at the ingress;
+symbols already in the pipeline and in the output FIFO still leave.
+
+A restart, commit in SEARCH or enable rise of a channel is refused within 256
+cycles of the previous restart of the same channel, because samples of the old
+epoch may still be in the pipeline.
+
+The four matched-filter coefficient sets are shared. A write to a set that an
+enabled channel uses is refused.
+
+Register map
+============
+
+All registers are 32 bits. Addresses are byte addresses. Unmapped addresses,
+and writes to read-only registers, are refused with ``PSLVERR`` and read as zero.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x49504B31
+     - Block identifier
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - build
+     - ``[7:0]`` NUM_CH, ``[15:8]`` MAX_SPS, ``[19:16]`` halfband stages
+   * - 0x0008
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Reserved for the interrupt events
+   * - 0x000C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Reserved for the interrupt enables
+   * - 0x0010
+     - ``IN_ACCEPTED``
+     - RO
+     - 0
+     - Input beats accepted, wraps
+   * - 0x0014
+     - ``IN_DISCARDED``
+     - RO
+     - 0
+     - Input beats discarded, wraps
+   * - 0x0018
+     - ``OUT_SYMBOLS``
+     - RO
+     - 0
+     - Output beats transferred, wraps
+   * - 0x1000 + 0x80 s + 4 t
+     - ``COEF[s][t]``
+     - RW
+     - 0
+     - Matched-filter set ``s`` (0 to 3), tap ``t`` (0 to 16), ``[15:0]`` Q1.15
+
+Channel registers
+-----------------
+
+Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
+``NUM_CH`` are unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTRL``
+     - RW
+     - 0
+     - ``[0]`` ENABLE, ``[1]`` RESTART (write 1, reads 0), ``[2]`` COMMIT (write 1, reads 0)
+   * - 0x04
+     - ``MODE``
+     - shadow
+     - 0x00003301
+     - ``[1:0]`` MOD, ``[5:4]`` RRC_SET, ``[9:8]`` LLR_SHIFT, ``[15:12]`` MISS_LIMIT
+   * - 0x08
+     - ``SPS``
+     - shadow
+     - 0x10000000
+     - Samples per symbol, unsigned Q6.26, 2.0 to MAX_SPS
+   * - 0x0C
+     - ``FRAME``
+     - shadow
+     - 0x00400200
+     - ``[12:0]`` FRAME_LEN, ``[22:16]`` UW_LEN
+   * - 0x10
+     - ``UW0``
+     - shadow
+     - 0xD4F208B8
+     - UW pattern bits 31 to 0
+   * - 0x14
+     - ``UW1``
+     - shadow
+     - 0x7A687E0E
+     - UW pattern bits 63 to 32
+   * - 0x18
+     - ``TLOOP``
+     - shadow
+     - see model
+     - ``[15:0]`` KP, ``[31:16]`` KI, timing tracking gains
+   * - 0x1C
+     - ``CLOOP``
+     - shadow
+     - see model
+     - ``[15:0]`` KP, ``[31:16]`` KI, carrier tracking gains
+   * - 0x20
+     - ``ACQ``
+     - shadow
+     - see model
+     - ``[15:0]`` FLL_GAIN, ``[18:16]`` T_BOOST, ``[22:20]`` C_BOOST
+   * - 0x24
+     - ``AGC``
+     - shadow
+     - 0x00000270
+     - ``[7:0]`` AGC_TARGET, ``[11:8]`` AGC_SHIFT
+   * - 0x28
+     - ``THRESH``
+     - shadow
+     - 0x000080A0
+     - ``[7:0]`` SEARCH_TH, ``[15:8]`` VERIFY_TH
+   * - 0x40
+     - ``STATUS``
+     - RO
+     - 0
+     - ``[1:0]`` frame sync state (0 SEARCH, 1 VERIFY, 2 LOCK), ``[3]`` COMMIT_PENDING, ``[4]`` RESTART_BUSY
+
+Shadow registers read back what was written. Reserved bits read as written.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Input beat of a channel in the cycle of its restart write, or in the 16 cycles after
+     - Discarded and counted
+   * - Two restarts of one channel within 256 cycles
+     - The second is refused with ``PSLVERR``
+   * - Restart while symbols of the channel wait in its output FIFO and ``m_axis_tready`` is low
+     - The beat on ``m_axis`` stays until taken; the other waiting symbols are flushed and counted
+   * - Coefficient write to a set that an enabled channel selects
+     - Refused with ``PSLVERR``
+   * - Shadow write to a channel with a commit pending
+     - Refused with ``PSLVERR``
+   * - A frame sync post and a restart of one channel in the same cycle
+     - The restart wins, the post is lost
+   * - Ring read and ring write of one entry in the same cycle
+     - Cannot happen: the write leads the read by at least one cycle for any slot pattern
+
+Reset
+=====
+
+While ``rst_n`` is low, ``m_axis_tvalid`` is low, no input beat is accepted,
+``s_apb_pready`` is low and ``irq`` is low. Reset clears every register to its
+reset value, disables every channel and marks every context fresh. RAM contents
+are never relied on. The first cycle after reset accepts an input beat (which is
+discarded, since no channel is enabled) and an APB access.
+
+Comparison with the reference model
+===================================
+
+The model takes the same input samples and register values. A test passes when,
+for each channel:
+
+* the frames released by both agree in at least 99.5% of their payload bits
+  (sign of the LLR, 0 for bit 0), at Es/N0 of 10 dB or more;
+* the mean absolute LLR difference over those frames is at most 3 steps;
+* the first released frame of the RTL is within two frames of the model's;
+* the symbol error count ``e`` of the RTL over ``n`` released symbols is at most
+  ``lambda + 3 sqrt(lambda) + 3``, with ``lambda = n * SER(Es/N0 - 0.5 dB)`` from
+  the theoretical curve.
+
+Scenario files
+==============
+
+One scenario file drives the model and the testbench. A line is a channel, an
+event or a global setting. ``#`` starts a comment.
+
+.. code-block:: text
+
+   seed 11
+   cycles 400000
+   ch 5 mod=qpsk sps=3.70 rolloff=0.20 cfo=+0.031 sto=200ppm esn0=8 blt_c=0.002 blt_t=0.005 uw=64
+   ch 6 mod=8psk sps=2.00 rolloff=0.05 esn0=14 slots=1/2
+   at 40000 ch 5 mod=8psk
+   at 52000 ch 6 off
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Default
+     - Meaning
+   * - ``mod``
+     - qpsk
+     - bpsk, qpsk or 8psk
+   * - ``sps``
+     - 4.0
+     - Nominal samples per symbol
+   * - ``rolloff``
+     - 0.20
+     - RRC roll-off of transmitter and receiver
+   * - ``cfo``
+     - 0
+     - Carrier offset, fraction of the symbol rate
+   * - ``sto``
+     - 0
+     - Symbol clock offset in ppm; positive means more samples per symbol
+   * - ``esn0``
+     - 30
+     - Es/N0 in dB, noise over the whole input band
+   * - ``blt_c``, ``blt_t``
+     - 0.002, 0.005
+     - Carrier and timing loop bandwidths (tracking)
+   * - ``uw``, ``frame``
+     - 64, 512
+     - Unique word and frame length in symbols
+   * - ``level``
+     - -20
+     - Input rms in dB below full scale
+   * - ``phase``
+     - seeded
+     - Initial carrier phase in degrees
+   * - ``slots``
+     - shared
+     - ``a/b``: a of every b slots; the others share the remaining slots
+   * - ``llr_shift``, ``miss``
+     - 3, 3
+     - ``LLR_SHIFT`` and ``MISS_LIMIT``
+
+``at T`` lines take effect at cycle ``T``. ``off`` clears ENABLE, ``on`` sets it,
+``restart`` writes RESTART, and field changes write the shadow registers and
+COMMIT. Transmitter fields (``cfo``, ``sto``, ``esn0``, ``level``, ``phase``)
+change the waveform at the first sample of the channel at or after ``T``.

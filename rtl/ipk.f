@@ -1,0 +1,6 @@
++incdir+rtl
++incdir+rtl/decim
+rtl/common/ipk_ram_1r1w.v
+rtl/common/ipk_ctx_pipe.v
+rtl/common/ipk_mailbox.v
+rtl/ipk_demod.v
