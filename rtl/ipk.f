@@ -1,6 +1,13 @@
 +incdir+rtl
 +incdir+rtl/decim
-rtl/common/ipk_ram_1r1w.v
-rtl/common/ipk_ctx_pipe.v
-rtl/common/ipk_mailbox.v
+-f rtl/common/common.f
+-f rtl/ingress/ingress.f
+-f rtl/decim/decim.f
+-f rtl/timing/timing.f
+-f rtl/carrier/carrier.f
+-f rtl/mfilt/mfilt.f
+-f rtl/fsync/fsync.f
+-f rtl/demap/demap.f
+-f rtl/output/output.f
+-f rtl/ctrl/ctrl.f
 rtl/ipk_demod.v

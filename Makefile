@@ -1,0 +1,43 @@
+# icterine-psk build and test entry points
+
+BUILD ?= large
+TEST ?= qpsk_basic
+SEED ?= 1
+SCEN ?= scen/qpsk_single.txt
+UNIT ?= ctx_pipe
+PYTHON ?= python3
+VERILATOR ?= verilator
+YOSYS ?= yosys
+
+PARAMS_large := -GNUM_CH=64 -GMAX_SPS=32
+PARAMS_small := -GNUM_CH=8 -GMAX_SPS=16
+RTL_F := -f rtl/ipk.f -f rtl/ipk_macros.f
+
+.PHONY: all lint elab test unit sim ber synth clean
+
+all: lint test elab
+
+lint:
+	@for build in large small; do \
+	  echo "lint: verilator -Wall, $$build build"; \
+	  $(VERILATOR) --lint-only -Wall $(PARAMS_$$build) $(RTL_F) --top-module ipk_demod || exit 1; \
+	done
+	@bash scripts/lint_slang.sh
+
+elab:
+	@bash scripts/elab.sh
+
+unit:
+	@bash scripts/unit.sh $(UNIT)
+
+test:
+	@$(PYTHON) dv/run.py test
+
+sim:
+	@$(PYTHON) dv/run.py sim --build $(BUILD) --test $(TEST) --seed $(SEED)
+
+ber:
+	@$(PYTHON) dv/run.py ber --build $(BUILD) --scen $(SCEN)
+
+clean:
+	rm -rf build
