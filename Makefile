@@ -11,7 +11,7 @@ YOSYS ?= yosys
 
 PARAMS_large := -GNUM_CH=64 -GMAX_SPS=32
 PARAMS_small := -GNUM_CH=8 -GMAX_SPS=16
-RTL_F := -f rtl/ipk.f -f rtl/ipk_macros.f
+RTL_F := dv/lint/waivers.vlt -f rtl/ipk.f -f rtl/ipk_macros.f
 
 .PHONY: all lint elab test unit sim ber synth clean
 

@@ -1,0 +1,136 @@
+=============
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+began. Each finding below was shown on a concrete case and fixed in the
+architecture before the RTL was written. The last column names the test or run
+that covers the fix, or says plainly that none does yet. Later changes to the
+architecture get the same review and add rows here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A channel at 2.00 samples per symbol with a 200 ppm fast symbol clock
+       on every second slot makes 1.0002 interpolated samples per input. A
+       shared queue for the extra sample never drains and loses a sample every
+       2,500 symbols.
+     - Data loss
+     - No queue. A slot after the timing front carries zero, one or two
+       interpolated samples of its channel. The Farrow interpolator and the
+       CORDIC have two lanes, and the matched filter shifts in both samples and
+       computes the on-time output.
+     - Unit test ``timing_front`` (r = 2.0 at +-200 ppm across the NCO wrap).
+       The top-level full-load test is not written yet.
+   * - DR2
+     - QPSK at Es/N0 6 dB with a carrier offset of 5% of the symbol rate. A
+       first-order discriminator on 2-sample-per-symbol data leaves about 1.1%
+       residual after 3,000 symbols, too much for the unique-word search and
+       the PLL pull-in.
+     - Misses target 3
+     - M-th power delay-and-multiply discriminator on on-time symbols, search
+       on the sum of four partial-correlation magnitudes, and a frequency and
+       phase load from the first soft unique word.
+     - Not covered yet (target 3 run of 100 trials).
+   * - DR3
+     - A channel at 3.7 samples per symbol reaches the interpolator with noise
+       between 1.4 and 1.85 times the symbol rate, which folds into the matched
+       filter's band at 2 samples per symbol and costs about 1.1 dB.
+     - Misses target 2
+     - A non-decimating anti-alias filter after the halfbands, switched in when
+       the ratio is 2.8 or more.
+     - ``qpsk_sps37`` top-level test (SER bound at 3.7). The SER sweep over the
+       listed ratios is not run yet.
+   * - DR4
+     - 8PSK locked at a 45-degree ambiguity that is corrected only in the
+       demapper. A change to QPSK leaves the phase detector on decision
+       boundaries and the loop walks to a wrong lock point.
+     - Data corruption
+     - Every ambiguity and slip correction is a phase step at the carrier front
+       at a posted symbol. The frame sync rotates only the symbols already past
+       the front.
+     - Not covered yet (modulation-change tests).
+   * - DR5
+     - After a restart the timing front reads ring entries that nothing wrote in
+       the new session: X in simulation, stale values in silicon.
+     - Data corruption
+     - The fronts use the reset value until on-time output 16 of the session.
+     - Unit tests ``timing_front`` and ``carrier_front`` with a restart in
+       mid-traffic. The run from X-filled RAMs at the top level is not written
+       yet.
+   * - DR6
+     - A restart in LOCK with symbols waiting in the output FIFO and 40 slots of
+       the channel in flight. Old slots seed the new contexts, FIFO pointers
+       reset unevenly and stale apply tags act on a later write.
+     - Data corruption
+     - A per-channel epoch is stamped at the ingress. Old-epoch slots are
+       bubbles, only current-epoch slots clear fresh bits, the FIFO is flushed
+       and counted, and a second restart within 256 cycles is refused.
+     - Unit tests ``output`` (restart flush) and ``control`` (refusal). The
+       top-level restart-under-backpressure test is not written yet.
+   * - DR7
+     - A commit that changes SPS in LOCK switches the timing front at the apply
+       symbol but the ingress and decimator some samples later, depending on
+       other channels' slots.
+     - Loss of lock
+     - Upstream fields switch at a deterministic input sample, and an SPS
+       change restarts acquisition.
+     - Not covered yet. A commit in VERIFY or LOCK is applied as a restart (see
+       the known issues).
+   * - DR8
+     - An 8PSK slip in the middle of a 64-symbol unique word averages to half a
+       slip in the soft correlation.
+     - Data corruption
+     - The soft correlation is kept as four partials, which locate a slip
+       inside the unique word.
+     - Not covered yet (``uw_slip``).
+   * - DR9
+     - 8PSK at 14 dB with 5 degrees of phase error. The hard-decision correlator
+       rounds to the wrong 45-degree ambiguity and reports a false slip.
+     - False slips
+     - The ambiguity comes from the first soft unique word in VERIFY, and
+       payload is released only after it.
+     - Not covered yet (8PSK acquisition from each phase offset).
+   * - DR10
+     - A two-sample slot places two on-time samples of one channel 2 cycles
+       apart, so a ring delay sized for one symbol every 4 cycles is short by
+       one.
+     - Minor
+     - The ring delay allows for the 2-cycle spacing, the Farrow interpolator
+       uses the direct form, and the loop delay is 16 symbols.
+     - Bound assertion that no ring entry is read before it is written, active
+       in every top-level test. The BLT 0.01 stability test is not written yet.
+   * - R1
+     - The AGC at the ingress holds the power of the whole input band. At 32
+       samples per symbol and 6 dB the signal is 11% of it, so after the
+       filters the detector gains fall by up to 1,300 times and no fixed loop
+       gain fits every ratio and Es/N0.
+     - Misses target 3
+     - A per-channel symbol gain after the matched filter, driven by the block
+       power of the on-time outputs with a fixed delay in symbols, sets every
+       detector input to a reference level.
+     - Unit test ``matched_filter`` (symbol gain). The acquisition run at 32
+       samples per symbol is not written yet.
+   * - R2
+     - A channel in LOCK is disabled, reprogrammed for a new terminal and
+       enabled again. Without a restart it resumes the old session and
+       releases wrongly demodulated payload.
+     - Data corruption
+     - A rising ENABLE applies the shadow by a restart: new epoch, fresh
+       contexts, empty mailboxes, and the same refusal within 256 cycles.
+     - Unit test ``control`` (enable rise starts an apply).
+   * - R3
+     - With a one-bit epoch, a mailbox entry posted before a reset or before two
+       restarts matches the new session's epoch and acts on it.
+     - Data corruption
+     - Every mailbox has a valid flag per channel, set only by a post from the
+       current epoch and cleared on use, on restart and on reset.
+     - Unit tests of the units that take mailbox entries (restart in
+       mid-traffic).

@@ -1,0 +1,107 @@
+=========
+Test plan
+=========
+
+Verification runs at three levels. Unit testbenches check the units whose
+arithmetic is hardest to see from the ports against NumPy models written from
+the specification. Top-level tests replay NumPy waveforms through a behavioural
+channelizer into ``ipk_demod`` and compare the output stream with the
+floating-point reference model and with theory. Bound SystemVerilog checkers
+watch the ports, the context pipes and the loop rings in every simulation.
+
+You run every test of the continuous integration list with ``make test``, and
+one test with ``make sim BUILD=large TEST=qpsk_sps4 SEED=1``.
+
+Unit tests
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit test
+     - What it checks
+   * - ``ctx_pipe``
+     - Read returns the last write for random slot patterns at any distance,
+       fresh bits after reset and restart, flop and macro mappings, 8 and 64
+       channels
+   * - ``ingress``
+     - Discard rules, epoch stamping, AGC gain sequence against a NumPy model
+   * - ``decimator``
+     - Halfband and anti-alias outputs bit-exact against an integer model for
+       every stage count
+   * - ``timing_front``
+     - NCO and interpolator against a NumPy model, two-sample slots at r = 2.0
+       with +-200 ppm across the NCO wrap, ring use after 16 symbols
+   * - ``timing_back``
+     - Gardner and PI against a NumPy model, ring writes for every on-time
+       output, gear mailbox
+   * - ``carrier_front``
+     - Derotation against a NumPy model, phase steps at the posted symbol, ring
+       use after 16 symbols
+   * - ``matched_filter``
+     - Filter output and window offset for two-sample slots, symbol gain blocks
+   * - ``carrier_back``
+     - Discriminator, phase detector and loop filter against a NumPy model, mode
+       mailbox
+   * - ``frame_sync``
+     - SEARCH, VERIFY and LOCK on framed noisy QPSK, posted steps, released
+       frames, loss of lock
+   * - ``demapper``
+     - LLRs against float max-log LLRs within one step
+   * - ``output``
+     - FIFO order under random backpressure, overflow and drop to the next
+       frame, restart flush
+   * - ``control``
+     - Register reset values, access types, PSLVERR cases, apply sequencing,
+       restart refusal, coefficient-set refusal
+
+Every unit test drives several interleaved channels, one channel on every
+second cycle, and a restart in mid-traffic, and checks that a channel's output
+is the same alone and among others.
+
+Top-level tests
+===============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Pass criteria
+   * - ``qpsk_sps4``
+     - One QPSK channel at 4.0 samples per symbol, roll-off 0.20, Es/N0 10 dB,
+       carrier offset 0.031, 200 ppm, every second slot
+     - Comparison with the reference model and the SER bound of the
+       specification
+   * - ``qpsk_sps37``
+     - The same at 3.7 samples per symbol (anti-alias filter in use)
+     - As above
+   * - ``reset_apb``
+     - Register reset values, an unmapped address, an APB access and an input
+       beat in the first cycle after reset
+     - Read data and PSLVERR as specified
+
+Corner cases still to be written
+================================
+
+The requirements name these cases. They are planned as directed tests and are
+not written yet:
+
+* the timing NCO at exactly 2.0 samples per symbol, drifting across its wrap,
+  at the top level (the unit test covers it);
+* one channel at every second slot while others start and stop, with its
+  output bit-identical to a run alone;
+* a modulation change in mid-stream (8PSK to QPSK, QPSK to BPSK, QPSK to 8PSK,
+  from every ambiguity);
+* an 8PSK cycle slip before, inside and after the unique word (``uw_slip``);
+* a 30 dB input step up and down (``input_step_30db``);
+* output backpressure long enough to overflow one channel's FIFO
+  (``fifo_overflow``);
+* a full-load run with every slot filled by channels at 1.9996 samples per
+  symbol, counted at the ports;
+* a global reset and a channel restart, each in mid-traffic, each followed by
+  an input beat and an APB access in the first cycle after it ends;
+* a disabled channel that is reprogrammed and enabled again starts a new
+  acquisition and releases nothing before lock;
+* a reset while a mailbox entry of the channel is pending, and two restarts in
+  a row, after which the old entry never acts.

@@ -1,0 +1,37 @@
+# OpenROAD flow configuration for ipk_demod on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = ipk_demod
+export DESIGN_NICKNAME = ipk_demod_$(IPK_BUILD)
+
+export IPK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export IPK_BUILD ?= large
+
+export VERILOG_FILES = $(shell sed -n 's|^\(rtl/.*\.v\)$$|$(IPK_ROOT)/\1|p' $(IPK_ROOT)/rtl/ipk.f $(IPK_ROOT)/rtl/*/*.f)
+export VERILOG_INCLUDE_DIRS = $(IPK_ROOT)/rtl $(IPK_ROOT)/rtl/decim
+export SDC_FILE = $(IPK_ROOT)/syn/constraint.sdc
+
+ifeq ($(IPK_BUILD),small)
+export VERILOG_TOP_PARAMS = NUM_CH 8 MAX_SPS 16
+else
+export VERILOG_TOP_PARAMS = NUM_CH 64 MAX_SPS 32
+endif
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# Register-file macros behind ipk_ram_1r1w
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+export CORNERS = WC BC
+export CORNER = WC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
