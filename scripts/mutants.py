@@ -1,0 +1,225 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs applied to a copy)."""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+TOTAL = 30
+SEED = "icterine-psk mutants"
+
+# Units, their RTL folders and the unit tests that exercise them
+UNITS = {
+    "ingress": ("rtl/ingress", "ingress"),
+    "decimator": ("rtl/decim", "decimator"),
+    "timing": ("rtl/timing", "timing_front timing_back"),
+    "carrier_front": ("rtl/carrier/ipk_carrier_front.v", "carrier_front"),
+    "carrier_back": ("rtl/carrier/ipk_carrier_back", "carrier_back"),
+    "matched_filter": ("rtl/mfilt", "matched_filter"),
+    "frame_sync": ("rtl/fsync", "frame_sync"),
+    "demapper": ("rtl/demap", "demapper"),
+    "output": ("rtl/output", "output"),
+    "control": ("rtl/ctrl", "control"),
+    "common": ("rtl/common", "ctx_pipe"),
+}
+
+# Fault operators, tried in order; the first that applies to a line is used
+CONTROL_OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", None),
+    (r"\bif \(!", "if ("),
+    (r"\bif \(", "if (!"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+]
+DATA_OPERATORS = [
+    (r"(?<=[\w\)\]]) \+ (?=[\w\(\{~-])", " - "),
+    (r"(?<=[\w\)\]]) - (?=[\w\(\{~])", " + "),
+    (r">>>", ">>"),
+    (r"<<<", ">>>"),
+    (r" >> ", " << "),
+    (r" << ", " >> "),
+    (r" \^ ", " | "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"~", ""),
+    (r"\[(\d+)\]", None),
+]
+
+CONTROL_HINT = re.compile(r"\b(if|case|else)\b|==|!=|&&|\|\||_valid|_state|_fresh|epoch|full|empty|count")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s|reg\s|module|endmodule|end\b|begin\b|genvar|integer|\);|\)|\()")
+
+
+def rtl_files(path):
+    if os.path.isfile(path):
+        return [path]
+    if os.path.isdir(path):
+        return sorted(os.path.join(path, name) for name in os.listdir(path) if name.endswith(".v"))
+    folder, prefix = os.path.split(path)
+    return sorted(os.path.join(folder, name) for name in os.listdir(folder)
+                  if name.startswith(prefix) and name.endswith(".v"))
+
+
+def candidate_lines():
+    lines = []
+    for unit, (path, _tests) in UNITS.items():
+        for name in rtl_files(path):
+            with open(name, encoding="ascii") as handle:
+                for number, text in enumerate(handle, start=1):
+                    body = text.split("//")[0].rstrip()
+                    if not body.strip() or SKIP.match(body) or not re.search(r"[=<]", body):
+                        continue
+                    kind = "control" if CONTROL_HINT.search(body) else "data"
+                    lines.append(f"{unit}\t{kind}\t{name}\t{number}")
+    return lines
+
+
+def mutate(text, kind):
+    operators = CONTROL_OPERATORS + DATA_OPERATORS if kind == "control" else DATA_OPERATORS + CONTROL_OPERATORS
+    code, comment = (text.split("//", 1) + [""])[:2]
+    for pattern, replacement in operators:
+        match = re.search(pattern, code)
+        if not match:
+            continue
+        if pattern.startswith("<="):
+            if not re.match(r"\s*(if|assign|else)", code) and "(" not in code[: match.start()]:
+                continue
+            new_code = code[: match.start()] + "<" + code[match.end():]
+        elif pattern.startswith(r"\[(\d+)\]"):
+            value = int(match.group(1))
+            new_code = code[: match.start()] + f"[{value + 1 if value == 0 else value - 1}]" + code[match.end():]
+        else:
+            new_code = code[: match.start()] + replacement + code[match.end():]
+        if new_code != code:
+            return new_code + ("//" + comment if comment else "")
+    return None
+
+
+def shuffled(lines):
+    # Draw with shuf from a fixed random source so the draw can be repeated
+    source = subprocess.run(["bash", "-c", f"yes '{SEED}' | head -c 1000000"], capture_output=True, check=True).stdout
+    with open("build/mutants/random_source", "wb") as handle:
+        handle.write(source)
+    result = subprocess.run(["shuf", "--random-source=build/mutants/random_source"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def draw(_args):
+    os.makedirs("build/mutants", exist_ok=True)
+    existing = read_table()
+    taken = {(row["file"], row["line"]) for row in existing}
+    picks = {"control": [], "data": []}
+    want = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
+    for entry in shuffled(candidate_lines()):
+        unit, kind, name, number = entry.split("\t")
+        if (name, number) in taken or len(picks[kind]) >= want[kind] - sum(r["kind"] == kind for r in existing):
+            continue
+        with open(name, encoding="ascii") as handle:
+            text = handle.readlines()[int(number) - 1].rstrip("\n")
+        new = mutate(text, kind)
+        if new is None:
+            continue
+        picks[kind].append({"unit": unit, "kind": kind, "file": name, "line": number,
+                            "old": text.strip(), "new": new.strip(), "test": UNITS[unit][1]})
+    rows = existing + picks["control"] + picks["data"]
+    for index, row in enumerate(rows, start=1):
+        row["id"] = f"M{index:02d}"
+    write_table(rows)
+    print(f"mutants: table holds {len(rows)} rows")
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, encoding="ascii") as handle:
+        rows = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(rows, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", encoding="ascii", newline="") as handle:
+        handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow({key: row[key] for key in FIELDS})
+
+
+def apply_to_copy(row, work):
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.copytree(folder, os.path.join(work, folder))
+    target = os.path.join(work, row["file"])
+    with open(target, encoding="ascii") as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(target, "w", encoding="ascii") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutants: table is empty")
+        return 1
+    units = set(args.units.split(",")) if args.units else set(UNITS)
+    survivors = 0
+    results = []
+    for row in rows:
+        if row["unit"] not in units:
+            continue
+        work = os.path.join("build/mutants", row["id"])
+        if not apply_to_copy(row, work):
+            results.append((row["id"], "line gone"))
+            survivors += 1
+            continue
+        outcome = "survived"
+        for test in row["test"].split():
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} against {test}", flush=True)
+            proc = subprocess.run(["bash", "scripts/unit.sh", test], cwd=work, capture_output=True, text=True)
+            if "build failed" in proc.stdout:
+                outcome = "does not build"
+                break
+            if proc.returncode != 0:
+                outcome = f"killed by {test}"
+                break
+        results.append((row["id"], outcome))
+        if outcome in ("survived", "does not build"):
+            survivors += 1
+        shutil.rmtree(work, ignore_errors=True)
+    for mutant, outcome in results:
+        print(f"{mutant}\t{outcome}")
+    killed = sum(outcome.startswith("killed") for _, outcome in results)
+    print(f"{killed} passed, {len(results) - killed} failed")
+    return 0 if survivors == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    sub.add_parser("draw")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", default="")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
