@@ -205,8 +205,9 @@ max-log LLR of bit ``b``::
                           - max over s with b = 1 of Re(y conj(s)) )
 
 A positive LLR favours bit value 0. The output field is
-``sat(round(L_b / 2^(LLR_SHIFT - 2)), -31, +31)`` in two's complement, so the
-default ``LLR_SHIFT = 3`` gives a step of 2 nats. The value -32 is never output.
+``sat(round(L_b / 2^(LLR_SHIFT - 2)), -31, +31)`` in two's complement, with
+halves rounded away from zero, so the default ``LLR_SHIFT = 3`` gives a step of
+2 nats. The value -32 is never output.
 
 Processing chain
 ================
@@ -218,8 +219,9 @@ floating point with the same structure and the same delays in symbols.
 Ingress and AGC
 ---------------
 
-The ingress multiplies each accepted sample by the channel's gain ``2^G`` and
-rounds it to 12 bits, with saturation. ``G`` is in log2 units, with a resolution
+The ingress scales each accepted sample to 12 bits with the channel's gain,
+``x_out = sat(round(x_in * 2^G / 16))``, so ``G = 0`` keeps the top 12 of the 16
+input bits. ``G`` is in log2 units, with a resolution
 of 1/64 and a range of -8 to +16, and starts at 0 when the session starts. The
 channel's accepted samples are grouped in blocks of 256. Over block ``b`` the
 ingress measures the mean power ``P_b`` of its 12-bit output and its log2
@@ -310,9 +312,11 @@ on-time outputs modulo 2^16. A mid output carries the number of the on-time
 output before it.
 
 ``T`` is ``T_nom = r / 2`` until the front has emitted on-time output 16 of the
-session. From then on, when the front emits on-time output ``n``, it loads
-``T = T_{n-16}``, the value that the timing back computed from the matched
-filter output of symbol ``n - 16``.
+session. From then on, when an input sample yields on-time output ``n``, the
+front loads ``T = T_{n-16}``, the value that the timing back computed from the
+matched filter output of symbol ``n - 16``. The new ``T`` is used from the next
+input sample on, so both additions made for the sample that yielded on-time
+output ``n`` still use the previous ``T``.
 
 Carrier front
 -------------
@@ -324,9 +328,10 @@ frequency in cycles per symbol::
 
    f = f_off + f_loop
 
-``f_loop`` is 0 until on-time output 16 of the session, and from on-time output
-``n`` on it is ``F_{n-16}``, the value that the carrier back computed for symbol
-``n - 16``. ``f_off`` starts at 0. A phase step posted by the frame sync for
+``f_loop`` is 0 until on-time output 16 of the session. When a slot carries
+on-time output ``n`` (``n >= 16``), ``f_loop`` becomes ``F_{n-16}``, the value
+that the carrier back computed for symbol ``n - 16``, from the next slot of the
+channel on. Within one slot every sample uses the same ``f``. ``f_off`` starts at 0. A phase step posted by the frame sync for
 symbol ``S`` is applied just before the on-time sample of symbol ``S`` is
 rotated: ``theta`` increases by the step's phase, and ``f_off`` is either
 increased by the step's frequency or, for a loop restart, set to 0.
@@ -391,8 +396,9 @@ nearest constellation point of unit magnitude::
 ``CLOOP.KI`` in phase tracking mode, and multiplied by ``2^C_BOOST`` and
 ``2^(2 C_BOOST)`` in phase acquisition mode. The integrator ``I`` is in cycles
 per symbol and carries over from frequency to phase mode. The back writes
-``F_j`` into the carrier ring for symbol ``j``. Frequency mode is the mode at the
-session start. Mode changes come from the frame sync at a posted symbol.
+``F_j`` into the carrier ring for symbol ``j``. In hold mode the integrator
+stays as it is and ``F_j = I_j``. Frequency mode is the mode at the session
+start. Mode changes come from the frame sync at a posted symbol.
 
 Loop delay
 ----------
@@ -416,10 +422,14 @@ design with damping 0.707 and a detector slope ``Kd`` at ``A_ref``::
    Kp = 4 zeta theta / ((1 + 2 zeta theta + theta^2) Kd)
    Ki = 4 theta^2 / ((1 + 2 zeta theta + theta^2) Kd)
 
-The slopes used are ``Kd = 2 pi`` per cycle for the carrier detector and the
-Gardner slope per symbol of timing error that the reference model measures for
-roll-off 0.20 (stated in the model's ``loop_gains`` function). The reference
-model shows both loops stable at the 16-symbol delay for BLT up to 0.01.
+The slopes, measured on the reference model at ``A_ref`` with roll-off 0.20,
+are 0.5813 per symbol for the Gardner detector, ``2 pi`` per cycle for the
+decision-directed detector, and 12.57, 25.13 and 50.18 per cycle per symbol for
+the frequency discriminator at ``M`` = 2, 4 and 8. The reset values of
+``TLOOP``, ``CLOOP`` and ``ACQ`` give ``BLT`` = 0.005 for timing and 0.002 for
+the carrier with QPSK, acquisition boosts of 1 and 2, and a frequency-loop gain
+of 2^-10. With the 16-symbol loop delay both loops are stable for ``BLT`` up to
+0.024, and at 0.01 the phase margin is 38 degrees.
 
 Frame sync
 ----------
@@ -433,8 +443,11 @@ In SEARCH it keeps the hard decisions ``h_j = sgn(Re y_j) + i sgn(Im y_j)``
 quarter correlations ``p_m = sum u_i h_{j-N+1+i}`` over the quarter ``m`` and
 the metric ``Lambda = sum |p_m|``, with ``|a + ib|`` approximated as
 ``max(|a|, |b|) + min(|a|, |b|) / 2``. A hit, when ``Lambda >= SEARCH_TH * 1.5 N /
-256`` and at least ``N`` symbols have been seen, moves to VERIFY with the next
-unique word expected to end at ``E = j + FRAME_LEN``.
+256`` and at least ``N`` symbols of the session have been seen, moves to VERIFY
+with the next unique word expected to end at ``E = j + FRAME_LEN``. The frame
+sync also switches the carrier back to hold mode at ``j + 24``. The frequency
+is then constant over the unique word that VERIFY measures, so the frequency
+error found there is the whole correction, and no part of it is counted twice.
 
 In VERIFY and LOCK it accumulates, over the expected unique word
 ``E - N + 1 .. E``, the soft quarter correlations ``P_m = sum u_i y_i`` and the
@@ -458,7 +471,8 @@ unique word is found when ``|C|^2 >= VERIFY_TH * W * N / 256``. Then:
   switches to phase tracking mode and the timing back to tracking gains, both at
   ``S``.
 
-When the unique word is not found, VERIFY returns to SEARCH. In LOCK the miss is
+When the unique word is not found, VERIFY returns to SEARCH and switches the
+carrier back to frequency mode at ``S``. In LOCK the miss is
 counted, and after ``MISS_LIMIT`` consecutive misses the channel returns to
 SEARCH. The carrier loop then restarts at ``S``: frequency mode, integrator 0,
 ``f_off`` 0, acquisition gains for the timing loop.
@@ -490,9 +504,11 @@ the shadow by a restart of the channel:
 2. Every context of the channel is reset, its mailboxes are emptied and its
    output FIFO is flushed. The flushed symbols are counted as dropped.
 3. The shadow registers are copied to the active copy.
-4. A new session starts with the first beat of the channel that arrives 17 or
-   more cycles after the access phase of the write. Beats of the channel in the
-   16 cycles before are discarded and counted.
+4. Let cycle ``t`` be the first cycle of the write's access phase (``PSEL`` and
+   ``PENABLE`` high). Beats of the channel in cycles ``t + 1`` to ``t + 16`` are
+   discarded and counted, and the new session starts with the channel's first
+   beat in cycle ``t + 17`` or later. A beat in cycle ``t`` itself still belongs
+   to the old session.
 
 The write that starts an apply holds ``s_apb_pready`` low for 16 cycles. A
 ``CTRL.COMMIT`` while the channel is in VERIFY or LOCK is held pending and
@@ -615,17 +631,17 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
    * - 0x18
      - ``TLOOP``
      - shadow
-     - see model
+     - 0x0B50045D
      - ``[15:0]`` KP, ``[31:16]`` KI, timing tracking gains
    * - 0x1C
      - ``CLOOP``
      - shadow
-     - see model
+     - 0x114C096F
      - ``[15:0]`` KP, ``[31:16]`` KI, carrier tracking gains
    * - 0x20
      - ``ACQ``
      - shadow
-     - see model
+     - 0x00210D51
      - ``[15:0]`` FLL_GAIN, ``[18:16]`` T_BOOST, ``[22:20]`` C_BOOST
    * - 0x24
      - ``AGC``
@@ -738,7 +754,7 @@ event or a global setting. ``#`` starts a comment.
      - Unique word and frame length in symbols
    * - ``level``
      - -20
-     - Input rms in dB below full scale
+     - Total input rms, noise included, in dB relative to 32768
    * - ``phase``
      - seeded
      - Initial carrier phase in degrees

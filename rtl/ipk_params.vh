@@ -48,6 +48,7 @@ localparam [1:0] FS_LOCK = 2'd2;
 localparam [1:0] CMODE_FREQ = 2'd0;
 localparam [1:0] CMODE_PHASE_ACQ = 2'd1;
 localparam [1:0] CMODE_PHASE_TRACK = 2'd2;
+localparam [1:0] CMODE_HOLD = 2'd3;
 
 // Configuration bus word index within a channel block
 localparam integer CFG_WORD_W = 5;
@@ -78,8 +79,8 @@ localparam [31:0] RST_SPS = 32'h1000_0000;
 localparam [31:0] RST_FRAME = 32'h0040_0200;
 localparam [31:0] RST_UW0 = 32'hD4F2_08B8;
 localparam [31:0] RST_UW1 = 32'h7A68_7E0E;
-localparam [31:0] RST_TLOOP = 32'h1299_0A9A;
-localparam [31:0] RST_CLOOP = 32'h1296_0993;
-localparam [31:0] RST_ACQ = 32'h0022_0A80;
+localparam [31:0] RST_TLOOP = 32'h0B50_045D;
+localparam [31:0] RST_CLOOP = 32'h114C_096F;
+localparam [31:0] RST_ACQ = 32'h0021_0D51;
 localparam [31:0] RST_AGC = 32'h0000_0270;
 localparam [31:0] RST_THRESH = 32'h0000_80A0;
