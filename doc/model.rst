@@ -1,0 +1,312 @@
+=====================
+Reference model guide
+=====================
+
+The reference model is a floating-point transaction model of the receiver,
+written from the interface specification without reference to the RTL. It
+lives in ``dv/model`` as a Python package that needs only NumPy and SciPy. One
+scenario file drives it: the model turns the file into the input stream and the
+APB program that the testbench replays, runs every channel through the
+receiver model, and keeps the transmitted truth, so that the checker can hold
+the RTL output against both.
+
+Structure
+=========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``scenario``
+     - Parser for scenario files, with the line number in every error
+   * - ``schedule``
+     - Input slot of every cycle
+   * - ``wavegen``
+     - Framed, shaped and impaired waveform of each channel, and its truth
+   * - ``registers``
+     - Register map, field encoding, coefficient sets and the APB program
+   * - ``receiver``
+     - Receiver model, one session of one channel at a time
+   * - ``loops``
+     - Detector slopes, gain design and loop stability
+   * - ``theory``
+     - PSK symbol error rate on AWGN
+   * - ``frames``
+     - Alignment of released frames to transmitted frames
+   * - ``gen``, ``check``, ``ber``
+     - Command-line entry points
+
+Running it
+==========
+
+Generate a run directory, let the testbench replay it and write ``out.txt``
+into the same directory, then check::
+
+   python3 -m dv.model.gen --scen dv/tests/cases/scen/qpsk_sps4.txt --build large --out build/run
+   python3 -m dv.model.check --dir build/run
+   python3 -m dv.model.ber --dir build/run
+
+``--seed`` replaces the seed of the scenario and ``--cycles`` its length. Each
+channel draws its payload, noise and timing phase from its own streams, seeded
+by the scenario seed and the channel number, so a shorter run is an exact
+prefix of a longer one.
+
+``gen`` writes the following files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``slots.txt``
+     - One line per cycle from the first cycle after reset: ``valid ch i q``
+   * - ``apb.txt``
+     - One line per transfer: ``cycle W addr data ok|err`` or ``cycle R addr data|- ok|err``
+   * - ``model.npz``
+     - Every symbol the model released, with its LLRs, flags, cycle and the transmitted frame it matches
+   * - ``truth.npz``
+     - Transmitted symbols, frame table, symbol centres and Es/N0 of each channel
+   * - ``traces.npz``
+     - On-time outputs, carrier phase and sampling instants of the model, for ``ber``
+   * - ``meta.json``
+     - Settings, lock symbol, events and model error count of each channel
+
+The cycle of an APB line is the setup phase. Ordinary transfers are spaced
+four cycles apart. A write that starts a session (enable, restart or commit)
+is placed at least 32 cycles after the previous transfer, so the testbench can
+start it at exactly the listed cycle, and the next transfer follows 24 cycles
+later. The model starts the session with the first beat of the channel at or
+after the setup cycle plus 18, which is 17 cycles after the first access-phase
+cycle.
+
+``check`` exits with 1 when any criterion of the specification fails, when a
+file is missing, or when a line of ``out.txt`` does not parse. It also fails
+when a frame that the model released is missing from the RTL output between
+the first and last RTL frame. Pass ``--allow-drops`` for tests that overflow
+an output FIFO on purpose.
+
+What is modelled
+================
+
+The model follows the processing chain of the specification stage by stage,
+with the same delays in samples and symbols.
+
+* The ingress scales the 16-bit input by ``2^G / 16``, rounds and saturates
+  to 12 bits, and updates ``G`` per block of 256 samples with a delay of two
+  blocks. ``G`` is kept at a resolution of 1/64, and the logarithm is exact.
+* The halfband and anti-alias filters use the specified coefficients, output
+  on every second sample from the second on, and round and saturate to 12
+  bits.
+* The timing front, carrier front, matched filter, symbol gain, both loop
+  backs and the frame sync are one loop over the decimated samples of the
+  channel. The matched filter uses the same Q1.15 coefficients as the RTL.
+  Both rings delay corrections by 16 symbols.
+* Released symbols are demapped with the max-log formula and quantized as
+  the specification states, rounding halves away from zero.
+
+The receiver sees only the accepted samples of its own channel. Session
+starts, ``off`` events and commits are taken from the APB program at their
+access cycles. A commit that arrives in SEARCH restarts the channel. A commit
+in VERIFY or LOCK takes effect after the next expected unique word that the
+model processes at or after the commit cycle. A pending commit that changes
+the number of halfband stages is not modelled and stops the run.
+
+The transmitter shapes each symbol with the continuous root-raised-cosine
+pulse (span of 16 symbols each side) evaluated at the exact sample instants,
+so the symbol clock offset needs no resampler. Es/N0 counts the noise over the
+whole input band, and ``level`` sets the total input rms, noise included, with
+0 dBFS at an rms of 32768. A change of modulation, roll-off or frame format
+takes effect at a frame boundary: the first frame whose unique word ends more
+than ten symbols after the event cycle carries the new format, to match when
+the receiver applies the commit.
+
+Matched-filter sets
+-------------------
+
+Each distinct roll-off of the scenario gets one coefficient set, in order of
+appearance. Set ``h[0]`` to ``h[16]`` is the root-raised-cosine pulse at two
+samples per symbol, sampled at ``t = (i - 16) / 2`` symbols, scaled to unit
+energy over the 33 taps and rounded to Q1.15. A scenario with more than four
+roll-offs is refused.
+
+Loop gains
+==========
+
+The loop gains follow the formula of the specification with damping 0.707.
+The detector slopes below were measured by ``python3 -m dv.model.loops`` on
+noise-free symbols at ``A_ref`` through the quantized matched filter for
+roll-off 0.20. The command re-measures them and fails if a constant in
+``loops.py`` is off by more than 1 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detector
+     - Slope ``Kd``
+     - Unit
+   * - Gardner, timing
+     - 0.5813
+     - per symbol of timing error
+   * - Decision-directed, carrier
+     - 6.283 (2 pi)
+     - per cycle of phase error
+   * - FLL, ``M`` = 2
+     - 12.57
+     - per cycle per symbol
+   * - FLL, ``M`` = 4
+     - 25.13
+     - per cycle per symbol
+   * - FLL, ``M`` = 8
+     - 50.18
+     - per cycle per symbol
+
+A gain is encoded with the largest exponent that keeps the mantissa below
+256, so its relative error is at most 0.4 %. ``FLL_GAIN`` is ``2^-10 / Kd``
+of the channel's modulation, a loop gain of about 1/1024 per symbol. The
+acquisition boosts are the largest values that keep the boosted bandwidth at
+or below 0.01: ``T_BOOST`` up to 1 and ``C_BOOST`` up to 2.
+
+.. list-table:: Defaults for ``blt_t = 0.005``, ``blt_c = 0.002`` and QPSK
+   :header-rows: 1
+
+   * - Register
+     - Value
+     - Fields
+   * - ``TLOOP``
+     - 0x0B50045D
+     - KP 2.2705e-2, KI 1.5259e-4
+   * - ``CLOOP``
+     - 0x114C096F
+     - KP 8.4686e-4, KI 2.2650e-6
+   * - ``ACQ``
+     - 0x00210D51
+     - FLL_GAIN 3.8624e-5, T_BOOST 1, C_BOOST 2
+
+Stability at the ring delay
+===========================
+
+A correction computed from symbol ``j`` sets the frequency (or interval) used
+from front symbol ``j + 16``, and the phase (or sampling instant) of symbol
+``j + 17`` is the first to move. Both second-order loops therefore have the
+characteristic polynomial::
+
+   z^16 (z - 1)^2 + Kd (Kp (z - 1) + Ki) = 0
+
+and the FLL, whose discriminator spans two symbols, has
+``z^18 - z^17 + Kf Kd = 0``. Because the gains are designed with the measured
+``Kd``, both second-order loops have the same normalized open loop for a given
+``BLT``. With the register-quantized gains:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``BLT``
+     - Largest pole radius
+     - Phase margin (deg)
+     - Gain margin (dB)
+     - Noise bandwidth with delay
+   * - 0.001
+     - 0.9986
+     - 62.8
+     - 31.0
+     - 0.0010
+   * - 0.002
+     - 0.9972
+     - 60.0
+     - 24.9
+     - 0.0022
+   * - 0.005
+     - 0.9926
+     - 51.4
+     - 16.7
+     - 0.0065
+   * - 0.010
+     - 0.9821
+     - 37.9
+     - 10.2
+     - 0.0182
+   * - 0.020
+     - 0.9917
+     - 10.9
+     - 2.7
+     - 0.125
+
+Both loops are stable up to ``BLT`` 0.024. At 0.01 the delay leaves 38
+degrees of phase margin and the noise bandwidth grows to 0.018, which is why
+the boosts stop there. The FLL at its default gain has a largest pole radius
+of 0.9990.
+
+Results of the model
+====================
+
+These are the model's own results against the transmitted truth. The
+acceptance scenarios are QPSK with roll-off 0.20, cfo +0.031, 200 ppm and
+every second slot. Lock is the symbol, counted from the session start, of
+the unique word that moves the channel to LOCK.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Es/N0 (dB)
+     - Symbols
+     - SER
+     - Theory
+     - Loss (dB)
+     - Lock
+     - rms phase (deg)
+     - rms timing (%)
+   * - ``qpsk_sps4.txt``, seed 11
+     - 10.0
+     - 18,712
+     - 2.03e-3
+     - 1.56e-3
+     - 0.21
+     - 3118
+     - 0.97
+     - 2.95
+   * - ``qpsk_sps37.txt``, seed 12
+     - 10.0
+     - 19,608
+     - 1.99e-3
+     - 1.56e-3
+     - 0.20
+     - 2093
+     - 1.10
+     - 3.07
+   * - 4.0 sps at SER 1e-2, seed 21
+     - 8.215
+     - 83,393
+     - 1.36e-2
+     - 1.00e-2
+     - 0.38
+     - 4142
+     - 1.18
+     - 3.62
+   * - 3.7 sps at SER 1e-2, seed 21
+     - 8.215
+     - 91,392
+     - 1.30e-2
+     - 1.00e-2
+     - 0.31
+     - 3116
+     - 1.23
+     - 3.60
+
+The loss is the distance in Es/N0 between the theoretical curve and the
+measured SER. The rms phase error compares the carrier phase of the front with
+the transmitted carrier phase, and the rms timing error compares the sampling
+instants with the transmitted symbol centres, both from two frames after lock
+on and with their mean removed.
+
+Known limits
+============
+
+The frequency loop keeps running between the unique word that verifies a
+channel and the post symbol ``S``, and its integrator carries over to the
+phase loop while ``f_off`` adds the frequency error measured on the unique
+word. Whatever the FLL integrator moves in those symbols is counted twice. The
+default FLL gain is kept low to limit this, at the cost of acquisition time,
+and the acquisition times above are longer than the 3,000 symbols that the
+acquisition target asks for at 5 % offset and 6 dB.

@@ -1,0 +1,1 @@
+# icterine-psk reference model

@@ -1,0 +1,261 @@
+# RTL output check against the model and theory
+
+import argparse
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+from . import frames, theory
+from .scenario import MOD_ORDER
+from .wavegen import Truth
+
+AGREEMENT_MIN = 0.995
+AGREEMENT_ESN0 = 10.0
+LLR_DIFF_MAX = 3.0
+FIRST_FRAME_SLACK = 2
+THEORY_MARGIN_DB = 0.5
+
+
+class CheckError(Exception):
+    pass
+
+
+def load_truth(directory, number):
+    with np.load(os.path.join(directory, "truth.npz")) as data:
+        fields = {name: data[f"{name}_{number}"] for name in
+                  ("symbols", "orders", "centres", "frame_start", "frame_uw", "frame_len",
+                   "frame_mod", "esn0")}
+        beats = data[f"beats_{number}"]
+    return Truth(channel=number, carrier=None, **fields), beats
+
+
+def load_model(directory):
+    with np.load(os.path.join(directory, "model.npz")) as data:
+        columns = [str(c) for c in data["columns"]]
+        table = data["table"]
+    return {name: table[:, i] for i, name in enumerate(columns)}
+
+
+def read_rtl(path):
+    rows = []
+    problems = []
+    with open(path) as handle:
+        for lineno, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                values = [int(f) for f in fields]
+            except ValueError:
+                problems.append(f"out.txt line {lineno}: not decimal: {line.strip()!r}")
+                continue
+            if len(values) != 8:
+                problems.append(f"out.txt line {lineno}: {len(values)} fields, expected 8")
+                continue
+            cycle, ch, l0, l1, l2, mod, sof, slip = values
+            if not all(-32 <= v <= 31 for v in (l0, l1, l2)) or mod not in (0, 1, 2, 3) \
+                    or sof not in (0, 1) or slip not in (0, 1) or ch < 0:
+                problems.append(f"out.txt line {lineno}: field out of range: {line.strip()!r}")
+                continue
+            rows.append(values)
+    table = np.array(rows, dtype=np.int64).reshape(-1, 8)
+    return table, problems
+
+
+def frame_esn0(truth, frame):
+    centre = truth.centres[min(truth.frame_start[frame], len(truth.centres) - 1)]
+    return float(truth.esn0[min(int(centre), len(truth.esn0) - 1)])
+
+
+def used_fields(mod):
+    return {2: 1, 4: 2, 8: 3}[MOD_ORDER[int(mod)]]
+
+
+def rtl_frames(truth, beats, llrs, mods, sofs, cycles):
+    spans, lead = frames.split_frames(sofs)
+    result = []
+    previous = -1
+    for start, stop in spans:
+        beat = int(np.searchsorted(beats, cycles[start])) - 1
+        frame, score = frames.align(truth, llrs[start:stop], mods[start], max(beat, 0), previous)
+        if frame >= 0:
+            previous = frame
+        result.append({"start": start, "stop": stop, "frame": frame, "score": score})
+    return result, lead
+
+
+def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False):
+    reasons = []
+    info = {}
+
+    # split both outputs into frames
+    mine = rtl[rtl[:, 1] == number]
+    llrs, mods, sofs, slips, cycles = mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 7], mine[:, 0]
+    rframes, lead = rtl_frames(truth, beats, llrs, mods, sofs, cycles)
+    if lead:
+        reasons.append(f"{lead} symbols before the first frame start")
+
+    select = model["ch"] == number
+    m_llr = np.stack([model["llr0"][select], model["llr1"][select], model["llr2"][select]], axis=1)
+    m_frame = model["tx_frame"][select]
+    m_sof = model["sof"][select]
+    model_spans, _ = frames.split_frames(m_sof)
+    model_by_frame = {}
+    for start, stop in model_spans:
+        if m_frame[start] >= 0:
+            model_by_frame[int(m_frame[start])] = (start, stop)
+
+    # order, alignment and modulation
+    previous = -1
+    for item in rframes:
+        frame = item["frame"]
+        if frame < 0:
+            reasons.append(f"frame at output symbol {item['start']} matches no transmitted frame "
+                           f"(best {item['score']:.2f})")
+            continue
+        if frame <= previous:
+            reasons.append(f"frame {frame} after frame {previous}: order broken or duplicated")
+        previous = frame
+        if np.any(mods[item["start"]:item["stop"]] != truth.frame_mod[frame]):
+            reasons.append(f"frame {frame}: modulation field differs from the transmitted one")
+        payload = truth.frame_len[frame] - truth.frame_uw[frame]
+        if item["stop"] - item["start"] > payload:
+            reasons.append(f"frame {frame}: {item['stop'] - item['start']} symbols, payload is {payload}")
+
+    # frames the model released inside the RTL's span must all be there
+    released = {f["frame"] for f in rframes if f["frame"] >= 0}
+    if released and not allow_drops:
+        missing = [f for f in model_by_frame if min(released) < f < max(released) and f not in released]
+        if missing:
+            reasons.append(f"{len(missing)} frames released by the model missing, first {missing[0]}")
+
+    # symbol errors against theory
+    errors = symbols = 0
+    bound_lambda = 0.0
+    for item in rframes:
+        start, stop, frame = item["start"], item["stop"], item["frame"]
+        if frame < 0:
+            errors += stop - start
+            symbols += stop - start
+            continue
+        e, n = frames.symbol_errors(truth, frame, llrs[start:stop], mods[start])
+        errors += e
+        symbols += n
+        order = MOD_ORDER[int(truth.frame_mod[frame])]
+        bound_lambda += n * theory.ser(order, frame_esn0(truth, frame) - THEORY_MARGIN_DB)
+    bound = bound_lambda + 3 * math.sqrt(bound_lambda) + 3
+    info.update(frames=len(rframes), symbols=symbols, errors=errors, bound=bound,
+                model_frames=len(model_spans))
+    if errors > bound:
+        reasons.append(f"{errors} symbol errors in {symbols} symbols, bound {bound:.1f}")
+
+    # first released frame
+    model_first = min(model_by_frame) if model_by_frame else None
+    rtl_first = next((f["frame"] for f in rframes if f["frame"] >= 0), None)
+    info.update(model_first=model_first, rtl_first=rtl_first)
+    if model_first is not None and rtl_first is None:
+        reasons.append(f"model released frames from {model_first}, RTL none")
+    elif model_first is None and rtl_first is not None:
+        reasons.append(f"RTL released frame {rtl_first}, model none")
+    elif model_first is not None and abs(rtl_first - model_first) > FIRST_FRAME_SLACK:
+        reasons.append(f"first frame {rtl_first}, model {model_first}")
+
+    # agreement with the model over frames both released in full
+    agree = total = 0
+    diff_sum = diff_count = 0
+    low_esn0 = False
+    for item in rframes:
+        frame = item["frame"]
+        if frame < 0 or frame not in model_by_frame:
+            continue
+        m_start, m_stop = model_by_frame[frame]
+        length = min(item["stop"] - item["start"], m_stop - m_start)
+        width = used_fields(truth.frame_mod[frame])
+        a = llrs[item["start"]:item["start"] + length, :width]
+        b = m_llr[m_start:m_start + length, :width]
+        agree += int(np.sum((a < 0) == (b < 0)))
+        total += a.size
+        diff_sum += float(np.sum(np.abs(a - b)))
+        diff_count += a.size
+        low_esn0 |= frame_esn0(truth, frame) < AGREEMENT_ESN0
+    agreement = agree / total if total else None
+    mean_diff = diff_sum / diff_count if diff_count else None
+    info.update(agreement=agreement, llr_diff=mean_diff)
+    if model_by_frame and rframes and total == 0:
+        reasons.append("no frame released by both RTL and model")
+    if agreement is not None and not low_esn0 and agreement < AGREEMENT_MIN:
+        reasons.append(f"bit agreement {agreement:.4f} below {AGREEMENT_MIN}")
+    if mean_diff is not None and mean_diff > LLR_DIFF_MAX:
+        reasons.append(f"mean LLR difference {mean_diff:.2f} steps above {LLR_DIFF_MAX}")
+
+    sessions = meta["sessions"]
+    info["lock"] = sessions[0]["lock_symbol"] if sessions else None
+    info["slips"] = int(np.sum(slips))
+    return info, reasons
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Check RTL output against the model")
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--allow-drops", action="store_true",
+                        help="accept whole frames missing, for runs that overflow an output FIFO")
+    args = parser.parse_args(argv)
+    directory = args.dir
+
+    try:
+        with open(os.path.join(directory, "meta.json")) as handle:
+            meta = json.load(handle)
+        model = load_model(directory)
+        rtl, problems = read_rtl(os.path.join(directory, "out.txt"))
+    except (OSError, KeyError, ValueError) as error:
+        print(f"FAIL: cannot read the run in {directory}: {error}")
+        return 1
+
+    print(f"check {directory}: {len(rtl)} output beats, scenario {meta['scenario']}, seed {meta['seed']}",
+          flush=True)
+    failures = list(problems)
+    known = {int(k) for k in meta["channels"]}
+    strangers = sorted(set(int(c) for c in rtl[:, 1]) - known)
+    if strangers:
+        failures.append(f"output for channels not in the scenario: {strangers}")
+
+    header = (f"{'ch':>3} {'mod':>4} {'EsN0':>5} {'frames':>7} {'symbols':>8} {'SER':>9} "
+              f"{'theory':>9} {'lock':>6} {'agree':>7} {'dLLR':>5}  result")
+    print(header)
+    for number in sorted(known):
+        info_meta = meta["channels"][str(number)]
+        try:
+            truth, beats = load_truth(directory, number)
+            info, reasons = check_channel(number, truth, beats, rtl, model, info_meta,
+                                          args.allow_drops)
+        except (KeyError, ValueError, IndexError) as error:
+            info, reasons = {}, [f"check could not run: {error}"]
+        order = MOD_ORDER[info_meta["mod"]]
+        ser = info.get("errors", 0) / info["symbols"] if info.get("symbols") else float("nan")
+        expected = theory.ser(order, info_meta["esn0"])
+        agreement = info.get("agreement")
+        diff = info.get("llr_diff")
+        print(f"{number:>3} {['bpsk', 'qpsk', '8psk', 'qpsk'][info_meta['mod']]:>4} "
+              f"{info_meta['esn0']:>5.1f} {info.get('frames', 0):>3}/{info.get('model_frames', 0):<3} "
+              f"{info.get('symbols', 0):>8} {ser:>9.2e} {expected:>9.2e} "
+              f"{str(info.get('lock')):>6} "
+              f"{'-' if agreement is None else f'{agreement:.4f}':>7} "
+              f"{'-' if diff is None else f'{diff:.2f}':>5}  {'FAIL' if reasons else 'pass'}", flush=True)
+        failures += [f"ch {number}: {reason}" for reason in reasons]
+
+    if failures:
+        print("FAIL")
+        for reason in failures[:50]:
+            print(f"  {reason}")
+        if len(failures) > 50:
+            print(f"  ... and {len(failures) - 50} more")
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

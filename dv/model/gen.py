@@ -1,0 +1,218 @@
+# Stimulus and expected output from a scenario
+
+import argparse
+import json
+import os
+import sys
+import time
+
+import numpy as np
+
+from . import frames, registers, schedule, scenario, wavegen
+from .receiver import decimated_time, run_session
+
+APPLY_DELAY = 17
+
+
+def channel_sessions(number, beats, samples, controls, coef_sets, log):
+    """Run the model over every session of one channel."""
+    controls = sorted((c for c in controls if c.channel == number), key=lambda c: c.access)
+    sessions = []
+    active = None
+    index = 0
+    while index < len(controls) or active is not None:
+        if active is None:
+            control = controls[index]
+            index += 1
+            if control.kind in ("enable", "restart", "commit"):
+                start = int(np.searchsorted(beats, control.access + APPLY_DELAY))
+                active = {"start": start, "words": control.words, "access": control.access}
+            continue
+
+        # find where the session ends and which commits it sees
+        commits = []
+        end = len(beats)
+        stop_index = index
+        while stop_index < len(controls):
+            control = controls[stop_index]
+            if control.kind == "commit":
+                cfg = registers.decode_words(control.words, coef_sets)
+                commits.append((control.access, cfg, stop_index))
+                stop_index += 1
+                continue
+            end = int(np.searchsorted(beats, control.access))
+            break
+
+        cfg = registers.decode_words(active["words"], coef_sets)
+        start = active["start"]
+        result = run_session(samples[start:end], beats[start:end], cfg,
+                             [(c[0], c[1]) for c in commits])
+        result.start = start
+        result.access = active["access"]
+        sessions.append(result)
+        log(f"  ch {number}: session from beat {start} (cycle {beats[start] if start < len(beats) else '-'}), "
+            f"{len(result.outputs)} symbols released, lock at symbol {result.lock_symbol}")
+
+        if result.stop_commit is not None:
+            # the commit came while in SEARCH, so it restarted the channel
+            commit_cycle = result.stop_commit[0]
+            position = next(c[2] for c in commits if c[0] == commit_cycle)
+            control = controls[position]
+            new_start = int(np.searchsorted(beats, control.access + APPLY_DELAY))
+            active = {"start": new_start, "words": control.words, "access": control.access}
+            index = position + 1
+            continue
+        active = None
+        index = stop_index
+    return sessions
+
+
+def model_frames(truth, outputs, sessions):
+    """Group released symbols into frames and align each to the truth."""
+    rows = []
+    previous = -1
+    if not outputs:
+        return rows
+    sof = [o[6] for o in outputs]
+    spans, lead = frames.split_frames(sof)
+    for start, stop in spans:
+        llrs = np.array([o[2:5] for o in outputs[start:stop]])
+        mod = outputs[start][5]
+        beat = outputs[start][-1]
+        frame, score = frames.align(truth, llrs, mod, beat, previous)
+        if frame >= 0:
+            previous = frame
+        rows.append((start, stop, frame, score))
+    return rows
+
+
+def write_slots(path, owner, channel_samples, channel_beats):
+    table = np.zeros((len(owner), 4), dtype=np.int64)
+    table[:, 0] = owner >= 0
+    table[:, 1] = np.where(owner >= 0, owner, 0)
+    for number, (i, q) in channel_samples.items():
+        cycles = channel_beats[number]
+        table[cycles, 2] = i
+        table[cycles, 3] = q
+    np.savetxt(path, table, fmt="%d")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Generate testbench stimulus and model output")
+    parser.add_argument("--scen", required=True)
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--build", choices=("large", "small"), default="large")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--cycles", type=int)
+    args = parser.parse_args(argv)
+    began = time.time()
+
+    def log(text):
+        print(f"[gen {time.time() - began:6.1f}s] {text}", flush=True)
+
+    info = registers.BUILDS[args.build]
+    try:
+        scen = scenario.load(args.scen, info["num_ch"], info["max_sps"])
+    except (OSError, scenario.ScenarioError) as error:
+        print(f"gen: {args.scen}: {error}", file=sys.stderr)
+        return 2
+    if args.cycles:
+        scen.cycles = args.cycles
+    seed = scen.seed if args.seed is None else args.seed
+    os.makedirs(args.out, exist_ok=True)
+    log(f"scenario {args.scen}: {len(scen.channels)} channels, {len(scen.events)} events, "
+        f"{scen.cycles} cycles, seed {seed}, {args.build} build")
+
+    # slots and register program
+    owner = schedule.build(scen)
+    program = registers.Program(scen, args.build)
+    log(f"schedule built, {len(program.transfers)} APB transfers")
+
+    # waveforms and model, channel by channel
+    channel_samples, channel_beats, truths = {}, {}, {}
+    model_rows, meta_channels, traces = [], {}, {}
+    for number in sorted(scen.channels):
+        beats = schedule.beat_cycles(owner, number)
+        i, q, truth = wavegen.generate(scen, number, beats, seed)
+        channel_samples[number] = (i, q)
+        channel_beats[number] = beats
+        truths[number] = truth
+        samples = i.astype(float) + 1j * q.astype(float)
+        sessions = channel_sessions(number, beats, samples, program.controls, program.coef_sets, log)
+
+        outputs = []
+        for index, result in enumerate(sessions):
+            for row in result.outputs:
+                outputs.append(row[:8] + (index, row[8] + result.start))
+        aligned = model_frames(truth, outputs, sessions)
+        frame_of = np.full(len(outputs), -1, dtype=np.int64)
+        for start, stop, frame, _score in aligned:
+            frame_of[start:stop] = frame
+        for row, frame in zip(outputs, frame_of):
+            model_rows.append((number,) + tuple(row[:9]) + (row[9], frame))
+
+        errors = symbols = 0
+        for start, stop, frame, _score in aligned:
+            llrs = np.array([o[2:5] for o in outputs[start:stop]])
+            if frame < 0:
+                errors += stop - start
+                symbols += stop - start
+                continue
+            e, n = frames.symbol_errors(truth, frame, llrs, outputs[start][5])
+            errors += e
+            symbols += n
+
+        ch = scen.channels[number]
+        lock = [(s.lock_symbol, int(beats[s.start + s.lock_beat]) if s.lock_beat is not None else None)
+                for s in sessions]
+        meta_channels[number] = {
+            "mod": ch.mod, "sps": ch.sps, "rolloff": ch.rolloff, "esn0": ch.esn0,
+            "cfo": ch.cfo, "sto": ch.sto, "frame": ch.frame, "uw": ch.uw,
+            "sessions": [{"start_beat": s.start, "access": s.access, "lock_symbol": s.lock_symbol,
+                          "lock_cycle": lc, "events": [list(map(str, e)) for e in s.events[:200]],
+                          "commits_applied": [list(map(int, c)) for c in s.commits_applied]}
+                         for s, (_, lc) in zip(sessions, lock)],
+            "model_frames": len(aligned),
+            "model_unaligned": sum(1 for a in aligned if a[2] < 0),
+            "model_symbols": symbols,
+            "model_errors": errors,
+        }
+        for index, s in enumerate(sessions):
+            key = f"{number}_{index}"
+            traces[f"y_{key}"] = s.trace["y"]
+            traces[f"time_{key}"] = s.start + decimated_time(s.trace["front_time"], s.trace["stages"],
+                                                             s.trace["ratio"])
+            traces[f"theta_{key}"] = s.trace["front_theta"]
+            traces[f"state_{key}"] = s.trace["state"]
+        traces[f"carrier_{number}"] = truth.carrier
+        log(f"  ch {number}: {len(aligned)} model frames, {symbols} symbols, {errors} symbol errors")
+
+    # stimulus files
+    write_slots(os.path.join(args.out, "slots.txt"), owner, channel_samples, channel_beats)
+    with open(os.path.join(args.out, "apb.txt"), "w") as handle:
+        handle.write("\n".join(program.lines()) + "\n")
+    log("wrote slots.txt and apb.txt")
+
+    # model output and truth for the checker
+    columns = ("ch", "cycle", "symbol", "llr0", "llr1", "llr2", "mod", "sof", "slip", "session",
+               "beat", "tx_frame")
+    table = np.array(model_rows, dtype=np.int64).reshape(-1, len(columns))
+    np.savez_compressed(os.path.join(args.out, "model.npz"), columns=np.array(columns), table=table)
+    truth_arrays = {}
+    for number, truth in truths.items():
+        for name in ("symbols", "orders", "centres", "frame_start", "frame_uw", "frame_len",
+                     "frame_mod", "esn0"):
+            truth_arrays[f"{name}_{number}"] = getattr(truth, name)
+        truth_arrays[f"beats_{number}"] = channel_beats[number]
+    np.savez_compressed(os.path.join(args.out, "truth.npz"), **truth_arrays)
+    np.savez_compressed(os.path.join(args.out, "traces.npz"), **traces)
+    meta = {"scenario": os.path.abspath(args.scen), "seed": seed, "build": args.build,
+            "cycles": scen.cycles, "channels": {str(k): v for k, v in meta_channels.items()}}
+    with open(os.path.join(args.out, "meta.json"), "w") as handle:
+        json.dump(meta, handle, indent=1, default=lambda value: value.item())
+    log(f"wrote model.npz ({len(table)} symbols), truth.npz, traces.npz, meta.json in {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

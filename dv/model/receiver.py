@@ -1,0 +1,491 @@
+# Receiver transaction model
+
+import cmath
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy.signal import lfilter
+
+from .wavegen import GRAY
+
+A_REF = 512.0
+LOOP_DELAY = 16
+MF_DELAY = 8
+POST_DELAY = 24
+AGC_BLOCK = 256
+GAIN_BLOCK = 32
+
+SEARCH, VERIFY, LOCK = 0, 1, 2
+FREQUENCY, PHASE_ACQ, PHASE_TRACK = 0, 1, 2
+
+HALFBAND_HALVES = {
+    "A": [-1068, 0, 9260, 16384],
+    "B": [254, 0, -1766, 0, 9704, 16384],
+    "C": [72, 0, -334, 0, 1020, 0, -2711, 0, 10145, 16384],
+}
+ANTI_ALIAS_HALF = [447, 0, -785, 0, 1527, 0, -3117, 0, 10306, 16012]
+STAGES = {"large": ("A", "B", "C"), "small": ("B", "C")}
+
+
+def symmetric(half):
+    return np.array(half + half[-2::-1], dtype=float) / 32768.0
+
+
+def decimation_stages(sps):
+    if sps < 4.0:
+        return 0
+    if sps < 8.0:
+        return 1
+    if sps < 16.0:
+        return 2
+    return 3
+
+
+def round12(x):
+    real = np.clip(np.floor(x.real + 0.5), -2048, 2047)
+    imag = np.clip(np.floor(x.imag + 0.5), -2048, 2047)
+    return real + 1j * imag
+
+
+def quantize_log(value):
+    return math.floor(value * 64 + 0.5) / 64
+
+
+# ingress and AGC
+def ingress(samples, cfg):
+    target = math.log2(2048.0 ** 2) - cfg.agc_target / 16.0
+    step = 2.0 ** -cfg.agc_shift
+    out = np.empty(len(samples), dtype=complex)
+    gains = [0.0, 0.0]
+    for block, start in enumerate(range(0, len(samples), AGC_BLOCK)):
+        gain = gains[block]
+        chunk = round12(samples[start:start + AGC_BLOCK] * (2.0 ** gain / 16.0))
+        out[start:start + AGC_BLOCK] = chunk
+        if len(chunk) < AGC_BLOCK:
+            break
+        power = max(float(np.mean(chunk.real ** 2 + chunk.imag ** 2)), 2.0 ** -8)
+        update = gains[block + 1] + (target - math.log2(power)) / 2 * step
+        gains.append(min(max(quantize_log(update), -8.0), 16.0))
+    return out, np.array(gains)
+
+
+# decimator
+def decimate(x, sps):
+    k = decimation_stages(sps)
+    for name in ("A", "B", "C")[3 - k:]:
+        x = round12(lfilter(symmetric(HALFBAND_HALVES[name]), 1.0, x))[1::2]
+    ratio = sps / 2 ** k
+    if ratio >= 2.8:
+        x = round12(lfilter(symmetric(ANTI_ALIAS_HALF), 1.0, x))
+    return x, k, ratio
+
+
+def decimated_time(n, k, ratio):
+    """Input-sample time of decimated sample n, filter delays removed."""
+    t = np.asarray(n, dtype=float)
+    if ratio >= 2.8:
+        t = t - 9
+    for name in ("A", "B", "C")[3 - k:][::-1]:
+        delay = (len(HALFBAND_HALVES[name]) * 2 - 2) / 2
+        t = 2 * t + 1 - delay
+    return t
+
+
+# detectors
+def gardner_error(mid, previous, current):
+    return (mid.conjugate() * (previous - current)).real / (A_REF * A_REF)
+
+
+def fll_error(current, previous, order):
+    return ((current * previous.conjugate()) ** order).imag / (A_REF * A_REF) ** order
+
+
+def carrier_error(y, order):
+    nearest = round(cmath.phase(y) * order / (2 * math.pi))
+    return (y * cmath.exp(-2j * math.pi * nearest / order)).imag / A_REF
+
+
+# demapper
+def llr_tables(order):
+    pts = np.exp(2j * np.pi * np.arange(order) / order)
+    bits = np.array(GRAY[order])
+    return pts, bits
+
+
+def demap(y, amplitude, sigma2, order, llr_shift):
+    pts, bits = llr_tables(order)
+    metric = (y * np.conj(pts)).real
+    scale = 2 * amplitude / sigma2
+    out = [0, 0, 0]
+    for b in range(bits.shape[1]):
+        value = scale * (metric[bits[:, b] == 0].max() - metric[bits[:, b] == 1].max())
+        value /= 2.0 ** (llr_shift - 2)
+        rounded = math.floor(abs(value) + 0.5)
+        out[b] = int(math.copysign(min(rounded, 31), value)) if rounded else 0
+    return out
+
+
+def magnitude_approx(z):
+    a, b = abs(z.real), abs(z.imag)
+    return max(a, b) + min(a, b) / 2
+
+
+@dataclass
+class SessionResult:
+    outputs: list = field(default_factory=list)
+    lock_symbol: int = None
+    lock_beat: int = None
+    stop_beat: int = None
+    stop_commit: object = None
+    commits_applied: list = field(default_factory=list)
+    events: list = field(default_factory=list)
+    trace: dict = field(default_factory=dict)
+
+
+def run_session(samples, beat_cycles, cfg, commits=(), log=None):
+    """Process one session of a channel's accepted samples.
+
+    samples are the complex 16-bit inputs of the session, beat_cycles their
+    input cycles, commits a list of (cycle, config) written during the session.
+    """
+    result = SessionResult()
+    commits = list(commits)
+
+    # vectorized front end
+    ingress_out, agc_gains = ingress(samples, cfg)
+    xd, k, ratio = decimate(ingress_out, cfg.sps)
+    result.trace["agc_gains"] = agc_gains
+    result.trace["stages"] = k
+    result.trace["ratio"] = ratio
+
+    t_nom = ratio / 2
+    taps = cfg.taps
+    nmax = int(len(xd) / ratio * 1.02) + 64
+    zbuf = np.zeros(2 * nmax + 80, dtype=complex)
+    zcount = 32
+    ring_t = [t_nom] * nmax
+    ring_f = [0.0] * nmax
+
+    # per on-time traces, indexed by on-time count q = j + 8
+    y_on = np.zeros(nmax, dtype=complex)
+    hard = np.zeros(nmax, dtype=complex)
+    front_time = np.zeros(nmax)
+    front_theta = np.zeros(nmax)
+    front_beat = np.zeros(nmax, dtype=np.int64)
+    front_freq = np.zeros(nmax)
+    front_offset = np.zeros(nmax)
+    state_trace = np.zeros(nmax, dtype=np.int8)
+    err_c = np.zeros(nmax)
+    err_t = np.full(nmax, np.nan)
+
+    # front state
+    tau = 0.0
+    period = t_nom
+    ontime = True
+    front_sym = 0
+    theta = 0.0
+    f_off = 0.0
+    f_loop = 0.0
+    freq = 0.0
+    posts = {}
+    x0 = x1 = x2 = x3 = 0j
+
+    # back state
+    gs = [0.0, 0.0]
+    gain = 1.0
+    power_acc = 0.0
+    count = 0
+    timing_int = 0.0
+    timing_track = False
+    carrier_int = 0.0
+    carrier_mode = FREQUENCY
+    back_events = {}
+    prev_on = None
+    mid_label = None
+    mid_value = 0j
+    a_ref2 = A_REF * A_REF
+
+    # frame sync state
+    fs_state = SEARCH
+    expected = None
+    misses = 0
+    first_lock_frame = False
+    in_lock_found = False
+    amplitude = None
+    sigma2 = None
+    rot_until = None
+    rot = 1 + 0j
+    release_start = release_end = None
+    slip_pending = False
+    pending = None
+
+    order = cfg.mod_order
+    uw = cfg.uw_symbols()
+    search_threshold = cfg.search_th * 1.5 * cfg.uw_len / 256
+
+    def gains_now():
+        mult_t = 1 if timing_track else 2 ** cfg.t_boost
+        mult_c = 1 if carrier_mode == PHASE_TRACK else 2 ** cfg.c_boost
+        return (cfg.kp_t * mult_t, cfg.ki_t * mult_t * mult_t,
+                cfg.kp_c * mult_c, cfg.ki_c * mult_c * mult_c)
+
+    kp_t, ki_t, kp_c, ki_c = gains_now()
+    k_fll = cfg.fll_gain
+    scale_pow = 2 ** k
+
+    for n in range(len(xd)):
+        beat = (n + 1) * scale_pow - 1
+        cycle = beat_cycles[beat]
+
+        # commits written to the channel
+        if commits and cycle >= commits[0][0] and pending is None:
+            commit_cycle, new_cfg = commits.pop(0)
+            if fs_state == SEARCH:
+                result.stop_beat = beat
+                result.stop_commit = (commit_cycle, new_cfg)
+                break
+            pending = (commit_cycle, new_cfg)
+
+        x3, x2, x1, x0 = x2, x1, x0, xd[n]
+        visit = []
+
+        # timing and carrier front
+        while tau < 1.0:
+            mu = tau
+            c0 = -mu * (mu - 1) * (mu - 2) / 6
+            c1 = (mu + 1) * (mu - 1) * (mu - 2) / 2
+            c2 = -(mu + 1) * mu * (mu - 2) / 2
+            c3 = (mu + 1) * mu * (mu - 1) / 6
+            y = c0 * x3 + c1 * x2 + c2 * x1 + c3 * x0
+            if ontime:
+                if front_sym >= LOOP_DELAY:
+                    period = ring_t[front_sym - LOOP_DELAY]
+                    f_loop = ring_f[front_sym - LOOP_DELAY]
+                post = posts.pop(front_sym, None)
+                if post is not None:
+                    theta += post[0]
+                    f_off = 0.0 if post[2] else f_off + post[1]
+                freq = f_off + f_loop
+                if front_sym < nmax:
+                    front_time[front_sym] = n - 2 + mu
+                    front_theta[front_sym] = theta
+                    front_beat[front_sym] = beat
+                    front_freq[front_sym] = freq
+                    front_offset[front_sym] = f_off
+                visit.append((True, front_sym, zcount))
+                ontime = False
+            else:
+                visit.append((False, front_sym, zcount))
+                front_sym += 1
+                ontime = True
+            zbuf[zcount] = y * cmath.exp(-2j * math.pi * (theta - math.floor(theta)))
+            zcount += 1
+            theta += freq / 2
+            tau += period
+        tau -= 1.0
+
+        if not visit:
+            continue
+
+        # matched filter, one output per visit
+        target = None
+        for entry in visit:
+            if entry[0]:
+                target = entry
+        if target is None:
+            if len(visit) != 1:
+                continue
+            target = visit[0]
+        is_on, label, index = target
+        mf = complex(np.dot(taps, zbuf[index - 32:index + 1]))
+        yg = mf * gain
+        j = label - MF_DELAY
+
+        if not is_on:
+            mid_label = j
+            mid_value = yg
+            continue
+
+        # symbol gain in blocks of on-time outputs
+        q = count
+        count += 1
+        power_acc += yg.real * yg.real + yg.imag * yg.imag
+        if count % GAIN_BLOCK == 0:
+            block = q // GAIN_BLOCK
+            mean_power = max(power_acc / GAIN_BLOCK, 1e-12)
+            gs.append(quantize_log(gs[block + 1] + (math.log2(a_ref2) - math.log2(mean_power)) / 4))
+            power_acc = 0.0
+            gain = 2.0 ** gs[block + 1]
+        if q >= nmax:
+            break
+
+        # mode changes posted for this symbol
+        for action in back_events.pop(j, ()):
+            if action == "phase_acq":
+                carrier_mode = PHASE_ACQ
+            elif action == "track":
+                carrier_mode = PHASE_TRACK
+                timing_track = True
+            elif action == "restart":
+                carrier_mode = FREQUENCY
+                carrier_int = 0.0
+                timing_track = False
+            elif action == "config":
+                cfg = pending_cfg
+                order = cfg.mod_order
+                uw = cfg.uw_symbols()
+                search_threshold = cfg.search_th * 1.5 * cfg.uw_len / 256
+                k_fll = cfg.fll_gain
+            kp_t, ki_t, kp_c, ki_c = gains_now()
+
+        # timing back
+        if prev_on is not None and mid_label == j - 1:
+            e_t = gardner_error(mid_value, prev_on, yg)
+            v = kp_t * e_t + timing_int
+            timing_int += ki_t * e_t
+            err_t[q] = e_t
+        else:
+            v = timing_int
+        if j >= 0:
+            ring_t[j] = t_nom * (1 + v)
+
+        # carrier back
+        if carrier_mode == FREQUENCY:
+            e_c = fll_error(yg, prev_on, order) if prev_on is not None else 0.0
+            f_value = carrier_int
+            carrier_int += k_fll * e_c
+        else:
+            e_c = carrier_error(yg, order)
+            f_value = carrier_int + kp_c * e_c
+            carrier_int += ki_c * e_c
+        if j >= 0:
+            ring_f[j] = f_value
+        err_c[q] = e_c
+        prev_on = yg
+
+        y_on[q] = yg
+        hard[q] = (1 if yg.real >= 0 else -1) + 1j * (1 if yg.imag >= 0 else -1)
+        state_trace[q] = fs_state
+
+        # frame sync
+        nuw = cfg.uw_len
+        if fs_state == SEARCH:
+            if q + 1 >= nuw:
+                quarters = (hard[q - nuw + 1:q + 1] * uw).reshape(4, nuw // 4).sum(axis=1)
+                metric = sum(magnitude_approx(complex(p)) for p in quarters)
+                if metric >= search_threshold:
+                    fs_state = VERIFY
+                    expected = j + cfg.frame_len
+                    result.events.append(("hit", j, beat))
+        elif j == expected:
+            window = y_on[q - nuw + 1:q + 1]
+            pm = (window * uw).reshape(4, nuw // 4).sum(axis=1)
+            total = pm.sum()
+            energy = float(np.sum(window.real ** 2 + window.imag ** 2))
+            found = abs(total) ** 2 >= cfg.verify_th * energy * nuw / 256
+            post_symbol = j + POST_DELAY
+            release = False
+
+            if found:
+                amplitude = abs(total) / nuw
+                sigma2 = max(energy / nuw - amplitude ** 2, amplitude ** 2 / 1024)
+
+            if fs_state == VERIFY:
+                if found:
+                    df = cmath.phase(np.sum(pm[1:] * np.conj(pm[:-1]))) / (2 * math.pi * nuw / 4)
+                    ph = cmath.phase(total) / (2 * math.pi) + df * (nuw - 1) / 2
+                    posts[post_symbol] = (ph + df * POST_DELAY, df, False)
+                    back_events.setdefault(post_symbol, []).append("phase_acq")
+                    fs_state = LOCK
+                    misses = 0
+                    in_lock_found = False
+                    if result.lock_symbol is None:
+                        result.lock_symbol = j
+                        result.lock_beat = beat
+                    result.events.append(("lock", j, beat, df, ph))
+                else:
+                    fs_state = SEARCH
+                    result.events.append(("verify_miss", j, beat))
+            else:
+                if found:
+                    misses = 0
+                    ph = cmath.phase(total) / (2 * math.pi)
+                    slip = round(ph * order)
+                    step = ph if order == 8 else slip / order
+                    if step != 0:
+                        posts[post_symbol] = (step, 0.0, False)
+                        rot_until = post_symbol - 1
+                        rot = cmath.exp(-2j * math.pi * step)
+                    if slip % order:
+                        slip_pending = True
+                        result.events.append(("slip", j, beat, slip))
+                    if not in_lock_found:
+                        back_events.setdefault(post_symbol, []).append("track")
+                        in_lock_found = True
+                    release = True
+                else:
+                    misses += 1
+                    result.events.append(("miss", j, beat))
+                    if misses >= cfg.miss_limit:
+                        fs_state = SEARCH
+                        posts[post_symbol] = (0.0, 0.0, True)
+                        back_events.setdefault(post_symbol, []).append("restart")
+                        result.events.append(("unlock", j, beat))
+                    else:
+                        release = True
+
+            # pending commit takes effect after this unique word
+            if pending is not None and cycle >= pending[0]:
+                pending_cfg = pending[1]
+                back_events.setdefault(j + 1, []).insert(0, "config")
+                if pending_cfg.sps != cfg.sps:
+                    t_nom = decimation_ratio_check(cfg.sps, pending_cfg.sps) / 2
+                taps = pending_cfg.taps
+                result.commits_applied.append((pending[0], j, beat))
+                pending = None
+                next_len = pending_cfg.frame_len
+                next_uw = pending_cfg.uw_len
+            else:
+                next_len = cfg.frame_len
+                next_uw = cfg.uw_len
+
+            if fs_state == LOCK:
+                expected = j + next_len
+                if release:
+                    release_start = j + 1
+                    release_end = j + next_len - next_uw
+            else:
+                expected = None
+                release_start = release_end = None
+
+        # demapper
+        if release_start is not None and release_start <= j <= release_end:
+            ys = yg * rot if rot_until is not None and j <= rot_until else yg
+            llr = demap(ys, amplitude, sigma2, order, cfg.llr_shift)
+            sof = j == release_start
+            slip_flag = sof and slip_pending
+            if slip_flag:
+                slip_pending = False
+            result.outputs.append((int(cycle), j, llr[0], llr[1], llr[2], cfg.mod_code, int(sof),
+                                   int(slip_flag), beat, ys))
+
+    used = min(count, nmax)
+    result.trace.update({
+        "y": y_on[:used],
+        "front_time": front_time[:used],
+        "front_theta": front_theta[:used],
+        "front_beat": front_beat[:used],
+        "front_freq": front_freq[:used],
+        "front_offset": front_offset[:used],
+        "state": state_trace[:used],
+        "err_c": err_c[:used],
+        "err_t": err_t[:used],
+    })
+    return result
+
+
+def decimation_ratio_check(old_sps, new_sps):
+    if decimation_stages(old_sps) != decimation_stages(new_sps):
+        raise NotImplementedError("a commit in lock that changes the decimation is not modelled")
+    return new_sps / 2 ** decimation_stages(new_sps)
