@@ -221,7 +221,9 @@ Ingress and AGC
 
 The ingress scales each accepted sample to 12 bits with the channel's gain,
 ``x_out = sat(round(x_in * 2^G / 16))``, so ``G = 0`` keeps the top 12 of the 16
-input bits. ``G`` is in log2 units, with a resolution
+input bits. The gain is applied as a shift by ``floor(G)`` and a 16-bit mantissa
+``round(2^(15 + f))`` for the fraction ``f`` of ``G``, and the result is rounded
+half up. ``G`` is in log2 units, with a resolution
 of 1/64 and a range of -8 to +16, and starts at 0 when the session starts. The
 channel's accepted samples are grouped in blocks of 256. Over block ``b`` the
 ingress measures the mean power ``P_b`` of its 12-bit output and its log2
@@ -229,7 +231,9 @@ ingress measures the mean power ``P_b`` of its 12-bit output and its log2
 
    G(b+2) = clamp( G(b+1) + (T - L_b) / 2 * 2^-AGC_SHIFT , -8, +16 )
 
-where ``T = log2(2048^2) - AGC_TARGET / 16`` is the target power. With the
+where ``T = log2(2048^2) - AGC_TARGET / 16`` is the target power. The step is
+rounded half up to the 1/64 resolution, and the log2 of a zero power is taken
+as 0. With the
 default ``AGC_TARGET = 0x70`` the output sits 21 dB below full scale. The AGC
 holds the total power of the channel's input band, noise included.
 
@@ -285,7 +289,9 @@ h[i]``), are listed from ``h[0]`` to the centre tap:
      - 19
      - 447, 0, -785, 0, 1527, 0, -3117, 0, 10306, 16012
 
-Each filter output is rounded to 12 bits with saturation.
+Each filter output is rounded half up to 12 bits and then saturated. In the
+small build, ``SPS`` of exactly 16.0 uses stages B and C and the anti-alias
+filter.
 
 Timing front
 ------------

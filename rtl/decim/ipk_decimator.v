@@ -1,0 +1,253 @@
+// Halfband decimator and anti-alias filter
+
+module ipk_decimator #(
+    parameter integer NUM_CH = 64,
+    parameter integer NUM_HB = 3
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire [NUM_CH-1:0] epoch_vec,
+    input  wire              cfg_valid,
+    input  wire [       5:0] cfg_ch,
+    input  wire [       4:0] cfg_word,
+    input  wire [      31:0] cfg_data,
+    input  wire              restart_valid,
+    input  wire [       5:0] restart_ch,
+    input  wire              s_smp_valid,
+    input  wire [       5:0] s_smp_ch,
+    input  wire              s_smp_epoch,
+    input  wire [      11:0] s_smp_i,
+    input  wire [      11:0] s_smp_q,
+    output wire              m_smp_valid,
+    output wire [       5:0] m_smp_ch,
+    output wire              m_smp_epoch,
+    output wire [      11:0] m_smp_i,
+    output wire [      11:0] m_smp_q
+);
+
+  // Each unit uses only some of the shared constants, and the odd taps off
+  // the centre are zero in every filter, so their constants stay unused
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ipk_params.vh"
+  `include "ipk_decim_coefs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
+  localparam integer K_W = 2;
+  localparam integer TAG_W = K_W + 1;
+  localparam integer NUM_STAGES = NUM_HB + 1;
+  localparam integer SPS_W = 32;
+  localparam integer SPS_FRAC = 26;
+  localparam integer WIDE_W = SPS_W + 4;
+  localparam [WIDE_W-1:0] AA_LIMIT = 14;
+
+  // Filter types in chain order, C being the last
+  localparam integer TYPE_A = 0;
+  localparam integer TYPE_B = 1;
+
+  // Count the halfband stages for a Q6.26 samples-per-symbol word; the small
+  // build has no stage A, so 16.0 there takes two stages and the anti-alias filter
+  function [K_W-1:0] sps_stages;
+    input [SPS_W-1:0] sps;
+    reg [K_W-1:0] stages;
+    begin
+      if ((NUM_HB >= 3) && (sps >= (32'd16 << SPS_FRAC))) begin
+        stages = 2'd3;
+      end else if ((NUM_HB >= 2) && (sps >= (32'd8 << SPS_FRAC))) begin
+        stages = 2'd2;
+      end else if (sps >= (32'd4 << SPS_FRAC)) begin
+        stages = 2'd1;
+      end else begin
+        stages = 2'd0;
+      end
+      sps_stages = stages;
+    end
+  endfunction
+
+  // Test r = SPS / 2^k >= 2.8 exactly as 5 SPS >= 14 * 2^k
+  function sps_anti_alias;
+    input [SPS_W-1:0] sps;
+    input [K_W-1:0] stages;
+    reg [WIDE_W-1:0] sps_times5;
+    begin
+      sps_times5 = {4'd0, sps} + {2'd0, sps, 2'd0};
+      sps_anti_alias = (sps_times5 >= ((AA_LIMIT << SPS_FRAC) << stages));
+    end
+  endfunction
+
+  localparam [K_W-1:0] RST_K = sps_stages(RST_SPS);
+  localparam RST_AA = sps_anti_alias(RST_SPS, RST_K);
+
+  // Configuration store
+  reg                   sps_valid_reg;
+  reg  [     IDX_W-1:0] sps_index_reg;
+  reg  [     SPS_W-1:0] sps_word_reg;
+  reg  [       K_W-1:0] cfg_k_reg       [  0:NUM_CH-1];
+  reg                   cfg_aa_reg      [  0:NUM_CH-1];
+  wire [       K_W-1:0] sps_k;
+  wire                  sps_aa;
+  wire [     IDX_W-1:0] entry_index;
+
+  // Entry stage
+  reg                   entry_valid_reg;
+  reg  [      CH_W-1:0] entry_ch_reg;
+  reg                   entry_epoch_reg;
+  reg  [     TAG_W-1:0] entry_tag_reg;
+  reg  [    SAMP_W-1:0] entry_i_reg;
+  reg  [    SAMP_W-1:0] entry_q_reg;
+
+  // Stage chain, element 0 being the entry
+  wire [  NUM_STAGES:0] chain_valid;
+  wire [      CH_W-1:0] chain_ch        [0:NUM_STAGES];
+  wire [  NUM_STAGES:0] chain_epoch;
+  wire [     TAG_W-1:0] chain_tag       [0:NUM_STAGES];
+  wire [    SAMP_W-1:0] chain_i         [0:NUM_STAGES];
+  wire [    SAMP_W-1:0] chain_q         [0:NUM_STAGES];
+  wire [NUM_STAGES-1:0] chain_use;
+  wire [     TAG_W-1:0] unused_tag;
+
+  // Capture SPS words of the channels in range
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sps_valid_reg <= 1'b0;
+      sps_index_reg <= {IDX_W{1'b0}};
+      sps_word_reg  <= {SPS_W{1'b0}};
+    end else begin
+      sps_valid_reg <= cfg_valid && (cfg_word == CFGW_SPS) && ({1'b0, cfg_ch} < CH_LIMIT);
+      sps_index_reg <= cfg_ch[IDX_W-1:0];
+      sps_word_reg  <= cfg_data;
+    end
+  end
+
+  assign sps_k  = sps_stages(sps_word_reg);
+  assign sps_aa = sps_anti_alias(sps_word_reg, sps_k);
+
+  integer ch;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+        cfg_k_reg[ch]  <= RST_K;
+        cfg_aa_reg[ch] <= RST_AA;
+      end
+    end else if (sps_valid_reg) begin
+      cfg_k_reg[sps_index_reg]  <= sps_k;
+      cfg_aa_reg[sps_index_reg] <= sps_aa;
+    end
+  end
+
+  // Tag each slot with its channel's stage count and anti-alias enable
+  assign entry_index = s_smp_ch[IDX_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid_reg <= 1'b0;
+      entry_ch_reg    <= {CH_W{1'b0}};
+      entry_epoch_reg <= 1'b0;
+    end else begin
+      entry_valid_reg <= s_smp_valid;
+      entry_ch_reg    <= s_smp_ch;
+      entry_epoch_reg <= s_smp_epoch;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_tag_reg <= {cfg_aa_reg[entry_index], cfg_k_reg[entry_index]};
+    entry_i_reg   <= s_smp_i;
+    entry_q_reg   <= s_smp_q;
+  end
+
+  assign chain_valid[0] = entry_valid_reg;
+  assign chain_ch[0]    = entry_ch_reg;
+  assign chain_epoch[0] = entry_epoch_reg;
+  assign chain_tag[0]   = entry_tag_reg;
+  assign chain_i[0]     = entry_i_reg;
+  assign chain_q[0]     = entry_q_reg;
+
+  // Halfbands A, B and C, of which the small build drops A; a channel with k
+  // stages uses the last k
+  genvar stage;
+  generate
+    for (stage = 0; stage < NUM_HB; stage = stage + 1) begin : g_halfband
+      localparam integer FILTER = stage + 3 - NUM_HB;
+      localparam integer TAPS = (FILTER == TYPE_A) ? HB_A_TAPS
+          : (FILTER == TYPE_B) ? HB_B_TAPS : HB_C_TAPS;
+      localparam [5*16-1:0] PAIR_COEFS = (FILTER == TYPE_A)
+          ? {16'd0, 16'd0, 16'd0, HB_A_H2, HB_A_H0}
+          : (FILTER == TYPE_B) ? {16'd0, 16'd0, HB_B_H4, HB_B_H2, HB_B_H0}
+          : {HB_C_H8, HB_C_H6, HB_C_H4, HB_C_H2, HB_C_H0};
+      localparam [15:0] CENTRE_COEF = (FILTER == TYPE_A) ? HB_A_H3
+          : (FILTER == TYPE_B) ? HB_B_H5 : HB_C_H9;
+      localparam integer MIN_STAGES = NUM_HB - stage;
+      localparam [K_W-1:0] MIN_K = MIN_STAGES[K_W-1:0];
+
+      assign chain_use[stage] = (chain_tag[stage][K_W-1:0] >= MIN_K);
+
+      ipk_decim_stage #(
+          .NUM_CH     (NUM_CH),
+          .TAPS       (TAPS),
+          .DECIMATE   (1),
+          .TAG_W      (TAG_W),
+          .PAIR_COEFS (PAIR_COEFS),
+          .CENTRE_COEF(CENTRE_COEF)
+      ) u_stage (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .epoch_vec    (epoch_vec),
+          .restart_valid(restart_valid),
+          .restart_ch   (restart_ch),
+          .s_valid      (chain_valid[stage]),
+          .s_ch         (chain_ch[stage]),
+          .s_epoch      (chain_epoch[stage]),
+          .s_use        (chain_use[stage]),
+          .s_tag        (chain_tag[stage]),
+          .s_i          (chain_i[stage]),
+          .s_q          (chain_q[stage]),
+          .m_valid      (chain_valid[stage+1]),
+          .m_ch         (chain_ch[stage+1]),
+          .m_epoch      (chain_epoch[stage+1]),
+          .m_tag        (chain_tag[stage+1]),
+          .m_i          (chain_i[stage+1]),
+          .m_q          (chain_q[stage+1])
+      );
+    end
+  endgenerate
+
+  // Anti-alias filter at the decimated rate
+  assign chain_use[NUM_HB] = chain_tag[NUM_HB][K_W];
+
+  ipk_decim_stage #(
+      .NUM_CH     (NUM_CH),
+      .TAPS       (AA_TAPS),
+      .DECIMATE   (0),
+      .TAG_W      (TAG_W),
+      .PAIR_COEFS ({AA_H8, AA_H6, AA_H4, AA_H2, AA_H0}),
+      .CENTRE_COEF(AA_H9)
+  ) u_anti_alias (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .epoch_vec    (epoch_vec),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch),
+      .s_valid      (chain_valid[NUM_HB]),
+      .s_ch         (chain_ch[NUM_HB]),
+      .s_epoch      (chain_epoch[NUM_HB]),
+      .s_use        (chain_use[NUM_HB]),
+      .s_tag        (chain_tag[NUM_HB]),
+      .s_i          (chain_i[NUM_HB]),
+      .s_q          (chain_q[NUM_HB]),
+      .m_valid      (chain_valid[NUM_STAGES]),
+      .m_ch         (chain_ch[NUM_STAGES]),
+      .m_epoch      (chain_epoch[NUM_STAGES]),
+      .m_tag        (unused_tag),
+      .m_i          (chain_i[NUM_STAGES]),
+      .m_q          (chain_q[NUM_STAGES])
+  );
+
+  assign m_smp_valid = chain_valid[NUM_STAGES];
+  assign m_smp_ch    = chain_ch[NUM_STAGES];
+  assign m_smp_epoch = chain_epoch[NUM_STAGES];
+  assign m_smp_i     = chain_i[NUM_STAGES];
+  assign m_smp_q     = chain_q[NUM_STAGES];
+
+endmodule

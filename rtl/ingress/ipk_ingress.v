@@ -1,0 +1,463 @@
+// Input intake and per-channel gain
+
+module ipk_ingress #(
+    parameter integer NUM_CH = 64
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              s_axis_tvalid,
+    input  wire [      31:0] s_axis_tdata,
+    input  wire [       5:0] s_axis_tuser,
+    input  wire [NUM_CH-1:0] enable_vec,
+    input  wire [NUM_CH-1:0] apply_vec,
+    input  wire [NUM_CH-1:0] epoch_vec,
+    input  wire              cfg_valid,
+    input  wire [       5:0] cfg_ch,
+    input  wire [       4:0] cfg_word,
+    input  wire [      31:0] cfg_data,
+    input  wire              restart_valid,
+    input  wire [       5:0] restart_ch,
+    output wire              in_accept,
+    output wire              in_discard,
+    output wire              m_smp_valid,
+    output wire [       5:0] m_smp_ch,
+    output wire              m_smp_epoch,
+    output wire [      11:0] m_smp_i,
+    output wire [      11:0] m_smp_q
+);
+
+  // Each unit uses only some of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ipk_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
+  localparam integer GAIN_W = 12;
+  localparam integer SHIFT_W = GAIN_W - 6;
+  localparam integer DELTA_W = 12;
+  localparam integer COUNT_W = 8;
+  localparam integer MANT_W = 16;
+  localparam integer PROD_W = IN_W + MANT_W + 1;
+  localparam integer RSHIFT_W = 5;
+  localparam integer GAIN_CTX_W = 1 + COUNT_W + GAIN_W;
+  localparam signed [GAIN_W:0] GAIN_MIN = -13'sd512;
+  localparam signed [GAIN_W:0] GAIN_MAX = 13'sd1024;
+  localparam [COUNT_W-1:0] COUNT_LAST = {COUNT_W{1'b1}};
+
+  // The product holds 15 mantissa and 4 input format bits below the output LSB
+  localparam signed [SHIFT_W:0] RSHIFT_ZERO = 19;
+
+  localparam signed [PROD_W:0] SAMP_MAX = (1 << (SAMP_W - 1)) - 1;
+  localparam signed [PROD_W:0] SAMP_MIN = -(1 << (SAMP_W - 1));
+
+  // Intake stage
+  reg                          accept_reg;
+  reg                          discard_reg;
+  reg                          intake_valid_reg;
+  reg         [      CH_W-1:0] intake_ch_reg;
+  reg                          intake_epoch_reg;
+  reg         [      IN_W-1:0] intake_i_reg;
+  reg         [      IN_W-1:0] intake_q_reg;
+  wire                         beat_in_range;
+  wire                         unused_fresh;
+  wire        [     IDX_W-1:0] beat_index;
+  wire                         beat_accept;
+
+  // Gain stage
+  reg                          gain_valid_reg;
+  reg         [      CH_W-1:0] gain_ch_reg;
+  reg                          gain_epoch_reg;
+  reg         [      IN_W-1:0] gain_i_reg;
+  reg         [      IN_W-1:0] gain_q_reg;
+  wire        [GAIN_CTX_W-1:0] gain_ctx_rd;
+  wire        [GAIN_CTX_W-1:0] gain_ctx_wr;
+  wire                         gain_parity;
+  wire        [   COUNT_W-1:0] gain_count;
+  wire signed [    GAIN_W-1:0] gain_stored;
+  wire                         gain_first;
+  wire                         gain_last;
+  wire                         gain_live;
+  wire        [     IDX_W-1:0] gain_index;
+  wire                         box_even_full;
+  wire                         box_odd_full;
+  wire        [   DELTA_W-1:0] box_even_data;
+  wire        [   DELTA_W-1:0] box_odd_data;
+  wire                         box_full;
+  wire signed [   DELTA_W-1:0] box_delta;
+  wire                         box_take;
+  wire signed [      GAIN_W:0] gain_sum;
+  wire signed [    GAIN_W-1:0] gain_clamped;
+  wire signed [    GAIN_W-1:0] gain_next;
+  wire                         parity_next;
+  wire        [   COUNT_W-1:0] count_next;
+
+  // Exponent stage
+  reg                          scale_valid_reg;
+  reg         [      CH_W-1:0] scale_ch_reg;
+  reg                          scale_epoch_reg;
+  reg         [    GAIN_W-1:0] scale_gain_reg;
+  reg         [      IN_W-1:0] scale_i_reg;
+  reg         [      IN_W-1:0] scale_q_reg;
+  reg                          scale_first_reg;
+  reg                          scale_last_reg;
+  reg                          scale_parity_reg;
+
+  // Multiply stage
+  wire        [   SHIFT_W-1:0] exp_shift;
+  wire        [    MANT_W-1:0] exp_mant;
+  reg                          mant_valid_reg;
+  reg         [      CH_W-1:0] mant_ch_reg;
+  reg                          mant_epoch_reg;
+  reg signed  [      IN_W-1:0] mant_i_reg;
+  reg signed  [      IN_W-1:0] mant_q_reg;
+  reg                          mant_first_reg;
+  reg                          mant_last_reg;
+  reg                          mant_parity_reg;
+  wire signed [    PROD_W-1:0] prod_i_next;
+  wire signed [    PROD_W-1:0] prod_q_next;
+
+  // The gain range -8 to +16 keeps the right shift within 3 to 27
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [     SHIFT_W:0] rshift_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Rounding stage
+  reg                          prod_valid_reg;
+  reg         [      CH_W-1:0] prod_ch_reg;
+  reg                          prod_epoch_reg;
+  reg signed  [    PROD_W-1:0] prod_i_reg;
+  reg signed  [    PROD_W-1:0] prod_q_reg;
+  reg         [  RSHIFT_W-1:0] prod_rshift_reg;
+  reg                          prod_first_reg;
+  reg                          prod_last_reg;
+  reg                          prod_parity_reg;
+  wire signed [      PROD_W:0] round_half;
+
+  // Saturation stage
+  reg                          round_valid_reg;
+  reg         [      CH_W-1:0] round_ch_reg;
+  reg                          round_epoch_reg;
+  reg signed  [      PROD_W:0] round_i_reg;
+  reg signed  [      PROD_W:0] round_q_reg;
+  reg         [  RSHIFT_W-1:0] round_rshift_reg;
+  reg                          round_first_reg;
+  reg                          round_last_reg;
+  reg                          round_parity_reg;
+  wire signed [      PROD_W:0] shifted_i;
+  wire signed [      PROD_W:0] shifted_q;
+  wire        [    SAMP_W-1:0] sat_i_next;
+  wire        [    SAMP_W-1:0] sat_q_next;
+
+  // Output stage
+  reg                          out_valid_reg;
+  reg         [      CH_W-1:0] out_ch_reg;
+  reg                          out_epoch_reg;
+  reg         [    SAMP_W-1:0] out_i_reg;
+  reg         [    SAMP_W-1:0] out_q_reg;
+  reg                          out_first_reg;
+  reg                          out_last_reg;
+  reg                          out_parity_reg;
+
+  // Meter posts
+  wire                         post_valid;
+  wire        [      CH_W-1:0] post_ch;
+  wire                         post_parity;
+  wire        [   DELTA_W-1:0] post_delta;
+
+  // Classify the beat
+  assign beat_in_range = ({1'b0, s_axis_tuser} < CH_LIMIT);
+  assign beat_index = s_axis_tuser[IDX_W-1:0];
+  assign beat_accept = s_axis_tvalid && beat_in_range && enable_vec[beat_index]
+      && !apply_vec[beat_index];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accept_reg       <= 1'b0;
+      discard_reg      <= 1'b0;
+      intake_valid_reg <= 1'b0;
+      intake_ch_reg    <= {CH_W{1'b0}};
+      intake_epoch_reg <= 1'b0;
+    end else begin
+      accept_reg       <= beat_accept;
+      discard_reg      <= s_axis_tvalid && !beat_accept;
+      intake_valid_reg <= beat_accept;
+      intake_ch_reg    <= s_axis_tuser;
+      intake_epoch_reg <= epoch_vec[beat_index];
+    end
+  end
+
+  always @(posedge clk) begin
+    intake_i_reg <= s_axis_tdata[IN_W-1:0];
+    intake_q_reg <= s_axis_tdata[2*IN_W-1:IN_W];
+  end
+
+  // Gain and block position per channel
+  ipk_ctx_pipe #(
+      .WIDTH (GAIN_CTX_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
+  ) u_gain_ctx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_valid     (intake_valid_reg),
+      .rd_ch        (intake_ch_reg),
+      .rd_data      (gain_ctx_rd),
+      .rd_fresh     (unused_fresh),
+      .wr_valid     (gain_live),
+      .wr_ch        (gain_ch_reg),
+      .wr_data      (gain_ctx_wr),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch)
+  );
+
+  // Gain updates for blocks of even and odd parity
+  ipk_mailbox #(
+      .WIDTH (DELTA_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
+  ) u_box_even (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .post_valid   (post_valid && !post_parity),
+      .post_ch      (post_ch),
+      .post_data    (post_delta),
+      .look_valid   (intake_valid_reg),
+      .look_ch      (intake_ch_reg),
+      .look_full    (box_even_full),
+      .look_data    (box_even_data),
+      .take_valid   (box_take && !gain_parity),
+      .take_ch      (gain_ch_reg),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch)
+  );
+
+  ipk_mailbox #(
+      .WIDTH (DELTA_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
+  ) u_box_odd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .post_valid   (post_valid && post_parity),
+      .post_ch      (post_ch),
+      .post_data    (post_delta),
+      .look_valid   (intake_valid_reg),
+      .look_ch      (intake_ch_reg),
+      .look_full    (box_odd_full),
+      .look_data    (box_odd_data),
+      .take_valid   (box_take && gain_parity),
+      .take_ch      (gain_ch_reg),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gain_valid_reg <= 1'b0;
+      gain_ch_reg    <= {CH_W{1'b0}};
+      gain_epoch_reg <= 1'b0;
+    end else begin
+      gain_valid_reg <= intake_valid_reg;
+      gain_ch_reg    <= intake_ch_reg;
+      gain_epoch_reg <= intake_epoch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    gain_i_reg <= intake_i_reg;
+    gain_q_reg <= intake_q_reg;
+  end
+
+  // Drop slots of an old epoch before they write
+  assign gain_index = gain_ch_reg[IDX_W-1:0];
+  assign gain_live = gain_valid_reg && (gain_epoch_reg == epoch_vec[gain_index])
+      && !(restart_valid && (restart_ch == gain_ch_reg));
+
+  assign gain_parity = gain_ctx_rd[GAIN_CTX_W-1];
+  assign gain_count = gain_ctx_rd[GAIN_W+:COUNT_W];
+  assign gain_stored = gain_ctx_rd[GAIN_W-1:0];
+  assign gain_first = (gain_count == {COUNT_W{1'b0}});
+  assign gain_last = (gain_count == COUNT_LAST);
+
+  // Apply the update measured two blocks back at the first sample of a block
+  assign box_full = gain_parity ? box_odd_full : box_even_full;
+  assign box_delta = gain_parity ? box_odd_data : box_even_data;
+  assign box_take = gain_live && gain_first && box_full;
+  assign gain_sum = {gain_stored[GAIN_W-1], gain_stored} + {box_delta[DELTA_W-1], box_delta};
+  assign gain_clamped = (gain_sum < GAIN_MIN) ? GAIN_MIN[GAIN_W-1:0]
+      : (gain_sum > GAIN_MAX) ? GAIN_MAX[GAIN_W-1:0] : gain_sum[GAIN_W-1:0];
+  assign gain_next = box_take ? gain_clamped : gain_stored;
+
+  // Advance the block position
+  assign count_next = gain_count + 1'b1;
+  assign parity_next = gain_parity ^ gain_last;
+  assign gain_ctx_wr = {parity_next, count_next, gain_next};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scale_valid_reg <= 1'b0;
+      scale_ch_reg    <= {CH_W{1'b0}};
+      scale_epoch_reg <= 1'b0;
+    end else begin
+      scale_valid_reg <= gain_live;
+      scale_ch_reg    <= gain_ch_reg;
+      scale_epoch_reg <= gain_epoch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    scale_gain_reg   <= gain_next;
+    scale_i_reg      <= gain_i_reg;
+    scale_q_reg      <= gain_q_reg;
+    scale_first_reg  <= gain_first;
+    scale_last_reg   <= gain_last;
+    scale_parity_reg <= gain_parity;
+  end
+
+  // Convert the gain to shift and mantissa
+  ipk_exp2 #(
+      .GAIN_W (GAIN_W),
+      .SHIFT_W(SHIFT_W)
+  ) u_exp2 (
+      .clk      (clk),
+      .in_gain  (scale_gain_reg),
+      .out_shift(exp_shift),
+      .out_mant (exp_mant)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mant_valid_reg <= 1'b0;
+      mant_ch_reg    <= {CH_W{1'b0}};
+      mant_epoch_reg <= 1'b0;
+    end else begin
+      mant_valid_reg <= scale_valid_reg;
+      mant_ch_reg    <= scale_ch_reg;
+      mant_epoch_reg <= scale_epoch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    mant_i_reg      <= scale_i_reg;
+    mant_q_reg      <= scale_q_reg;
+    mant_first_reg  <= scale_first_reg;
+    mant_last_reg   <= scale_last_reg;
+    mant_parity_reg <= scale_parity_reg;
+  end
+
+  // Multiply by the mantissa
+  assign prod_i_next = mant_i_reg * $signed({1'b0, exp_mant});
+  assign prod_q_next = mant_q_reg * $signed({1'b0, exp_mant});
+  assign rshift_next = RSHIFT_ZERO - $signed(exp_shift);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prod_valid_reg <= 1'b0;
+      prod_ch_reg    <= {CH_W{1'b0}};
+      prod_epoch_reg <= 1'b0;
+    end else begin
+      prod_valid_reg <= mant_valid_reg;
+      prod_ch_reg    <= mant_ch_reg;
+      prod_epoch_reg <= mant_epoch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    prod_i_reg      <= prod_i_next;
+    prod_q_reg      <= prod_q_next;
+    prod_rshift_reg <= rshift_next[RSHIFT_W-1:0];
+    prod_first_reg  <= mant_first_reg;
+    prod_last_reg   <= mant_last_reg;
+    prod_parity_reg <= mant_parity_reg;
+  end
+
+  // Add half an output LSB
+  assign round_half = $signed({{PROD_W{1'b0}}, 1'b1} << (prod_rshift_reg - 1'b1));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      round_valid_reg <= 1'b0;
+      round_ch_reg    <= {CH_W{1'b0}};
+      round_epoch_reg <= 1'b0;
+    end else begin
+      round_valid_reg <= prod_valid_reg;
+      round_ch_reg    <= prod_ch_reg;
+      round_epoch_reg <= prod_epoch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    round_i_reg      <= {prod_i_reg[PROD_W-1], prod_i_reg} + round_half;
+    round_q_reg      <= {prod_q_reg[PROD_W-1], prod_q_reg} + round_half;
+    round_rshift_reg <= prod_rshift_reg;
+    round_first_reg  <= prod_first_reg;
+    round_last_reg   <= prod_last_reg;
+    round_parity_reg <= prod_parity_reg;
+  end
+
+  // Shift down and saturate to the sample width
+  assign shifted_i = round_i_reg >>> round_rshift_reg;
+  assign shifted_q = round_q_reg >>> round_rshift_reg;
+  assign sat_i_next = (shifted_i > SAMP_MAX) ? SAMP_MAX[SAMP_W-1:0]
+      : (shifted_i < SAMP_MIN) ? SAMP_MIN[SAMP_W-1:0] : shifted_i[SAMP_W-1:0];
+  assign sat_q_next = (shifted_q > SAMP_MAX) ? SAMP_MAX[SAMP_W-1:0]
+      : (shifted_q < SAMP_MIN) ? SAMP_MIN[SAMP_W-1:0] : shifted_q[SAMP_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+      out_ch_reg    <= {CH_W{1'b0}};
+      out_epoch_reg <= 1'b0;
+    end else begin
+      out_valid_reg <= round_valid_reg;
+      out_ch_reg    <= round_ch_reg;
+      out_epoch_reg <= round_epoch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_i_reg      <= sat_i_next;
+    out_q_reg      <= sat_q_next;
+    out_first_reg  <= round_first_reg;
+    out_last_reg   <= round_last_reg;
+    out_parity_reg <= round_parity_reg;
+  end
+
+  // Measure block power and post gain updates
+  ipk_agc_meter #(
+      .NUM_CH (NUM_CH),
+      .DELTA_W(DELTA_W)
+  ) u_meter (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .epoch_vec    (epoch_vec),
+      .cfg_valid    (cfg_valid),
+      .cfg_ch       (cfg_ch),
+      .cfg_word     (cfg_word),
+      .cfg_data     (cfg_data),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch),
+      .s_valid      (out_valid_reg),
+      .s_ch         (out_ch_reg),
+      .s_epoch      (out_epoch_reg),
+      .s_i          (out_i_reg),
+      .s_q          (out_q_reg),
+      .s_first      (out_first_reg),
+      .s_last       (out_last_reg),
+      .s_parity     (out_parity_reg),
+      .post_valid   (post_valid),
+      .post_ch      (post_ch),
+      .post_parity  (post_parity),
+      .post_delta   (post_delta)
+  );
+
+  assign in_accept   = accept_reg;
+  assign in_discard  = discard_reg;
+  assign m_smp_valid = out_valid_reg;
+  assign m_smp_ch    = out_ch_reg;
+  assign m_smp_epoch = out_epoch_reg;
+  assign m_smp_i     = out_i_reg;
+  assign m_smp_q     = out_q_reg;
+
+endmodule
