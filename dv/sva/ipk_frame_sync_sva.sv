@@ -1,0 +1,103 @@
+// Frame sync checker
+
+module ipk_frame_sync_sva #(
+    parameter int NUM_CH = 64
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                s_sy_valid,
+    input logic                s_sy_ontime,
+    input logic [         5:0] s_sy_ch,
+    input logic [        15:0] s_sy_symnum,
+    input logic                cstep_valid,
+    input logic [         5:0] cstep_ch,
+    input logic [        15:0] cstep_symnum,
+    input logic                cmode_valid,
+    input logic [         5:0] cmode_ch,
+    input logic [        15:0] cmode_symnum,
+    input logic                tgear_valid,
+    input logic [         5:0] tgear_ch,
+    input logic [2*NUM_CH-1:0] fs_state_vec,
+    input logic                m_fs_valid,
+    input logic [         5:0] m_fs_ch,
+    input logic [        11:0] m_fs_i,
+    input logic [        11:0] m_fs_q,
+    input logic                m_fs_sof,
+    input logic                m_fs_slip
+);
+
+  localparam int POST_LATENCY = 16;
+  localparam int STEP_MARGIN = 24;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Every post comes 16 cycles after the on-time slot of its unique word end
+  a_step_timing :
+  assert property (cstep_valid |-> $past(
+      s_sy_valid && s_sy_ontime, POST_LATENCY
+  ) && cstep_ch == $past(
+      s_sy_ch, POST_LATENCY
+  ) && cstep_symnum == 16'($past(
+      s_sy_symnum, POST_LATENCY
+  ) + STEP_MARGIN));
+
+  a_mode_timing :
+  assert property (cmode_valid |-> $past(
+      s_sy_valid && s_sy_ontime, POST_LATENCY
+  ) && cmode_ch == $past(
+      s_sy_ch, POST_LATENCY
+  ) && cmode_symnum == 16'($past(
+      s_sy_symnum, POST_LATENCY
+  ) + STEP_MARGIN));
+
+  a_gear_with_mode :
+  assert property (tgear_valid |-> cmode_valid && tgear_ch == cmode_ch);
+
+  // Released symbols follow their on-time slot by the same latency
+  a_release_timing :
+  assert property (m_fs_valid |-> $past(
+      s_sy_valid && s_sy_ontime, POST_LATENCY
+  ) && m_fs_ch == $past(
+      s_sy_ch, POST_LATENCY
+  ));
+
+  a_release_known :
+  assert property (m_fs_valid |-> !$isunknown({m_fs_i, m_fs_q, m_fs_sof}));
+  a_slip_on_sof :
+  assert property (m_fs_valid && m_fs_slip |-> m_fs_sof);
+
+  // No channel ever reports the unused state code
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_state
+    a_state_code :
+    assert property (fs_state_vec[2*ch+:2] != 2'd3);
+  end
+
+endmodule
+
+bind ipk_frame_sync ipk_frame_sync_sva #(
+    .NUM_CH(NUM_CH)
+) u_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_sy_valid  (s_sy_valid),
+    .s_sy_ontime (s_sy_ontime),
+    .s_sy_ch     (s_sy_ch),
+    .s_sy_symnum (s_sy_symnum),
+    .cstep_valid (cstep_valid),
+    .cstep_ch    (cstep_ch),
+    .cstep_symnum(cstep_symnum),
+    .cmode_valid (cmode_valid),
+    .cmode_ch    (cmode_ch),
+    .cmode_symnum(cmode_symnum),
+    .tgear_valid (tgear_valid),
+    .tgear_ch    (tgear_ch),
+    .fs_state_vec(fs_state_vec),
+    .m_fs_valid  (m_fs_valid),
+    .m_fs_ch     (m_fs_ch),
+    .m_fs_i      (m_fs_i),
+    .m_fs_q      (m_fs_q),
+    .m_fs_sof    (m_fs_sof),
+    .m_fs_slip   (m_fs_slip)
+);

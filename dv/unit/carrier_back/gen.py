@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+"""Carrier back unit vectors: interleaved symbol slots, mode posts and the loop model."""
+import sys
+import numpy as np
+
+OUT = sys.argv[1] if len(sys.argv) > 1 else "."
+RNG = np.random.default_rng(4242)
+A_REF = 512.0
+CM_FREQ, CM_ACQ, CM_TRACK = 0, 1, 2
+CLOOP = 0x1296_0993
+ACQ = 0x0022_0A80
+NUM_CYCLES = 16000
+START = 40
+
+
+def gain(field, boost=0):
+    return (field & 0xFF) * 2.0 ** (boost - ((field >> 8) & 0x1F) - 8)
+
+
+class Loop:
+    """Carrier back from the specification, in floating point."""
+
+    def __init__(self, mod_m):
+        self.m = mod_m
+        self.integ, self.mode, self.prev = 0.0, CM_FREQ, 0j
+        self.posts = []
+        self.out = []
+
+    def detect(self, y):
+        if self.mode == CM_FREQ:
+            e = ((y * np.conj(self.prev)) / A_REF ** 2) ** self.m
+            return e.imag
+        pts = np.exp(2j * np.pi * np.arange(self.m) / self.m)
+        d = pts[np.argmax((y * np.conj(pts)).real)]
+        return (y * np.conj(d)).imag / A_REF
+
+    def step(self, j, y):
+        for p in [p for p in self.posts if (j - p[0]) % 65536 < 32768]:
+            self.mode = p[1]
+            if p[2]:
+                self.integ = 0.0
+            self.posts.remove(p)
+        e = self.detect(y)
+        boost = (ACQ >> 20) & 7
+        if self.mode == CM_FREQ:
+            f = self.integ
+            self.integ += gain(ACQ) * e
+        else:
+            b = boost if self.mode == CM_ACQ else 0
+            f = self.integ + gain(CLOOP & 0xFFFF, b) * e
+            self.integ += gain(CLOOP >> 16, 2 * b) * e
+        self.prev = y
+        self.out.append((j, f))
+
+
+def main():
+    chans = {0: (4, 0.011, 14), 3: (4, -0.007, 12), 6: (2, 0.004, 15), 7: (8, 0.002, 20)}
+    mods = {2: 0, 4: 1, 8: 2}
+    # Mode posts: (cycle, ch, symbol, mode, clear)
+    posts = [(3000, 0, 1400, CM_ACQ, 0), (6000, 0, 2600, CM_TRACK, 0), (9000, 0, 4000, CM_FREQ, 1),
+             (2000, 3, 700, CM_ACQ, 0), (2500, 6, 900, CM_ACQ, 0), (2600, 7, 900, CM_ACQ, 0)]
+    restart_ch, restart_cycle = 3, 8001
+
+    loops = {ch: Loop(m) for ch, (m, _, _) in chans.items()}
+    second = Loop(4)
+    sym = {ch: 0 for ch in chans}
+    epoch = {ch: 0 for ch in chans}
+    phase = {ch: RNG.random() for ch in chans}
+    cfg = []
+    for ch, (m, _, _) in chans.items():
+        cfg += [(ch, 1, 0x3300 | mods[m]), (ch, 7, CLOOP), (ch, 8, ACQ)]
+
+    rows, expect = [], []
+    fed = {}
+    last = None
+    in_second = False
+    for cyc in range(NUM_CYCLES):
+        r = [0] * 18
+        if cyc < len(cfg):
+            r[9:13] = [1, *cfg[cyc]]
+        k = cyc - restart_cycle - 2
+        if 0 <= k < 3:
+            r[9:13] = [1, restart_ch, [1, 7, 8][k], [0x3301, CLOOP, ACQ][k]]
+        if cyc == restart_cycle:
+            r[7:9] = [1, restart_ch]
+            epoch[restart_ch] ^= 1
+        for pc, ch, s, mode, clear in posts:
+            if pc == cyc:
+                r[13:18] = [1, ch, s, mode, clear]
+        if cyc >= START:
+            ch = 0 if cyc % 2 == 0 else int(RNG.choice([3, 6, 7]))
+            if ch == restart_ch and restart_cycle - 1 <= cyc < restart_cycle + 17:
+                ch = None
+            if RNG.random() < 0.07:
+                ch = None
+            if ch is not None and ch != last:
+                m, f0, esn0 = chans[ch]
+                ontime = int(RNG.random() > 0.1)
+                loop = loops[ch]
+                sess = 0
+                if ch == restart_ch and cyc > restart_cycle:
+                    if not in_second:
+                        in_second, sym[ch] = True, 0
+                    loop, sess = second, 1
+                j = sym[ch]
+                s = np.exp(2j * np.pi * (RNG.integers(0, m) / m + phase[ch] + f0 * j))
+                sigma = A_REF * np.sqrt(10 ** (-esn0 / 10) / 2)
+                y = s * A_REF + sigma * (RNG.standard_normal() + 1j * RNG.standard_normal())
+                yi = int(np.clip(np.round(y.real), -2048, 2047))
+                yq = int(np.clip(np.round(y.imag), -2048, 2047))
+                r[0:7] = [1, ch, epoch[ch], ontime, yi, yq, j & 0xFFFF]
+                if ontime:
+                    loop.step(j, complex(yi, yq))
+                    live = not (ch == restart_ch and sess == 0 and cyc + 7 >= restart_cycle)
+                    if live:
+                        expect.append((ch, sess, j & 15, loop.out[-1][1]))
+                    sym[ch] += 1
+            last = ch
+        rows.append(r)
+        # Posts reach the loop model when the mailbox would hold them
+        for pc, ch, s, mode, clear in posts:
+            if pc == cyc:
+                (second if (ch == restart_ch and in_second) else loops[ch]).posts.append((s, mode, clear))
+
+    with open(f"{OUT}/slots.txt", "w") as f:
+        for r in rows:
+            f.write(" ".join(str(v) for v in r) + "\n")
+    with open(f"{OUT}/expect.txt", "w") as f:
+        for ch, sess, idx, freq in expect:
+            f.write(f"{ch} {sess} {idx} {int(np.round(freq * 2 ** 24))}\n")
+    print("carrier_back gen: cycles %d, ring writes expected %d" % (NUM_CYCLES, len(expect)))
+    for ch, loop in loops.items():
+        print("  ch %d final F %.5f (true %.5f)" % (ch, loop.out[-1][1], chans[ch][1]))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,322 @@
+#!/usr/bin/env python3
+"""Frame sync unit vectors: slot schedule, reference model and expected events."""
+import sys
+import numpy as np
+
+OUT = sys.argv[1] if len(sys.argv) > 1 else "."
+RNG = np.random.default_rng(20261)
+
+A_REF = 512.0
+SEARCH, VERIFY, LOCK = 0, 1, 2
+CM_FREQ, CM_ACQ, CM_TRACK = 0, 1, 2
+UW_PATTERN = (0x7A687E0E << 32) | 0xD4F208B8
+NUM_CYCLES = 26000
+START = 60
+MISS_LIMIT = 3
+TH_SEARCH, TH_VERIFY = 0xA0, 0x80
+STEP = 24
+
+
+def wrap(x):
+    return (x + 0.5) % 1.0 - 0.5
+
+
+class Stream:
+    """Framed QPSK with offsets; the symbol source behind one channel session."""
+
+    def __init__(self, n_uw, frame, esn0, freq, phase, start, mod=4):
+        self.n_uw, self.frame, self.mod = n_uw, frame, mod
+        self.sigma = A_REF * np.sqrt(10 ** (-esn0 / 10) / 2)
+        self.freq, self.phase, self.start = freq, phase, start
+        self.uw = np.array([-1.0 if (UW_PATTERN >> i) & 1 else 1.0 for i in range(n_uw)])
+        self.slips = []          # (symbol, cycles) phase jumps of the transmitter
+        self.missing = set()     # frame indices sent without their unique word
+
+    def true_phase(self, j):
+        extra = sum(c for s, c in self.slips if j >= s)
+        return self.phase + self.freq * j + extra, extra
+
+    def symbol(self, j):
+        pos = (j - self.start) % self.frame
+        frame_idx = (j - self.start) // self.frame
+        if pos < self.n_uw and frame_idx not in self.missing:
+            s = self.uw[pos]
+        else:
+            s = np.exp(2j * np.pi * RNG.integers(0, self.mod) / self.mod)
+        noise = self.sigma * (RNG.standard_normal() + 1j * RNG.standard_normal())
+        return s * A_REF, noise
+
+
+class Model:
+    """Frame sync from the specification, with the carrier front emulated."""
+
+    def __init__(self, stream, ch, sess):
+        self.st, self.ch, self.sess = stream, ch, sess
+        self.n, self.frame, self.m = stream.n_uw, stream.frame, stream.mod
+        self.state, self.end, self.miss, self.tracked = SEARCH, 0, 0, False
+        self.hist = []
+        self.p = np.zeros(4, complex)
+        self.w = 0.0
+        self.desc = (0, False, False, 0)
+        self.est = (0, 0)
+        self.events = []
+        self.pending = []
+        self.theta, self.f_off, self.tracking, self.ambiguity = 0.0, 0.0, False, 0.0
+        self.samples = []
+
+    def front(self, j):
+        true, extra = self.st.true_phase(j)
+        for s, kind, vals in [p for p in self.pending if p[0] == j]:
+            if kind == "step":
+                ph, fr, clear = vals
+                self.theta += ph
+                self.ambiguity += ph
+                self.f_off = 0.0 if clear else self.f_off + fr
+            elif kind == "mode":
+                if vals[0] != CM_FREQ and not self.tracking:
+                    self.ambiguity = np.round((self.theta - (true - extra)) * self.m) / self.m
+                elif vals[0] == CM_FREQ and self.tracking:
+                    self.theta = true - extra + self.ambiguity
+                self.tracking = vals[0] != CM_FREQ
+        self.pending = [p for p in self.pending if p[0] != j]
+        # An ideal phase loop follows the transmitter up to the posted ambiguity
+        rot = true - extra + self.ambiguity if self.tracking else self.theta
+        sig, noise = self.st.symbol(j)
+        y = sig * np.exp(2j * np.pi * (true - rot)) + noise
+        yi = int(np.clip(np.round(y.real), -2048, 2047))
+        yq = int(np.clip(np.round(y.imag), -2048, 2047))
+        self.theta += self.f_off
+        return yi, yq
+
+    def post(self, j, kind, **kw):
+        self.events.append((j, kind, kw))
+
+    def step(self, j, yi, yq):
+        n, q = self.n, self.n // 4
+        y = complex(yi, yq)
+        self.hist.append(complex(1 if yi >= 0 else -1, 1 if yq >= 0 else -1))
+        u = self.st.uw
+        if self.state != SEARCH:
+            off = j - (self.end - n + 1)
+            if 0 <= off < n:
+                if off == 0:
+                    self.p[:] = 0
+                    self.w = 0.0
+                self.p[off // q] += u[off] * y
+                self.w += yi * yi + yq * yq
+        old_state = self.state
+        if self.state == SEARCH:
+            if len(self.hist) >= n:
+                h = self.hist[-n:]
+                lam2 = 0
+                for m in range(4):
+                    pm = sum(u[i] * h[i] for i in range(m * q, (m + 1) * q))
+                    a, b = abs(pm.real), abs(pm.imag)
+                    lam2 += int(2 * max(a, b) + min(a, b))
+                if lam2 * 256 >= 3 * n * TH_SEARCH:
+                    self.state, self.end = VERIFY, j + self.frame
+        elif j == self.end:
+            c = self.p.sum()
+            found = abs(c) ** 2 >= TH_VERIFY * self.w * n / 256
+            s = j + STEP
+            if found:
+                a = abs(c) / n
+                sig2 = max(self.w / n - a * a, a * a / 1024)
+                self.est = (a, sig2)
+            if self.state == VERIFY:
+                if found:
+                    d = sum(self.p[m] * np.conj(self.p[m - 1]) for m in range(1, 4))
+                    df = np.angle(d) / (2 * np.pi * n / 4)
+                    ph = np.angle(c) / (2 * np.pi) + df * (n - 1) / 2
+                    self.post(j, "cstep", sym=s, phase=wrap(ph + STEP * df), freq=df, clear=0)
+                    self.post(j, "cmode", sym=s, mode=CM_ACQ, clear=0)
+                    self.pending += [(s, "step", (ph + STEP * df, df, False)), (s, "mode", (CM_ACQ,))]
+                    self.state, self.end, self.miss, self.tracked = LOCK, j + self.frame, 0, False
+                    self.desc = (j, False, False, 0)
+                else:
+                    self.state = SEARCH
+            else:
+                if found:
+                    ph = np.angle(c) / (2 * np.pi)
+                    k = int(np.round(ph * self.m)) % self.m
+                    rot = 0.0
+                    if self.m == 8 or k != 0:
+                        rot = ph if self.m == 8 else wrap(k / self.m)
+                        self.post(j, "cstep", sym=s, phase=rot, freq=0.0, clear=0)
+                        self.pending.append((s, "step", (rot, 0.0, False)))
+                    if not self.tracked:
+                        self.post(j, "cmode", sym=s, mode=CM_TRACK, clear=0)
+                        self.post(j, "tgear", sym=s, acq=0)
+                        self.tracked = True
+                    self.miss = 0
+                    self.end = j + self.frame
+                    self.desc = (j, True, k != 0, rot)
+                else:
+                    self.miss += 1
+                    if self.miss >= MISS_LIMIT:
+                        self.post(j, "cstep", sym=s, phase=0.0, freq=0.0, clear=1)
+                        self.post(j, "cmode", sym=s, mode=CM_FREQ, clear=1)
+                        self.post(j, "tgear", sym=s, acq=1)
+                        self.pending += [(s, "step", (0.0, 0.0, True)), (s, "mode", (CM_FREQ,))]
+                        self.state, self.miss = SEARCH, 0
+                        self.desc = (j, False, False, 0)
+                    else:
+                        self.end = j + self.frame
+                        self.desc = (j, True, False, 0)
+        if self.state != old_state:
+            self.post(j, "state", value=self.state)
+        e, rel, slip, rot = self.desc
+        off = j - e
+        if rel and 1 <= off <= self.frame - n:
+            a, sig2 = self.est
+            self.post(j, "rel", i=yi, q=yq, sof=int(off == 1), slip=int(off == 1 and slip),
+                      rot=rot if off < STEP else 0.0, amp=a * 16, noise=sig2 / 64)
+
+
+def frame_word(n, frame):
+    return (n << 16) | frame
+
+
+def main():
+    chans = {
+        0: dict(n=64, frame=256, esn0=12, freq=0.004, phase=0.31, start=37),
+        1: dict(n=32, frame=160, esn0=14, freq=-0.002, phase=-0.12, start=5),
+        2: dict(n=48, frame=200, esn0=13, freq=0.001, phase=0.45, start=90),
+        5: dict(n=64, frame=128, esn0=15, freq=-0.003, phase=0.05, start=11),
+    }
+    restart_ch, restart_cycle = 2, 14001
+    second = dict(n=64, frame=256, esn0=12, freq=0.0025, phase=-0.2, start=60)
+
+    streams = {ch: Stream(p["n"], p["frame"], p["esn0"], p["freq"], p["phase"], p["start"])
+               for ch, p in chans.items()}
+    # Channel 0 loses three unique words in a row, then slips; channel 1 slips twice
+    streams[0].missing = {22, 23, 24}
+    streams[0].slips = [(9 * 256 + 120, 0.25), (36 * 256 + 100, -0.25)]
+    streams[1].slips = [(14 * 160 + 90, -0.25), (25 * 160 + 40, 0.5)]
+    streams[5].slips = [(20 * 128 + 70, 0.25)]
+    second_stream = Stream(second["n"], second["frame"], second["esn0"], second["freq"],
+                           second["phase"], second["start"])
+
+    models = {ch: Model(streams[ch], ch, 0) for ch in chans}
+    second_model = Model(second_stream, restart_ch, 1)
+    symnum = {ch: 0 for ch in chans}
+    epoch = {ch: 0 for ch in chans}
+    fed = {ch: [] for ch in chans}
+    fed_second = []
+
+    cfg = []
+    for k, ch in enumerate(chans):
+        p = chans[ch]
+        cfg += [(ch, 1, 0x3301), (ch, 3, frame_word(p["n"], p["frame"])), (ch, 4, 0xD4F208B8),
+                (ch, 5, 0x7A687E0E), (ch, 10, (TH_VERIFY << 8) | TH_SEARCH)]
+    second_cfg = [(restart_ch, 1, 0x3301), (restart_ch, 3, frame_word(second["n"], second["frame"])),
+                  (restart_ch, 4, 0xD4F208B8), (restart_ch, 5, 0x7A687E0E),
+                  (restart_ch, 10, (TH_VERIFY << 8) | TH_SEARCH)]
+
+    rows = []
+    others = [1, 2, 5]
+    last_ch = None
+    in_second = False
+    for cyc in range(NUM_CYCLES):
+        row = dict(valid=0, ch=0, epoch=0, ontime=0, i=0, q=0, sym=0, rst=0, rch=0,
+                   cv=0, cch=0, cw=0, cd=0)
+        if cyc < len(cfg):
+            row.update(cv=1, cch=cfg[cyc][0], cw=cfg[cyc][1], cd=cfg[cyc][2])
+        if cyc == restart_cycle:
+            row.update(rst=1, rch=restart_ch)
+            epoch[restart_ch] ^= 1
+        k = cyc - restart_cycle - 2
+        if 0 <= k < len(second_cfg):
+            row.update(cv=1, cch=second_cfg[k][0], cw=second_cfg[k][1], cd=second_cfg[k][2])
+        if cyc >= START:
+            if cyc % 2 == 0:
+                ch = 0
+            else:
+                ch = int(RNG.choice(others)) if RNG.random() > 0.08 else None
+                if ch == restart_ch and restart_cycle - 1 <= cyc < restart_cycle + 17:
+                    ch = None
+            if ch is not None and ch != last_ch:
+                row.update(valid=1, ch=ch, epoch=epoch[ch])
+                if RNG.random() < 0.12:
+                    row.update(ontime=0, i=int(RNG.integers(-900, 900)),
+                               q=int(RNG.integers(-900, 900)), sym=symnum[ch] & 0xFFFF)
+                else:
+                    if ch == restart_ch and cyc > restart_cycle:
+                        if not in_second:
+                            in_second, symnum[ch] = True, 0
+                        model = second_model
+                        fed_second.append((symnum[ch], cyc))
+                    else:
+                        model = models[ch]
+                        fed[ch].append((symnum[ch], cyc))
+                    j = symnum[ch]
+                    yi, yq = model.front(j)
+                    model.step(j, yi, yq)
+                    row.update(ontime=1, i=yi, q=yq, sym=j & 0xFFFF)
+                    symnum[ch] += 1
+            last_ch = ch
+        rows.append(row)
+
+    # Events of symbols still in flight at the restart are lost with their epoch
+    sym_cycle = {ch: dict(fed[ch]) for ch in chans}
+
+    def keep(ch, sess, j, kind):
+        if ch != restart_ch or sess != 0:
+            return True
+        limit = 11 if kind == "state" else 16
+        return sym_cycle[ch][j] + limit <= restart_cycle
+
+    with open(f"{OUT}/slots.txt", "w") as f:
+        for r in rows:
+            f.write("{valid} {ch} {epoch} {ontime} {i} {q} {sym} {rst} {rch} {cv} {cch} {cw} {cd}\n"
+                    .format(**r))
+
+    kinds = {"rel": 0, "cstep": 1, "cmode": 2, "tgear": 3, "state": 4}
+    counts = {}
+    with open(f"{OUT}/expect.txt", "w") as f:
+        for model in list(models.values()) + [second_model]:
+            for j, kind, kw in model.events:
+                if not keep(model.ch, model.sess, j, kind):
+                    continue
+                counts[kind] = counts.get(kind, 0) + 1
+                if kind == "rel":
+                    vals = [kw["i"], kw["q"], kw["sof"], kw["slip"],
+                            int(np.round(kw["rot"] * 1024)) % 1024,
+                            int(np.round(kw["amp"])), int(np.round(kw["noise"]))]
+                elif kind == "cstep":
+                    vals = [kw["sym"] & 0xFFFF, int(np.round(kw["phase"] * 65536)) % 65536,
+                            int(np.round(kw["freq"] * 2 ** 24)), kw["clear"], 0, 0, 0]
+                elif kind == "cmode":
+                    vals = [kw["sym"] & 0xFFFF, kw["mode"], kw["clear"], 0, 0, 0, 0]
+                elif kind == "tgear":
+                    vals = [kw["sym"] & 0xFFFF, kw["acq"], 0, 0, 0, 0, 0]
+                else:
+                    vals = [kw["value"], 0, 0, 0, 0, 0, 0]
+                f.write(f"{kinds[kind]} {model.ch} {model.sess} " + " ".join(map(str, vals)) + "\n")
+
+    # The same channel 0 symbols alone, on every third cycle
+    with open(f"{OUT}/alone.txt", "w") as f:
+        k = 0
+        ch0 = [r for r in rows if r["valid"] and r["ch"] == 0]
+        for cyc in range(3 * len(ch0) + START + 40):
+            r = dict(valid=0, ch=0, epoch=0, ontime=0, i=0, q=0, sym=0, rst=0, rch=0,
+                     cv=0, cch=0, cw=0, cd=0)
+            if cyc < 5:
+                c = cfg[cyc]
+                r.update(cv=1, cch=c[0], cw=c[1], cd=c[2])
+            if cyc >= START and (cyc - START) % 3 == 0 and k < len(ch0):
+                r.update({key: ch0[k][key] for key in ("valid", "ch", "epoch", "ontime", "i", "q", "sym")})
+                k += 1
+            f.write("{valid} {ch} {epoch} {ontime} {i} {q} {sym} {rst} {rch} {cv} {cch} {cw} {cd}\n"
+                    .format(**r))
+
+    print("frame_sync gen: cycles %d, expected %s" % (NUM_CYCLES, counts))
+    for ch, model in models.items():
+        st = [kw["value"] for _, k, kw in model.events if k == "state"]
+        print("  ch %d states %s" % (ch, st))
+    st = [kw["value"] for _, k, kw in second_model.events if k == "state"]
+    print("  ch %d session 1 states %s" % (restart_ch, st))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,428 @@
+// Frame sync unit testbench
+
+module tb_frame_sync;
+
+  localparam int NUM_CH = 8;
+  localparam int KINDS = 5;
+  localparam int FIELDS = 7;
+  localparam int K_REL = 0;
+  localparam int K_STEP = 1;
+  localparam int K_MODE = 2;
+  localparam int K_GEAR = 3;
+  localparam int K_STATE = 4;
+  localparam int PHASE_TOL = 200;
+  localparam int FREQ_TOL = 600;
+  localparam int ROT_TOL = 3;
+
+  typedef struct packed {
+    logic [31:0] sess;
+    logic [FIELDS-1:0][31:0] f;
+  } rec_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // Two instances: all channels interleaved, and channel 0 alone
+  logic [NUM_CH-1:0] epoch_vec[2];
+  logic cfg_valid[2];
+  logic [5:0] cfg_ch[2];
+  logic [4:0] cfg_word[2];
+  logic [31:0] cfg_data[2];
+  logic restart_valid[2];
+  logic [5:0] restart_ch[2];
+  logic sy_valid[2];
+  logic [5:0] sy_ch[2];
+  logic sy_epoch[2];
+  logic sy_ontime[2];
+  logic [11:0] sy_i[2];
+  logic [11:0] sy_q[2];
+  logic [15:0] sy_symnum[2];
+
+  logic cstep_valid[2];
+  logic [5:0] cstep_ch[2];
+  logic [15:0] cstep_symnum[2];
+  logic [15:0] cstep_phase[2];
+  logic [23:0] cstep_freq[2];
+  logic cstep_clear[2];
+  logic cmode_valid[2];
+  logic [5:0] cmode_ch[2];
+  logic [15:0] cmode_symnum[2];
+  logic [1:0] cmode_mode[2];
+  logic cmode_clear[2];
+  logic tgear_valid[2];
+  logic [5:0] tgear_ch[2];
+  logic [15:0] tgear_symnum[2];
+  logic tgear_acq[2];
+  logic [2*NUM_CH-1:0] state_vec[2];
+  logic fs_valid[2];
+  logic [5:0] fs_ch[2];
+  logic fs_epoch[2];
+  logic [11:0] fs_i[2];
+  logic [11:0] fs_q[2];
+  logic [1:0] fs_mod[2];
+  logic fs_sof[2];
+  logic fs_slip[2];
+  logic [9:0] fs_rot[2];
+  logic [15:0] fs_amp[2];
+  logic [15:0] fs_noise[2];
+  logic [1:0] fs_llr_shift[2];
+
+  for (genvar d = 0; d < 2; d++) begin : g_dut
+    ipk_frame_sync #(
+        .NUM_CH(NUM_CH)
+    ) u_dut (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .epoch_vec     (epoch_vec[d]),
+        .cfg_valid     (cfg_valid[d]),
+        .cfg_ch        (cfg_ch[d]),
+        .cfg_word      (cfg_word[d]),
+        .cfg_data      (cfg_data[d]),
+        .restart_valid (restart_valid[d]),
+        .restart_ch    (restart_ch[d]),
+        .s_sy_valid    (sy_valid[d]),
+        .s_sy_ch       (sy_ch[d]),
+        .s_sy_epoch    (sy_epoch[d]),
+        .s_sy_ontime   (sy_ontime[d]),
+        .s_sy_i        (sy_i[d]),
+        .s_sy_q        (sy_q[d]),
+        .s_sy_symnum   (sy_symnum[d]),
+        .cstep_valid   (cstep_valid[d]),
+        .cstep_ch      (cstep_ch[d]),
+        .cstep_symnum  (cstep_symnum[d]),
+        .cstep_phase   (cstep_phase[d]),
+        .cstep_freq    (cstep_freq[d]),
+        .cstep_clear   (cstep_clear[d]),
+        .cmode_valid   (cmode_valid[d]),
+        .cmode_ch      (cmode_ch[d]),
+        .cmode_symnum  (cmode_symnum[d]),
+        .cmode_mode    (cmode_mode[d]),
+        .cmode_clear   (cmode_clear[d]),
+        .tgear_valid   (tgear_valid[d]),
+        .tgear_ch      (tgear_ch[d]),
+        .tgear_symnum  (tgear_symnum[d]),
+        .tgear_acq     (tgear_acq[d]),
+        .fs_state_vec  (state_vec[d]),
+        .m_fs_valid    (fs_valid[d]),
+        .m_fs_ch       (fs_ch[d]),
+        .m_fs_epoch    (fs_epoch[d]),
+        .m_fs_i        (fs_i[d]),
+        .m_fs_q        (fs_q[d]),
+        .m_fs_mod      (fs_mod[d]),
+        .m_fs_sof      (fs_sof[d]),
+        .m_fs_slip     (fs_slip[d]),
+        .m_fs_rot      (fs_rot[d]),
+        .m_fs_amp      (fs_amp[d]),
+        .m_fs_noise    (fs_noise[d]),
+        .m_fs_llr_shift(fs_llr_shift[d])
+    );
+  end
+
+  rec_t expect_q[NUM_CH][KINDS][$];
+  logic [FIELDS-1:0][31:0] trace_q[2][$];
+  int session[NUM_CH];
+  logic [1:0] state_seen[NUM_CH];
+  int checked[KINDS];
+  int errors;
+  string out_dir;
+
+  function automatic int abs_int(int v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  function automatic int wrap_diff(int a, int b, int modulus);
+    int d = (a - b) % modulus;
+    if (d < 0) d += modulus;
+    if (d > modulus / 2) d -= modulus;
+    return d;
+  endfunction
+
+  function automatic string fields(logic [FIELDS-1:0][31:0] v);
+    string s = "";
+    for (int k = 0; k < FIELDS; k++) s = {s, $sformatf(" %0d", $signed(v[k]))};
+    return s;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR: %s", msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // Compare one observed event with the next expected one of its kind
+  task automatic check(int ch, int kind, logic [FIELDS-1:0][31:0] got);
+    rec_t want;
+    string what;
+    bit bad;
+    if (expect_q[ch][kind].size() == 0) begin
+      fail($sformatf("ch %0d kind %0d: unexpected event %p", ch, kind, got));
+      return;
+    end
+    want = expect_q[ch][kind].pop_front();
+    bad  = (want.sess != session[ch]);
+    case (kind)
+      K_REL: begin
+        bad |= (got[0] != want.f[0]) || (got[1] != want.f[1]) || (got[2] != want.f[2]) ||
+               (got[3] != want.f[3]);
+        bad |= abs_int(wrap_diff(int'(got[4]), int'(want.f[4]), 1024)) > ROT_TOL;
+        bad |= abs_int(int'(got[5]) - int'(want.f[5])) > 8 + int'(want.f[5]) / 50;
+        bad |= abs_int(int'(got[6]) - int'(want.f[6])) > 4 + int'(want.f[6]) / 8;
+      end
+      K_STEP: begin
+        bad |= (got[0] != want.f[0]) || (got[3] != want.f[3]);
+        bad |= abs_int(wrap_diff(int'(got[1]), int'(want.f[1]), 65536)) > PHASE_TOL;
+        bad |= abs_int(int'(got[2]) - int'(want.f[2])) > FREQ_TOL;
+      end
+      default: begin
+        bad |= (got[2:0] != want.f[2:0]);
+      end
+    endcase
+    if (bad) begin
+      fail($sformatf(
+           "ch %0d kind %0d sess %0d: got %s want %s",
+           ch,
+           kind,
+           session[ch],
+           fields(
+               got
+           ),
+           fields(
+               want.f
+           )
+           ));
+    end
+    checked[kind]++;
+  endtask
+
+  // Drive one cycle of a slot file line into instance d
+  task automatic drive(int d, int fd, output bit done);
+    int v [13];
+    int n;
+    n = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+        v[0],
+        v[1],
+        v[2],
+        v[3],
+        v[4],
+        v[5],
+        v[6],
+        v[7],
+        v[8],
+        v[9],
+        v[10],
+        v[11],
+        v[12]
+    );
+    done = (n != 13);
+    if (done) v = '{default: 0};
+    sy_valid[d]      = v[0][0];
+    sy_ch[d]         = v[1][5:0];
+    sy_epoch[d]      = v[2][0];
+    sy_ontime[d]     = v[3][0];
+    sy_i[d]          = v[4][11:0];
+    sy_q[d]          = v[5][11:0];
+    sy_symnum[d]     = v[6][15:0];
+    restart_valid[d] = v[7][0];
+    restart_ch[d]    = v[8][5:0];
+    cfg_valid[d]     = v[9][0];
+    cfg_ch[d]        = v[10][5:0];
+    cfg_word[d]      = v[11][4:0];
+    cfg_data[d]      = v[12];
+    if (v[7][0]) epoch_vec[d][v[8]] = ~epoch_vec[d][v[8]];
+  endtask
+
+  // Log every output of an instance in order, for the alone comparison
+  task automatic trace(int d);
+    if (fs_valid[d] && fs_ch[d] == 0)
+      trace_q[d].push_back({
+                           32'(K_REL),
+                           32'(fs_i[d]),
+                           32'(fs_q[d]),
+                           32'({fs_sof[d], fs_slip[d]}),
+                           32'(fs_rot[d]),
+                           32'(fs_amp[d]),
+                           32'(fs_noise[d])
+                           });
+    if (cstep_valid[d] && cstep_ch[d] == 0)
+      trace_q[d].push_back({
+                           32'(K_STEP),
+                           32'(cstep_symnum[d]),
+                           32'(cstep_phase[d]),
+                           32'(cstep_freq[d]),
+                           32'(cstep_clear[d]),
+                           32'd0,
+                           32'd0
+                           });
+    if (cmode_valid[d] && cmode_ch[d] == 0)
+      trace_q[d].push_back({
+                           32'(K_MODE),
+                           32'(cmode_symnum[d]),
+                           32'(cmode_mode[d]),
+                           32'(cmode_clear[d]),
+                           32'd0,
+                           32'd0,
+                           32'd0
+                           });
+    if (tgear_valid[d] && tgear_ch[d] == 0)
+      trace_q[d].push_back(
+          {32'(K_GEAR), 32'(tgear_symnum[d]), 32'(tgear_acq[d]), 32'd0, 32'd0, 32'd0, 32'd0});
+  endtask
+
+  initial begin
+    int fd;
+    int fd_slots;
+    int fd_alone;
+    int kind;
+    int ch;
+    int sess;
+    int vals[FIELDS];
+    rec_t rec;
+    bit done_main;
+    bit done_alone;
+    int cycle;
+    int pending;
+    logic [FIELDS-1:0][31:0] got;
+
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    fd = $fopen({out_dir, "/expect.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open expect.txt");
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d",
+        kind,
+        ch,
+        sess,
+        vals[0],
+        vals[1],
+        vals[2],
+        vals[3],
+        vals[4],
+        vals[5],
+        vals[6]
+    ) == 10) begin
+      rec.sess = sess;
+      for (int k = 0; k < FIELDS; k++) rec.f[k] = vals[k];
+      expect_q[ch][kind].push_back(rec);
+    end
+    $fclose(fd);
+    $display("frame_sync: loaded expected events");
+
+    fd_slots = $fopen({out_dir, "/slots.txt"}, "r");
+    fd_alone = $fopen({out_dir, "/alone.txt"}, "r");
+    if (fd_slots == 0 || fd_alone == 0) $fatal(1, "cannot open slot files");
+
+    for (int d = 0; d < 2; d++) begin
+      epoch_vec[d] = '0;
+      drive(d, 0, done_main);
+    end
+    session = '{default: 0};
+    state_seen = '{default: 2'd0};
+    errors = 0;
+    checked = '{default: 0};
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    done_main = 1'b0;
+    done_alone = 1'b0;
+    cycle = 0;
+    while (!done_main || !done_alone) begin
+      if (!done_main) drive(0, fd_slots, done_main);
+      else drive(0, 0, done_main);
+      if (!done_alone) drive(1, fd_alone, done_alone);
+      else drive(1, 0, done_alone);
+      @(posedge clk);
+
+      // Check the outputs of the cycle that just ended
+      if (fs_valid[0]) begin
+        got = {
+          32'(fs_noise[0]),
+          32'(fs_amp[0]),
+          32'(fs_rot[0]),
+          32'(fs_slip[0]),
+          32'(fs_sof[0]),
+          32'($signed(fs_q[0])),
+          32'($signed(fs_i[0]))
+        };
+        if (fs_mod[0] != 2'd1 || fs_llr_shift[0] != 2'd3 || fs_epoch[0] !== sy_epoch_of(fs_ch[0]))
+          fail("released symbol carries wrong mode, shift or epoch");
+        check(fs_ch[0], K_REL, got);
+      end
+      if (cstep_valid[0])
+        check(cstep_ch[0], K_STEP, {
+              96'd0,
+              32'(cstep_clear[0]),
+              32'($signed(cstep_freq[0])),
+              32'(cstep_phase[0]),
+              32'(cstep_symnum[0])
+              });
+      if (cmode_valid[0])
+        check(cmode_ch[0], K_MODE, {
+              128'd0, 32'(cmode_clear[0]), 32'(cmode_mode[0]), 32'(cmode_symnum[0])});
+      if (tgear_valid[0])
+        check(tgear_ch[0], K_GEAR, {160'd0, 32'(tgear_acq[0]), 32'(tgear_symnum[0])});
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (state_vec[0][2*c+:2] != state_seen[c]) begin
+          state_seen[c] = state_vec[0][2*c+:2];
+          check(c, K_STATE, {192'd0, 32'(state_seen[c])});
+        end
+      end
+      trace(0);
+      trace(1);
+      if (restart_valid[0]) begin
+        session[restart_ch[0]]++;
+        state_seen[restart_ch[0]] = 2'd0;
+        $display("frame_sync: cycle %0d restart of channel %0d", cycle, restart_ch[0]);
+      end
+      if (cycle % 5000 == 0) begin
+        $display("frame_sync: cycle %0d, checked rel %0d step %0d mode %0d gear %0d state %0d",
+                 cycle, checked[0], checked[1], checked[2], checked[3], checked[4]);
+      end
+      @(negedge clk);
+      cycle++;
+    end
+    repeat (40) @(posedge clk);
+
+    pending = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int k = 0; k < KINDS; k++) begin
+        if (expect_q[c][k].size() != 0) begin
+          pending += expect_q[c][k].size();
+          $display("ERROR: ch %0d kind %0d: %0d expected events never seen, next %p", c, k,
+                   expect_q[c][k].size(), expect_q[c][k][0]);
+        end
+      end
+    end
+    if (pending != 0) errors++;
+
+    // Channel 0 alone must behave exactly as among the others
+    if (trace_q[0].size() != trace_q[1].size() || trace_q[0].size() == 0) begin
+      fail($sformatf(
+           "channel 0 alone gave %0d events, interleaved %0d", trace_q[1].size(), trace_q[0].size()
+           ));
+    end else begin
+      foreach (trace_q[0][k]) begin
+        if (trace_q[0][k] != trace_q[1][k]) begin
+          fail($sformatf("channel 0 alone differs at event %0d", k));
+          break;
+        end
+      end
+    end
+
+    $display("frame_sync: checked rel %0d step %0d mode %0d gear %0d state %0d, alone events %0d",
+             checked[0], checked[1], checked[2], checked[3], checked[4], trace_q[1].size());
+    if (errors != 0) $fatal(1, "frame_sync: %0d errors", errors);
+    if (checked[K_REL] < 1000 || checked[K_STEP] < 10 || checked[K_STATE] < 10)
+      $fatal(1, "frame_sync: too few events checked");
+    $display("PASS frame_sync");
+    $finish;
+  end
+
+  function automatic logic sy_epoch_of(logic [5:0] ch);
+    return epoch_vec[0][ch[2:0]];
+  endfunction
+
+endmodule

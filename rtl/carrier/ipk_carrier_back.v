@@ -1,0 +1,491 @@
+// Carrier loop back end
+
+module ipk_carrier_back #(
+    parameter integer NUM_CH = 64
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire [NUM_CH-1:0] epoch_vec,
+    input  wire              cfg_valid,
+    input  wire [       5:0] cfg_ch,
+    input  wire [       4:0] cfg_word,
+    input  wire [      31:0] cfg_data,
+    input  wire              restart_valid,
+    input  wire [       5:0] restart_ch,
+    input  wire              s_sy_valid,
+    input  wire [       5:0] s_sy_ch,
+    input  wire              s_sy_epoch,
+    input  wire              s_sy_ontime,
+    input  wire [      11:0] s_sy_i,
+    input  wire [      11:0] s_sy_q,
+    input  wire [      15:0] s_sy_symnum,
+    input  wire              cmode_valid,
+    input  wire [       5:0] cmode_ch,
+    input  wire [      15:0] cmode_symnum,
+    input  wire [       1:0] cmode_mode,
+    input  wire              cmode_clear,
+    output reg               cring_wr_valid,
+    output reg  [       5:0] cring_wr_ch,
+    output reg  [       3:0] cring_wr_idx,
+    output reg  [      23:0] cring_wr_data
+);
+
+  // The shared header declares constants this module does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ipk_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam integer POW_W = 14;
+  localparam integer POW_FRAC = 8;
+  localparam integer ERR_W = 16;
+  localparam integer ACC_W = FREQ_W + 16;
+  localparam integer GAIN_W = 13;
+  localparam integer MODE_CTX_W = 2 + 2 * POW_W;
+  localparam integer CMD_W = SYMNUM_W + 3;
+  localparam integer DEPTH = 8;
+  localparam integer EFREQ_W = 2 * POW_W + 1;
+  localparam integer EFREQ_SHIFT = 2 * POW_FRAC - 10;
+  localparam signed [ACC_W:0] ACC_MAX = {2'b00, {(ACC_W - 1) {1'b1}}};
+  localparam signed [ACC_W:0] ACC_MIN = -ACC_MAX - 1;
+  localparam signed [EFREQ_W-EFREQ_SHIFT-1:0] EFREQ_MAX = {
+    {(EFREQ_W - EFREQ_SHIFT - ERR_W + 1) {1'b0}}, {(ERR_W - 1) {1'b1}}
+  };
+  localparam signed [EFREQ_W-EFREQ_SHIFT-1:0] EFREQ_MIN = -EFREQ_MAX - 1;
+
+  integer                               stage;
+
+  // Slot pipeline, index k holds the slot in cycle k after the port
+  reg                                   valid_reg         [1:DEPTH-1];
+  reg         [               CH_W-1:0] ch_reg            [1:DEPTH-1];
+  reg                                   epoch_reg         [1:DEPTH-1];
+  reg         [           SYMNUM_W-1:0] symnum_reg        [1:DEPTH-1];
+  reg         [                    1:0] mod_reg           [      2:4];
+  reg         [           2*GAIN_W-1:0] cloop_reg         [      2:5];
+  reg         [             GAIN_W+2:0] acq_reg           [      2:5];
+  reg signed  [              SYM_W-1:0] sym_i_reg;
+  reg signed  [              SYM_W-1:0] sym_q_reg;
+
+  // Configuration store
+  wire        [                    1:0] cfg_mod;
+  wire        [           2*GAIN_W-1:0] cfg_cloop;
+  wire        [             GAIN_W+2:0] cfg_acq;
+  wire                                  cfg_ch_ok;
+  wire                                  unused_cfg_bits;
+
+  // Power chain
+  wire signed [              POW_W-1:0] pow2_re;
+  wire signed [              POW_W-1:0] pow2_im;
+  wire signed [              POW_W-1:0] pow4_re;
+  wire signed [              POW_W-1:0] pow4_im;
+  wire signed [              POW_W-1:0] pow8_re;
+  wire signed [              POW_W-1:0] pow8_im;
+  reg signed  [              POW_W-1:0] pow2_d3_re_reg;
+  reg signed  [              POW_W-1:0] pow2_d3_im_reg;
+  reg signed  [              POW_W-1:0] pow2_d4_re_reg;
+  reg signed  [              POW_W-1:0] pow2_d4_im_reg;
+  reg signed  [              POW_W-1:0] pow4_d4_re_reg;
+  reg signed  [              POW_W-1:0] pow4_d4_im_reg;
+  reg signed  [              POW_W-1:0] pow_now_re;
+  reg signed  [              POW_W-1:0] pow_now_im;
+  wire signed [              ERR_W-1:0] phase_err;
+
+  // Mode window
+  wire        [         MODE_CTX_W-1:0] mode_rd_data;
+  wire                                  unused_mode_fresh;
+  wire        [              CMD_W-1:0] cmd_data;
+  wire                                  cmd_full;
+  wire signed [              POW_W-1:0] pow_prev_re;
+  wire signed [              POW_W-1:0] pow_prev_im;
+  wire        [                    1:0] mode_old;
+  wire        [           SYMNUM_W-1:0] cmd_symnum;
+  wire        [                    1:0] cmd_mode;
+  wire                                  cmd_clear;
+  wire        [           SYMNUM_W-1:0] cmd_age;
+  wire                                  cmd_apply;
+  // Rounding drops the low bits of the full product
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [            EFREQ_W-1:0] efreq_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [EFREQ_W-EFREQ_SHIFT-1:0] efreq_scaled;
+  reg signed  [              ERR_W-1:0] efreq_reg;
+  reg signed  [              ERR_W-1:0] ephase_reg;
+  reg         [                    1:0] mode_reg;
+  reg                                   clear_reg;
+  reg                                   take_reg;
+  reg signed  [              POW_W-1:0] pow_re_reg;
+  reg signed  [              POW_W-1:0] pow_im_reg;
+  wire                                  live5;
+
+  // Gains and integrator window
+  reg                                   clear_d6_reg;
+  reg         [                    7:0] prop_mantissa;
+  reg         [                    4:0] prop_exponent;
+  reg         [                    3:0] prop_boost;
+  reg         [                    7:0] int_mantissa;
+  reg         [                    4:0] int_exponent;
+  reg         [                    3:0] int_boost;
+  wire        [                    2:0] c_boost;
+  wire signed [              ERR_W-1:0] err_sel;
+  wire signed [              ACC_W-1:0] prop_term;
+  wire signed [              ACC_W-1:0] int_term;
+  wire signed [              ACC_W-1:0] int_rd_data;
+  wire                                  unused_int_fresh;
+  wire signed [              ACC_W-1:0] int_now;
+  wire signed [                ACC_W:0] freq_sum;
+  wire signed [                ACC_W:0] int_sum;
+  reg signed  [              ACC_W-1:0] int_next_reg;
+  reg signed  [             FREQ_W-1:0] freq_reg;
+  wire                                  live7;
+
+  // Register the slot; only on-time outputs enter the loop
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (stage = 1; stage < DEPTH; stage = stage + 1) begin
+        valid_reg[stage] <= 1'b0;
+      end
+    end else begin
+      valid_reg[1] <= s_sy_valid && s_sy_ontime;
+      for (stage = 2; stage < DEPTH; stage = stage + 1) begin
+        valid_reg[stage] <= valid_reg[stage-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    ch_reg[1]     <= s_sy_ch;
+    epoch_reg[1]  <= s_sy_epoch;
+    symnum_reg[1] <= s_sy_symnum;
+    sym_i_reg     <= s_sy_i;
+    sym_q_reg     <= s_sy_q;
+    for (stage = 2; stage < DEPTH; stage = stage + 1) begin
+      ch_reg[stage]     <= ch_reg[stage-1];
+      epoch_reg[stage]  <= epoch_reg[stage-1];
+      symnum_reg[stage] <= symnum_reg[stage-1];
+    end
+  end
+
+  // Keep MODE.MOD, CLOOP and ACQ per channel
+  assign cfg_ch_ok = cfg_valid;
+  assign unused_cfg_bits = &{1'b0, cfg_data[31:29], cfg_data[15:13]};
+
+  ipk_ram_1r1w #(
+      .WIDTH (2),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_cfg_mode (
+      .clk    (clk),
+      .rd_en  (s_sy_valid),
+      .rd_addr(s_sy_ch[IDX_W-1:0]),
+      .rd_data(cfg_mod),
+      .wr_en  (cfg_ch_ok && (cfg_word == CFGW_MODE)),
+      .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_data(cfg_data[1:0])
+  );
+
+  ipk_ram_1r1w #(
+      .WIDTH (2 * GAIN_W),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_cfg_cloop (
+      .clk    (clk),
+      .rd_en  (s_sy_valid),
+      .rd_addr(s_sy_ch[IDX_W-1:0]),
+      .rd_data(cfg_cloop),
+      .wr_en  (cfg_ch_ok && (cfg_word == CFGW_CLOOP)),
+      .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_data({cfg_data[28:16], cfg_data[12:0]})
+  );
+
+  ipk_ram_1r1w #(
+      .WIDTH (GAIN_W + 3),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_cfg_acq (
+      .clk    (clk),
+      .rd_en  (s_sy_valid),
+      .rd_addr(s_sy_ch[IDX_W-1:0]),
+      .rd_data(cfg_acq),
+      .wr_en  (cfg_ch_ok && (cfg_word == CFGW_ACQ)),
+      .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_data({cfg_data[22:20], cfg_data[12:0]})
+  );
+
+  always @(posedge clk) begin
+    mod_reg[2]   <= cfg_mod;
+    cloop_reg[2] <= cfg_cloop;
+    acq_reg[2]   <= cfg_acq;
+    for (stage = 3; stage <= 4; stage = stage + 1) begin
+      mod_reg[stage] <= mod_reg[stage-1];
+    end
+    for (stage = 3; stage <= 5; stage = stage + 1) begin
+      cloop_reg[stage] <= cloop_reg[stage-1];
+      acq_reg[stage]   <= acq_reg[stage-1];
+    end
+  end
+
+  // Raise the symbol to the 2nd, 4th and 8th power, scaled by A_ref
+  ipk_carrier_back_square #(
+      .IN_W    (SYM_W),
+      .IN_FRAC (9),
+      .OUT_W   (POW_W),
+      .OUT_FRAC(POW_FRAC)
+  ) u_square2 (
+      .clk   (clk),
+      .in_re (sym_i_reg),
+      .in_im (sym_q_reg),
+      .out_re(pow2_re),
+      .out_im(pow2_im)
+  );
+
+  ipk_carrier_back_square #(
+      .IN_W    (POW_W),
+      .IN_FRAC (POW_FRAC),
+      .OUT_W   (POW_W),
+      .OUT_FRAC(POW_FRAC)
+  ) u_square4 (
+      .clk   (clk),
+      .in_re (pow2_re),
+      .in_im (pow2_im),
+      .out_re(pow4_re),
+      .out_im(pow4_im)
+  );
+
+  ipk_carrier_back_square #(
+      .IN_W    (POW_W),
+      .IN_FRAC (POW_FRAC),
+      .OUT_W   (POW_W),
+      .OUT_FRAC(POW_FRAC)
+  ) u_square8 (
+      .clk   (clk),
+      .in_re (pow4_re),
+      .in_im (pow4_im),
+      .out_re(pow8_re),
+      .out_im(pow8_im)
+  );
+
+  always @(posedge clk) begin
+    pow2_d3_re_reg <= pow2_re;
+    pow2_d3_im_reg <= pow2_im;
+    pow2_d4_re_reg <= pow2_d3_re_reg;
+    pow2_d4_im_reg <= pow2_d3_im_reg;
+    pow4_d4_re_reg <= pow4_re;
+    pow4_d4_im_reg <= pow4_im;
+  end
+
+  // Select the M-th power for the modulation
+  always @(*) begin
+    case (mod_reg[4])
+      MOD_BPSK: begin
+        pow_now_re = pow2_d4_re_reg;
+        pow_now_im = pow2_d4_im_reg;
+      end
+      MOD_8PSK: begin
+        pow_now_re = pow8_re;
+        pow_now_im = pow8_im;
+      end
+      default: begin
+        pow_now_re = pow4_d4_re_reg;
+        pow_now_im = pow4_d4_im_reg;
+      end
+    endcase
+  end
+
+  // Run the decision-directed detector alongside
+  ipk_carrier_back_phase_det #(
+      .ERR_W(ERR_W)
+  ) u_phase_det (
+      .clk (clk),
+      .mod (cfg_mod),
+      .in_i(sym_i_reg),
+      .in_q(sym_q_reg),
+      .err (phase_err)
+  );
+
+  // Read the mode context and the mode mailbox one cycle ahead of stage 4
+  ipk_ctx_pipe #(
+      .WIDTH (MODE_CTX_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
+  ) u_mode_ctx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_valid     (valid_reg[3]),
+      .rd_ch        (ch_reg[3]),
+      .rd_data      (mode_rd_data),
+      .rd_fresh     (unused_mode_fresh),
+      .wr_valid     (live5),
+      .wr_ch        (ch_reg[5]),
+      .wr_data      ({mode_reg, pow_re_reg, pow_im_reg}),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch)
+  );
+
+  ipk_mailbox #(
+      .WIDTH (CMD_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
+  ) u_mode_mailbox (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .post_valid   (cmode_valid),
+      .post_ch      (cmode_ch),
+      .post_data    ({cmode_symnum, cmode_mode, cmode_clear}),
+      .look_valid   (valid_reg[3]),
+      .look_ch      (ch_reg[3]),
+      .look_full    (cmd_full),
+      .look_data    (cmd_data),
+      .take_valid   (live5 && take_reg),
+      .take_ch      (ch_reg[5]),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch)
+  );
+
+  assign mode_old = mode_rd_data[MODE_CTX_W-1-:2];
+  assign pow_prev_re = mode_rd_data[2*POW_W-1-:POW_W];
+  assign pow_prev_im = mode_rd_data[POW_W-1:0];
+  assign cmd_symnum = cmd_data[CMD_W-1-:SYMNUM_W];
+  assign cmd_mode = cmd_data[2:1];
+  assign cmd_clear = cmd_data[0];
+
+  // Apply a posted mode change at the first symbol at or after its number
+  assign cmd_age = symnum_reg[4] - cmd_symnum;
+  assign cmd_apply = cmd_full && !cmd_age[SYMNUM_W-1];
+
+  // Form Im(z_j conj(z_{j-1})) in the error format
+  assign efreq_full = pow_now_im * pow_prev_re - pow_now_re * pow_prev_im + $signed(
+      {{(EFREQ_W - EFREQ_SHIFT) {1'b0}}, 1'b1, {(EFREQ_SHIFT - 1) {1'b0}}}
+  );
+  assign efreq_scaled = efreq_full[EFREQ_W-1:EFREQ_SHIFT];
+
+  always @(posedge clk) begin
+    if (efreq_scaled > EFREQ_MAX) begin
+      efreq_reg <= EFREQ_MAX[ERR_W-1:0];
+    end else if (efreq_scaled < EFREQ_MIN) begin
+      efreq_reg <= EFREQ_MIN[ERR_W-1:0];
+    end else begin
+      efreq_reg <= efreq_scaled[ERR_W-1:0];
+    end
+    ephase_reg <= phase_err;
+    mode_reg   <= cmd_apply ? cmd_mode : mode_old;
+    clear_reg  <= cmd_apply && cmd_clear;
+    take_reg   <= cmd_apply;
+    pow_re_reg <= pow_now_re;
+    pow_im_reg <= pow_now_im;
+  end
+
+  // Drop slots of an old epoch at each write stage
+  assign live5   = valid_reg[5] && (epoch_reg[5] == epoch_vec[ch_reg[5][IDX_W-1:0]]);
+  assign live7   = valid_reg[7] && (epoch_reg[7] == epoch_vec[ch_reg[7][IDX_W-1:0]]);
+
+  // Choose detector and gains for the mode
+  assign c_boost = acq_reg[5][GAIN_W+2-:3];
+  assign err_sel = (mode_reg == CMODE_FREQ) ? efreq_reg : ephase_reg;
+
+  always @(*) begin
+    case (mode_reg)
+      CMODE_FREQ: begin
+        prop_mantissa = 8'd0;
+        prop_exponent = 5'd0;
+        prop_boost    = 4'd0;
+        int_mantissa  = acq_reg[5][7:0];
+        int_exponent  = acq_reg[5][12:8];
+        int_boost     = 4'd0;
+      end
+      CMODE_PHASE_ACQ: begin
+        prop_mantissa = cloop_reg[5][7:0];
+        prop_exponent = cloop_reg[5][12:8];
+        prop_boost    = {1'b0, c_boost};
+        int_mantissa  = cloop_reg[5][GAIN_W+7:GAIN_W];
+        int_exponent  = cloop_reg[5][GAIN_W+12:GAIN_W+8];
+        int_boost     = {c_boost, 1'b0};
+      end
+      default: begin
+        prop_mantissa = cloop_reg[5][7:0];
+        prop_exponent = cloop_reg[5][12:8];
+        prop_boost    = 4'd0;
+        int_mantissa  = cloop_reg[5][GAIN_W+7:GAIN_W];
+        int_exponent  = cloop_reg[5][GAIN_W+12:GAIN_W+8];
+        int_boost     = 4'd0;
+      end
+    endcase
+  end
+
+  ipk_carrier_back_gain #(
+      .ERR_W(ERR_W),
+      .ACC_W(ACC_W)
+  ) u_prop_gain (
+      .clk     (clk),
+      .err     (err_sel),
+      .mantissa(prop_mantissa),
+      .exponent(prop_exponent),
+      .boost   (prop_boost),
+      .term    (prop_term)
+  );
+
+  ipk_carrier_back_gain #(
+      .ERR_W(ERR_W),
+      .ACC_W(ACC_W)
+  ) u_int_gain (
+      .clk     (clk),
+      .err     (err_sel),
+      .mantissa(int_mantissa),
+      .exponent(int_exponent),
+      .boost   (int_boost),
+      .term    (int_term)
+  );
+
+  always @(posedge clk) begin
+    clear_d6_reg <= clear_reg;
+  end
+
+  // Integrator window
+  ipk_ctx_pipe #(
+      .WIDTH (ACC_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
+  ) u_int_ctx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_valid     (valid_reg[5]),
+      .rd_ch        (ch_reg[5]),
+      .rd_data      (int_rd_data),
+      .rd_fresh     (unused_int_fresh),
+      .wr_valid     (live7),
+      .wr_ch        (ch_reg[7]),
+      .wr_data      (int_next_reg),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch)
+  );
+
+  assign int_now  = clear_d6_reg ? {ACC_W{1'b0}} : int_rd_data;
+  assign freq_sum = int_now + prop_term;
+  assign int_sum  = int_now + int_term;
+
+  // Saturate the loop output and the next integrator
+  always @(posedge clk) begin
+    if (freq_sum > ACC_MAX) begin
+      freq_reg <= ACC_MAX[ACC_W-1-:FREQ_W];
+    end else if (freq_sum < ACC_MIN) begin
+      freq_reg <= ACC_MIN[ACC_W-1-:FREQ_W];
+    end else begin
+      freq_reg <= freq_sum[ACC_W-1-:FREQ_W];
+    end
+    if (int_sum > ACC_MAX) begin
+      int_next_reg <= ACC_MAX[ACC_W-1:0];
+    end else if (int_sum < ACC_MIN) begin
+      int_next_reg <= ACC_MIN[ACC_W-1:0];
+    end else begin
+      int_next_reg <= int_sum[ACC_W-1:0];
+    end
+  end
+
+  // Write the loop output into the carrier ring
+  always @(*) begin
+    cring_wr_valid = live7;
+    cring_wr_ch    = ch_reg[7];
+    cring_wr_idx   = symnum_reg[7][RING_IDX_W-1:0];
+    cring_wr_data  = freq_reg;
+  end
+
+endmodule

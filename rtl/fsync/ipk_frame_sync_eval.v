@@ -1,0 +1,332 @@
+// Unique word evaluation
+
+module ipk_frame_sync_eval (
+    input  wire               clk,
+    input  wire signed [16:0] p0_re,
+    input  wire signed [16:0] p0_im,
+    input  wire signed [16:0] p1_re,
+    input  wire signed [16:0] p1_im,
+    input  wire signed [16:0] p2_re,
+    input  wire signed [16:0] p2_im,
+    input  wire signed [16:0] p3_re,
+    input  wire signed [16:0] p3_im,
+    input  wire        [29:0] power,
+    input  wire        [ 6:0] uw_len,
+    input  wire        [ 7:0] verify_th,
+    input  wire        [ 1:0] mod,
+    output reg                found,
+    output wire signed [15:0] verify_phase,
+    output reg signed  [23:0] verify_freq,
+    output reg signed  [15:0] lock_phase,
+    output reg                lock_post,
+    output reg                slip,
+    output reg         [15:0] amp,
+    output reg         [15:0] noise
+);
+
+  // The shared header declares constants this module does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ipk_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer CORDIC_W = 18;
+  localparam integer PROD_W = 32;
+  localparam integer DSUM_W = 35;
+  localparam integer DSCALE = 10;
+  localparam signed [DSUM_W-DSCALE-1:0] D_MAX = 25'sd131071;
+  localparam signed [DSUM_W-DSCALE-1:0] D_MIN = -25'sd131072;
+  localparam integer NOISE_SUM_W = 23;
+
+  integer                         stage;
+
+  // Shortened quarter sums for the frequency products
+  wire                            unused_power_bits;
+  wire signed [             15:0] q0_re;
+  wire signed [             15:0] q0_im;
+  wire signed [             15:0] q1_re;
+  wire signed [             15:0] q1_im;
+  wire signed [             15:0] q2_re;
+  wire signed [             15:0] q2_im;
+  wire signed [             15:0] q3_re;
+  wire signed [             15:0] q3_im;
+
+  // Scaling drops the low-order bits of these
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [             18:0] c_re_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [             18:0] c_im_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed  [       PROD_W-1:0] prod_reg          [0:11];
+  reg         [             14:0] vtn_reg;
+  reg         [             16:0] power13_reg;
+  reg         [             17:0] power12_reg;
+  reg         [              1:0] mod_reg           [ 1:8];
+
+  wire        [             15:0] amp_scale;
+  wire        [             15:0] power_scale;
+  wire        [             15:0] freq_scale;
+  wire        [             15:0] phase_scale;
+  reg         [             15:0] amp_scale_reg     [ 2:8];
+  reg         [             15:0] freq_scale_reg    [2:10];
+  reg         [             15:0] phase_scale_reg   [2:10];
+
+  wire signed [             15:0] cf_re;
+  wire signed [             15:0] cf_im;
+  reg         [             30:0] cf_re_sq_reg;
+  reg         [             30:0] cf_im_sq_reg;
+  reg         [             31:0] rhs_reg           [ 2:3];
+  reg signed  [       DSUM_W-1:0] d_re_part_reg     [ 0:1];
+  reg signed  [       DSUM_W-1:0] d_im_part_reg     [ 0:1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg         [             33:0] power_norm_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg         [             23:0] power_norm_reg    [2:10];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg         [             31:0] c_pow_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [       DSUM_W-1:0] d_re_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [       DSUM_W-1:0] d_im_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [DSUM_W-DSCALE-1:0] d_re_scaled;
+  wire signed [DSUM_W-DSCALE-1:0] d_im_scaled;
+  reg signed  [     CORDIC_W-1:0] d_re_reg;
+  reg signed  [     CORDIC_W-1:0] d_im_reg;
+
+  wire signed [             15:0] c_angle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [       CORDIC_W:0] c_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [             15:0] d_angle;
+  // The top magnitude bit of the frequency vector is never needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [       CORDIC_W:0] d_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg         [              1:0] log2m;
+  reg         [             15:0] half_step;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg         [             15:0] rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg         [              2:0] ambiguity;
+  reg         [             15:0] step_phase;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg         [             31:0] amp_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg         [             15:0] amp_reg           [9:10];
+  reg signed  [             15:0] c_angle_reg       [9:10];
+  reg signed  [             15:0] lock_phase_reg    [9:10];
+  reg                             lock_post_reg     [9:10];
+  reg                             slip_reg          [9:10];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg         [             31:0] amp_sq_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed  [  NOISE_SUM_W-1:0] noise_diff_reg;
+  reg         [              7:0] noise_floor_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [             31:0] freq_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [             31:0] phase_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed  [             15:0] phase_term_reg;
+  reg signed  [             15:0] c_angle_d11_reg;
+
+  assign unused_power_bits = &{1'b0, power[11:0]};
+  assign q0_re = p0_re[16:1];
+  assign q0_im = p0_im[16:1];
+  assign q1_re = p1_re[16:1];
+  assign q1_im = p1_im[16:1];
+  assign q2_re = p2_re[16:1];
+  assign q2_im = p2_im[16:1];
+  assign q3_re = p3_re[16:1];
+  assign q3_im = p3_im[16:1];
+
+  // Sum the quarters and form the quarter-to-quarter products
+  always @(posedge clk) begin
+    c_re_reg     <= ({{2{p0_re[16]}}, p0_re} + {{2{p1_re[16]}}, p1_re}) +
+                    ({{2{p2_re[16]}}, p2_re} + {{2{p3_re[16]}}, p3_re});
+    c_im_reg     <= ({{2{p0_im[16]}}, p0_im} + {{2{p1_im[16]}}, p1_im}) +
+                    ({{2{p2_im[16]}}, p2_im} + {{2{p3_im[16]}}, p3_im});
+    prod_reg[0] <= q1_re * q0_re;
+    prod_reg[1] <= q1_im * q0_im;
+    prod_reg[2] <= q1_im * q0_re;
+    prod_reg[3] <= q1_re * q0_im;
+    prod_reg[4] <= q2_re * q1_re;
+    prod_reg[5] <= q2_im * q1_im;
+    prod_reg[6] <= q2_im * q1_re;
+    prod_reg[7] <= q2_re * q1_im;
+    prod_reg[8] <= q3_re * q2_re;
+    prod_reg[9] <= q3_im * q2_im;
+    prod_reg[10] <= q3_im * q2_re;
+    prod_reg[11] <= q3_re * q2_im;
+    vtn_reg <= uw_len * verify_th;
+    power13_reg <= power[29:13];
+    power12_reg <= power[29:12];
+    mod_reg[1] <= mod;
+    for (stage = 2; stage <= 8; stage = stage + 1) begin
+      mod_reg[stage] <= mod_reg[stage-1];
+    end
+  end
+
+  ipk_frame_sync_recip u_recip (
+      .clk        (clk),
+      .quarter_len(uw_len[6:2]),
+      .amp_scale  (amp_scale),
+      .power_scale(power_scale),
+      .freq_scale (freq_scale),
+      .phase_scale(phase_scale)
+  );
+
+  always @(posedge clk) begin
+    amp_scale_reg[2]   <= amp_scale;
+    freq_scale_reg[2]  <= freq_scale;
+    phase_scale_reg[2] <= phase_scale;
+    for (stage = 3; stage <= 8; stage = stage + 1) begin
+      amp_scale_reg[stage] <= amp_scale_reg[stage-1];
+    end
+    for (stage = 3; stage <= 10; stage = stage + 1) begin
+      freq_scale_reg[stage]  <= freq_scale_reg[stage-1];
+      phase_scale_reg[stage] <= phase_scale_reg[stage-1];
+    end
+  end
+
+  // Square the correlation, scale the power and sum the products
+  assign cf_re = c_re_reg[18:3];
+  assign cf_im = c_im_reg[18:3];
+
+  always @(*) begin
+    power_norm_prod = power12_reg * power_scale;
+  end
+
+  always @(posedge clk) begin
+    cf_re_sq_reg <= cf_re * cf_re;
+    cf_im_sq_reg <= cf_im * cf_im;
+    rhs_reg[2] <= vtn_reg * power13_reg;
+    rhs_reg[3] <= rhs_reg[2];
+    d_re_part_reg[0]  <= ({{3{prod_reg[0][31]}}, prod_reg[0]} + {{3{prod_reg[1][31]}}, prod_reg[1]}) + ({{3{prod_reg[4][31]}}, prod_reg[4]} + {{3{prod_reg[5][31]}}, prod_reg[5]});
+    d_im_part_reg[0]  <= ({{3{prod_reg[2][31]}}, prod_reg[2]} - {{3{prod_reg[3][31]}}, prod_reg[3]}) + ({{3{prod_reg[6][31]}}, prod_reg[6]} - {{3{prod_reg[7][31]}}, prod_reg[7]});
+    d_re_part_reg[1] <= {{3{prod_reg[8][31]}}, prod_reg[8]} + {{3{prod_reg[9][31]}}, prod_reg[9]};
+    d_im_part_reg[1]  <= {{3{prod_reg[10][31]}}, prod_reg[10]} - {{3{prod_reg[11][31]}}, prod_reg[11]};
+    power_norm_reg[2] <= power_norm_prod[33:10];
+    for (stage = 3; stage <= 10; stage = stage + 1) begin
+      power_norm_reg[stage] <= power_norm_reg[stage-1];
+    end
+  end
+
+  assign d_re_sum    = d_re_part_reg[0] + d_re_part_reg[1];
+  assign d_im_sum    = d_im_part_reg[0] + d_im_part_reg[1];
+  assign d_re_scaled = d_re_sum[DSUM_W-1:DSCALE];
+  assign d_im_scaled = d_im_sum[DSUM_W-1:DSCALE];
+
+  always @(posedge clk) begin
+    c_pow_reg <= {1'b0, cf_re_sq_reg} + {1'b0, cf_im_sq_reg};
+    if (d_re_scaled > D_MAX) begin
+      d_re_reg <= D_MAX[CORDIC_W-1:0];
+    end else if (d_re_scaled < D_MIN) begin
+      d_re_reg <= D_MIN[CORDIC_W-1:0];
+    end else begin
+      d_re_reg <= d_re_scaled[CORDIC_W-1:0];
+    end
+    if (d_im_scaled > D_MAX) begin
+      d_im_reg <= D_MAX[CORDIC_W-1:0];
+    end else if (d_im_scaled < D_MIN) begin
+      d_im_reg <= D_MIN[CORDIC_W-1:0];
+    end else begin
+      d_im_reg <= d_im_scaled[CORDIC_W-1:0];
+    end
+  end
+
+  // Compare |C|^2 with VERIFY_TH * W * N / 256 in scaled units
+  always @(posedge clk) begin
+    found <= ({c_pow_reg[30:0], 1'b0} >= rhs_reg[3]);
+  end
+
+  // Take angle and magnitude of the correlation and of the quarter products
+  ipk_frame_sync_cordic #(
+      .IN_W(CORDIC_W)
+  ) u_cordic_corr (
+      .clk  (clk),
+      .in_x (c_re_reg[18:1]),
+      .in_y (c_im_reg[18:1]),
+      .angle(c_angle),
+      .mag  (c_mag)
+  );
+
+  ipk_frame_sync_cordic #(
+      .IN_W(CORDIC_W)
+  ) u_cordic_freq (
+      .clk  (clk),
+      .in_x (d_re_reg),
+      .in_y (d_im_reg),
+      .angle(d_angle),
+      .mag  (d_mag)
+  );
+
+  // Round the residual phase to the nearest multiple of 1/M
+  always @(*) begin
+    case (mod_reg[8])
+      MOD_BPSK: log2m = 2'd1;
+      MOD_8PSK: log2m = 2'd3;
+      default:  log2m = 2'd2;
+    endcase
+    half_step  = 16'h8000 >> log2m;
+    rounded    = c_angle + half_step;
+    ambiguity  = rounded[15:13] >> (2'd3 - log2m);
+    step_phase = {ambiguity, 13'd0} << (2'd3 - log2m);
+    amp_prod   = c_mag[CORDIC_W:3] * amp_scale_reg[8];
+  end
+
+  // Scale the magnitude to the amplitude and keep the slip decision
+  always @(posedge clk) begin
+    amp_reg[9]         <= (amp_prod[31:28] != 4'd0) ? 16'hFFFF : amp_prod[27:12];
+    c_angle_reg[9]     <= c_angle;
+    lock_phase_reg[9]  <= (mod_reg[8] == MOD_8PSK) ? c_angle : step_phase;
+    lock_post_reg[9]   <= (mod_reg[8] == MOD_8PSK) || (ambiguity != 3'd0);
+    slip_reg[9]        <= (ambiguity != 3'd0);
+    amp_reg[10]        <= amp_reg[9];
+    c_angle_reg[10]    <= c_angle_reg[9];
+    lock_phase_reg[10] <= lock_phase_reg[9];
+    lock_post_reg[10]  <= lock_post_reg[9];
+    slip_reg[10]       <= slip_reg[9];
+    amp_sq_reg         <= amp_reg[9] * amp_reg[9];
+  end
+
+  // Noise is W/N - A^2, floored at A^2 / 1024, in units of 64 LSB^2
+  always @(*) begin
+    freq_prod  = d_angle * $signed({1'b0, freq_scale_reg[10]});
+    phase_prod = d_angle * $signed({1'b0, phase_scale_reg[10]});
+  end
+
+  always @(posedge clk) begin
+    noise_diff_reg <= $signed(
+        {1'b0, power_norm_reg[10][NOISE_SUM_W-2:0]}
+    ) - $signed(
+        {5'd0, amp_sq_reg[31:14]}
+    );
+    noise_floor_reg <= amp_sq_reg[31:24];
+    verify_freq <= freq_prod[31:8];
+    phase_term_reg <= phase_prod[27:12];
+    c_angle_d11_reg <= c_angle_reg[10];
+    amp <= amp_reg[10];
+    lock_phase <= lock_phase_reg[10];
+    lock_post <= lock_post_reg[10];
+    slip <= slip_reg[10];
+  end
+
+  assign verify_phase = c_angle_d11_reg + phase_term_reg;
+
+  always @(*) begin
+    if (noise_diff_reg < $signed({15'd0, noise_floor_reg})) begin
+      noise = {8'd0, noise_floor_reg};
+    end else if (noise_diff_reg > 23'sd65535) begin
+      noise = 16'hFFFF;
+    end else begin
+      noise = noise_diff_reg[15:0];
+    end
+  end
+
+endmodule
