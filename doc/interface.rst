@@ -357,7 +357,8 @@ sample ``m`` is centred on sample ``m - 16``, so it belongs to symbol
 ``n - 8``, where ``n`` is the symbol number of sample ``m``.
 
 Every output is multiplied by the channel's symbol gain ``2^Gs``, with ``Gs`` in
-log2 units, resolution 1/64, starting at 0. The symbol gain works in blocks of
+log2 units, resolution 1/64, starting at 0 and held between -8 and +8, and is
+rounded to 12 bits with saturation. The symbol gain works in blocks of
 32 on-time outputs. From the mean power ``Ps`` of block ``c`` after the gain,
 the gain for block ``c + 2`` is ``Gs(c+2) = Gs(c+1) + (log2(A_ref^2) - log2(Ps)) / 4``
 with ``A_ref = 512`` on the 12-bit output scale. Detector gains are stated for

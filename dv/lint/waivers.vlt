@@ -6,4 +6,4 @@
 lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used: '*ch*'[5:3]"
 
 // Every module includes the shared constants and uses only some of them
-lint_off -rule UNUSEDPARAM -file "*ipk_params.vh"
+lint_off -rule UNUSEDPARAM -file "*ipk_params.vh" -match "*"

@@ -1,0 +1,2 @@
+rtl/mfilt/ipk_symbol_gain.v
+rtl/mfilt/ipk_matched_filter.v

@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/common/ipk_ram_1r1w.v
+rtl/common/ipk_ctx_pipe.v
+rtl/common/ipk_mailbox.v
+rtl/common/ipk_loop_ring.v
+rtl/macros/fakeregfile_64x64.v
+rtl/macros/fakeregfile_128x64.v
+rtl/carrier/ipk_cordic.v
+rtl/carrier/ipk_carrier_front.v
+dv/sva/ipk_carrier_front_sva.sv

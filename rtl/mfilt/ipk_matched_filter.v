@@ -1,0 +1,363 @@
+// Folded 33-tap matched filter
+
+module ipk_matched_filter #(
+    parameter integer NUM_CH = 64
+) (
+    clk,
+    rst_n,
+    epoch_vec,
+    cfg_valid,
+    cfg_ch,
+    cfg_word,
+    cfg_data,
+    coef_valid,
+    coef_set,
+    coef_idx,
+    coef_data,
+    restart_valid,
+    restart_ch,
+    s_ip_valid,
+    s_ip_ch,
+    s_ip_epoch,
+    s_ip_count,
+    s_ip_ontime,
+    s_ip_i0,
+    s_ip_q0,
+    s_ip_i1,
+    s_ip_q1,
+    s_ip_symnum,
+    m_sy_valid,
+    m_sy_ch,
+    m_sy_epoch,
+    m_sy_ontime,
+    m_sy_i,
+    m_sy_q,
+    m_sy_symnum
+);
+
+  // Each unit uses only some of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ipk_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_CH-1:0] epoch_vec;
+  input wire cfg_valid;
+  input wire [CH_W-1:0] cfg_ch;
+  input wire [CFG_WORD_W-1:0] cfg_word;
+  // Only RRC_SET of the MODE word is kept here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [31:0] cfg_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire coef_valid;
+  input wire [1:0] coef_set;
+  input wire [4:0] coef_idx;
+  input wire [COEF_W-1:0] coef_data;
+  input wire restart_valid;
+  input wire [CH_W-1:0] restart_ch;
+  input wire s_ip_valid;
+  input wire [CH_W-1:0] s_ip_ch;
+  input wire s_ip_epoch;
+  input wire [1:0] s_ip_count;
+  input wire [1:0] s_ip_ontime;
+  input wire [SAMP_W-1:0] s_ip_i0;
+  input wire [SAMP_W-1:0] s_ip_q0;
+  input wire [SAMP_W-1:0] s_ip_i1;
+  input wire [SAMP_W-1:0] s_ip_q1;
+  input wire [SYMNUM_W-1:0] s_ip_symnum;
+  output wire m_sy_valid;
+  output wire [CH_W-1:0] m_sy_ch;
+  output wire m_sy_epoch;
+  output wire m_sy_ontime;
+  output wire [SYM_W-1:0] m_sy_i;
+  output wire [SYM_W-1:0] m_sy_q;
+  output wire [SYMNUM_W-1:0] m_sy_symnum;
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  // Delay line: the newest 32 complex samples are stored, newest at entry 0
+  // with I in the low half. With up to two new samples a visit sees 34.
+  localparam integer ENTRY_W = 2 * SAMP_W;
+  localparam integer LINE_LEN = MF_TAPS - 1;
+  localparam integer LINE_W = LINE_LEN * ENTRY_W;
+  localparam integer WINDOW_W = MF_TAPS * ENTRY_W;
+  localparam integer CENTRE = MF_UNIQUE - 1;
+
+  // Datapath widths
+  localparam integer PAIR_W = SAMP_W + 1;
+  localparam integer PROD_W = PAIR_W + COEF_W;
+  localparam integer SUM_W = PROD_W + 5;
+  localparam integer PART_NUM = 5;
+  localparam integer SET_W = 2;
+
+  // RRC_SET field of the MODE word
+  localparam integer RRC_SET_LSB = 4;
+
+  integer tap;
+  integer set;
+  integer ch;
+
+  // Per-channel coefficient set, written by the configuration broadcast
+  reg [SET_W-1:0] rrc_set_reg[0:NUM_CH-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+        rrc_set_reg[ch] <= RST_MODE[RRC_SET_LSB+:SET_W];
+      end
+    end else if (cfg_valid && (cfg_word == CFGW_MODE)) begin
+      rrc_set_reg[cfg_ch[IDX_W-1:0]] <= cfg_data[RRC_SET_LSB+:SET_W];
+    end
+  end
+
+  // Four global coefficient sets of 17 unique taps
+  localparam [4:0] COEF_IDX_END = MF_UNIQUE[4:0];
+
+  reg [COEF_W-1:0] coef_reg[0:MF_SETS-1][0:MF_UNIQUE-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (set = 0; set < MF_SETS; set = set + 1) begin
+        for (tap = 0; tap < MF_UNIQUE; tap = tap + 1) begin
+          coef_reg[set][tap] <= {COEF_W{1'b0}};
+        end
+      end
+    end else if (coef_valid && (coef_idx < COEF_IDX_END)) begin
+      coef_reg[coef_set][coef_idx] <= coef_data;
+    end
+  end
+
+  // Stage 0: issue the delay-line read, look up the channel's set
+  wire [LINE_W-1:0] line_rd_data;
+  wire line_wr_valid;
+
+  // A fresh line already reads as zeros
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire line_rd_fresh;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LINE_W-1:0] line_wr_data;
+
+  reg s1_valid_reg;
+  reg [CH_W-1:0] s1_ch_reg;
+  reg s1_epoch_reg;
+  reg [1:0] s1_count_reg;
+  reg [1:0] s1_ontime_reg;
+  reg [SAMP_W-1:0] s1_i0_reg;
+  reg [SAMP_W-1:0] s1_q0_reg;
+  reg [SAMP_W-1:0] s1_i1_reg;
+  reg [SAMP_W-1:0] s1_q1_reg;
+  reg [SYMNUM_W-1:0] s1_symnum_reg;
+  reg [SET_W-1:0] s1_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= s_ip_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_ch_reg     <= s_ip_ch;
+    s1_epoch_reg  <= s_ip_epoch;
+    s1_count_reg  <= s_ip_count;
+    s1_ontime_reg <= s_ip_ontime;
+    s1_i0_reg     <= s_ip_i0;
+    s1_q0_reg     <= s_ip_q0;
+    s1_i1_reg     <= s_ip_i1;
+    s1_q1_reg     <= s_ip_q1;
+    s1_symnum_reg <= s_ip_symnum;
+    s1_set_reg    <= rrc_set_reg[s_ip_ch[IDX_W-1:0]];
+  end
+
+  ipk_ctx_pipe #(
+      .WIDTH (LINE_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
+  ) u_line (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_valid     (s_ip_valid),
+      .rd_ch        (s_ip_ch),
+      .rd_data      (line_rd_data),
+      .rd_fresh     (line_rd_fresh),
+      .wr_valid     (line_wr_valid),
+      .wr_ch        (s1_ch_reg),
+      .wr_data      (line_wr_data),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch)
+  );
+
+  // Stage 1: shift in the slot's samples and write the line back
+  wire s1_current = s1_valid_reg && (s1_epoch_reg == epoch_vec[s1_ch_reg[IDX_W-1:0]]);
+  wire s1_two = (s1_count_reg == 2'd2);
+  wire s1_any = (s1_count_reg != 2'd0);
+  wire s1_has_ontime = (s1_any && s1_ontime_reg[0]) || (s1_two && s1_ontime_reg[1]);
+
+  // An on-time sample followed by a mid sample is centred one entry back
+  wire s1_offset = s1_two && s1_ontime_reg[0];
+
+  wire [ENTRY_W-1:0] lane0 = {s1_q0_reg, s1_i0_reg};
+  wire [ENTRY_W-1:0] lane1 = {s1_q1_reg, s1_i1_reg};
+  wire [LINE_W+ENTRY_W-1:0] shift_one = {line_rd_data, lane0};
+  wire [LINE_W+2*ENTRY_W-1:0] shift_two = {line_rd_data, lane0, lane1};
+
+  assign line_wr_data  = s1_two ? shift_two[LINE_W-1:0] : shift_one[LINE_W-1:0];
+  assign line_wr_valid = s1_current && s1_any;
+
+  reg [WINDOW_W-1:0] window;
+
+  always @(*) begin
+    if (s1_offset) begin
+      window = shift_two[ENTRY_W+:WINDOW_W];
+    end else if (s1_two) begin
+      window = shift_two[WINDOW_W-1:0];
+    end else begin
+      window = shift_one;
+    end
+  end
+
+  // Fold the symmetric taps and pick the channel's coefficients
+  reg signed [PAIR_W-1:0] pair_i_reg[0:MF_UNIQUE-1];
+  reg signed [PAIR_W-1:0] pair_q_reg[0:MF_UNIQUE-1];
+  reg signed [COEF_W-1:0] s2_coef_reg[0:MF_UNIQUE-1];
+
+  reg s2_valid_reg;
+  reg [CH_W-1:0] s2_ch_reg;
+  reg s2_epoch_reg;
+  reg s2_ontime_reg;
+  reg [SYMNUM_W-1:0] s2_symnum_reg;
+
+  always @(posedge clk) begin
+    for (tap = 0; tap < CENTRE; tap = tap + 1) begin
+      pair_i_reg[tap] <= $signed(
+          window[tap*ENTRY_W+:SAMP_W]
+      ) + $signed(
+          window[(MF_TAPS-1-tap)*ENTRY_W+:SAMP_W]
+      );
+      pair_q_reg[tap] <= $signed(
+          window[tap*ENTRY_W+SAMP_W+:SAMP_W]
+      ) + $signed(
+          window[(MF_TAPS-1-tap)*ENTRY_W+SAMP_W+:SAMP_W]
+      );
+    end
+    pair_i_reg[CENTRE] <= {window[CENTRE*ENTRY_W+SAMP_W-1], window[CENTRE*ENTRY_W+:SAMP_W]};
+    pair_q_reg[CENTRE] <= {window[CENTRE*ENTRY_W+ENTRY_W-1], window[CENTRE*ENTRY_W+SAMP_W+:SAMP_W]};
+    for (tap = 0; tap < MF_UNIQUE; tap = tap + 1) begin
+      s2_coef_reg[tap] <= coef_reg[s1_set_reg][tap];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_current && s1_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_ch_reg     <= s1_ch_reg;
+    s2_epoch_reg  <= s1_epoch_reg;
+    s2_ontime_reg <= s1_has_ontime;
+    s2_symnum_reg <= s1_symnum_reg - MF_DELAY[SYMNUM_W-1:0];
+  end
+
+  // Stage 2: one multiply per unique tap and rail
+  reg signed [PROD_W-1:0] prod_i_reg[0:MF_UNIQUE-1];
+  reg signed [PROD_W-1:0] prod_q_reg[0:MF_UNIQUE-1];
+
+  reg s3_valid_reg;
+  reg [CH_W-1:0] s3_ch_reg;
+  reg s3_epoch_reg;
+  reg s3_ontime_reg;
+  reg [SYMNUM_W-1:0] s3_symnum_reg;
+
+  always @(posedge clk) begin
+    for (tap = 0; tap < MF_UNIQUE; tap = tap + 1) begin
+      prod_i_reg[tap] <= pair_i_reg[tap] * s2_coef_reg[tap];
+      prod_q_reg[tap] <= pair_q_reg[tap] * s2_coef_reg[tap];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_ch_reg     <= s2_ch_reg;
+    s3_epoch_reg  <= s2_epoch_reg;
+    s3_ontime_reg <= s2_ontime_reg;
+    s3_symnum_reg <= s2_symnum_reg;
+  end
+
+  // Stage 3: first two adder levels, 17 products to 5 partial sums
+  reg signed [SUM_W-1:0] level1_i[0:8];
+  reg signed [SUM_W-1:0] level1_q[0:8];
+  reg [PART_NUM*SUM_W-1:0] part_i;
+  reg [PART_NUM*SUM_W-1:0] part_q;
+
+  wire signed [SUM_W-1:0] prod_i_ext[0:MF_UNIQUE-1];
+  wire signed [SUM_W-1:0] prod_q_ext[0:MF_UNIQUE-1];
+
+  genvar unique_tap;
+  generate
+    for (unique_tap = 0; unique_tap < MF_UNIQUE; unique_tap = unique_tap + 1) begin : g_extend
+      assign prod_i_ext[unique_tap] = {
+        {(SUM_W - PROD_W) {prod_i_reg[unique_tap][PROD_W-1]}}, prod_i_reg[unique_tap]
+      };
+      assign prod_q_ext[unique_tap] = {
+        {(SUM_W - PROD_W) {prod_q_reg[unique_tap][PROD_W-1]}}, prod_q_reg[unique_tap]
+      };
+    end
+  endgenerate
+
+  integer node;
+  always @(*) begin
+    for (node = 0; node < 8; node = node + 1) begin
+      level1_i[node] = prod_i_ext[2*node] + prod_i_ext[2*node+1];
+      level1_q[node] = prod_q_ext[2*node] + prod_q_ext[2*node+1];
+    end
+    level1_i[8] = prod_i_ext[CENTRE];
+    level1_q[8] = prod_q_ext[CENTRE];
+    for (node = 0; node < 4; node = node + 1) begin
+      part_i[node*SUM_W+:SUM_W] = level1_i[2*node] + level1_i[2*node+1];
+      part_q[node*SUM_W+:SUM_W] = level1_q[2*node] + level1_q[2*node+1];
+    end
+    part_i[4*SUM_W+:SUM_W] = level1_i[8];
+    part_q[4*SUM_W+:SUM_W] = level1_q[8];
+  end
+
+  // Remaining levels and the symbol gain
+  ipk_symbol_gain #(
+      .NUM_CH  (NUM_CH),
+      .SUM_W   (SUM_W),
+      .PART_NUM(PART_NUM)
+  ) u_gain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .epoch_vec    (epoch_vec),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch),
+      .s_sg_valid   (s3_valid_reg),
+      .s_sg_ch      (s3_ch_reg),
+      .s_sg_epoch   (s3_epoch_reg),
+      .s_sg_ontime  (s3_ontime_reg),
+      .s_sg_symnum  (s3_symnum_reg),
+      .s_sg_part_i  (part_i),
+      .s_sg_part_q  (part_q),
+      .m_sy_valid   (m_sy_valid),
+      .m_sy_ch      (m_sy_ch),
+      .m_sy_epoch   (m_sy_epoch),
+      .m_sy_ontime  (m_sy_ontime),
+      .m_sy_i       (m_sy_i),
+      .m_sy_q       (m_sy_q),
+      .m_sy_symnum  (m_sy_symnum)
+  );
+
+endmodule
