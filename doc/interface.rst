@@ -318,11 +318,10 @@ on-time outputs modulo 2^16. A mid output carries the number of the on-time
 output before it.
 
 ``T`` is ``T_nom = r / 2`` until the front has emitted on-time output 16 of the
-session. From then on, when an input sample yields on-time output ``n``, the
-front loads ``T = T_{n-16}``, the value that the timing back computed from the
-matched filter output of symbol ``n - 16``. The new ``T`` is used from the next
-input sample on, so both additions made for the sample that yielded on-time
-output ``n`` still use the previous ``T``.
+session. From then on, when the front emits on-time output ``n``, it loads
+``T = T_{n-16}``, the value that the timing back computed from the matched
+filter output of symbol ``n - 16``, and uses it for the interval that follows
+output ``n``, also within the same input sample.
 
 Carrier front
 -------------
@@ -334,13 +333,15 @@ frequency in cycles per symbol::
 
    f = f_off + f_loop
 
-``f_loop`` is 0 until on-time output 16 of the session. When a slot carries
-on-time output ``n`` (``n >= 16``), ``f_loop`` becomes ``F_{n-16}``, the value
-that the carrier back computed for symbol ``n - 16``, from the next slot of the
-channel on. Within one slot every sample uses the same ``f``. ``f_off`` starts at 0. A phase step posted by the frame sync for
+``f_loop`` is 0 until on-time output 16 of the session. At on-time output
+``n`` (``n >= 16``) it becomes ``F_{n-16}``, the value that the carrier back
+computed for symbol ``n - 16``, and the new ``f`` is used for the advance that
+follows that on-time sample. A mid sample ahead of it in the same slot still
+advances with the previous ``f``. ``f_off`` starts at 0. A phase step posted by the frame sync for
 symbol ``S`` is applied just before the on-time sample of symbol ``S`` is
 rotated: ``theta`` increases by the step's phase, and ``f_off`` is either
-increased by the step's frequency or, for a loop restart, set to 0.
+increased by the step's frequency or, for a loop restart, set to 0, with the new
+``f_off`` used from the advance that follows that sample.
 
 Matched filter and symbol gain
 ------------------------------
@@ -379,9 +380,12 @@ missing, or when ``y_{j-1}`` is not from this session, there is no update:
    v_j = Kp_t e_j + I_j          I_{j+1} = I_j + Ki_t e_j
 
 and the back writes ``T_j = T_nom (1 + v_j)`` into the timing ring for symbol
-``j``. Without an update, ``v_j = I_j``. The gains are ``TLOOP.KP`` and
+``j``. ``v_j`` is limited to +-1/32 and the integrator to +-1/16, which keeps
+``T`` close enough to ``T_nom`` that an input sample never yields more than two
+outputs. Without an update, ``v_j = I_j``. The gains are ``TLOOP.KP`` and
 ``TLOOP.KI`` in tracking, each multiplied by ``2^T_BOOST`` and ``2^(2 T_BOOST)``
-in acquisition (see Frame sync for the switch).
+in acquisition. A gear change posted by the frame sync for symbol ``S`` takes
+effect at the first on-time output ``j`` with ``(j - S) mod 2^16 < 2^15``.
 
 Carrier back
 ------------

@@ -1,0 +1,144 @@
+// Timing unit checkers
+
+module ipk_timing_front_sva #(
+    parameter integer NUM_CH = 64
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        restart_valid,
+    input wire [ 5:0] restart_ch,
+    input wire        tring_wr_valid,
+    input wire [ 5:0] tring_wr_ch,
+    input wire [ 3:0] tring_wr_idx,
+    input wire        ring_rd_valid,
+    input wire [ 5:0] ring_rd_ch,
+    input wire [ 3:0] ring_rd_idx,
+    input wire        commit_valid,
+    input wire [ 5:0] commit_ch,
+    input wire        commit_load,
+    input wire [15:0] commit_symnum
+);
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam integer ENTRIES = NUM_CH * 16;
+
+  reg  [ENTRIES-1:0] written_reg;
+  reg  [ENTRIES-1:0] unused_reg;
+  reg  [ NUM_CH-1:0] held_ok_reg;
+  reg  [        3:0] held_idx_reg                                      [NUM_CH];
+  reg                rd_valid_reg;
+  reg                rd_ok_reg;
+  reg  [        3:0] rd_idx_reg;
+
+  wire [  IDX_W+3:0] wr_entry = {tring_wr_ch[IDX_W-1:0], tring_wr_idx};
+  wire [  IDX_W+3:0] rd_entry = {ring_rd_ch[IDX_W-1:0], ring_rd_idx};
+  wire [  IDX_W-1:0] use_ch = commit_ch[IDX_W-1:0];
+  wire [  IDX_W+3:0] use_entry = {use_ch, commit_symnum[3:0]};
+
+  // Track, per entry, a write in this session and a write not yet used
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg  <= '0;
+      unused_reg   <= '0;
+      held_ok_reg  <= '0;
+      rd_valid_reg <= 1'b0;
+      rd_ok_reg    <= 1'b0;
+      rd_idx_reg   <= '0;
+    end else begin
+      rd_valid_reg <= ring_rd_valid;
+      rd_ok_reg    <= written_reg[rd_entry] && unused_reg[rd_entry];
+      rd_idx_reg   <= ring_rd_idx;
+      if (tring_wr_valid) begin
+        written_reg[wr_entry] <= 1'b1;
+        unused_reg[wr_entry]  <= 1'b1;
+      end
+      if (commit_valid) begin
+        if (commit_load) unused_reg[use_entry] <= 1'b0;
+        held_ok_reg[use_ch]  <= rd_valid_reg && rd_ok_reg;
+        held_idx_reg[use_ch] <= rd_idx_reg;
+      end
+      if (restart_valid) begin
+        for (int e = 0; e < 16; e++) begin
+          written_reg[{restart_ch[IDX_W-1:0], 4'(e)}] <= 1'b0;
+          unused_reg[{restart_ch[IDX_W-1:0], 4'(e)}]  <= 1'b0;
+        end
+        held_ok_reg[restart_ch[IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // A loaded correction was read after its write in this session
+  ring_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_load |->
+      held_ok_reg[use_ch] && (held_idx_reg[use_ch] == commit_symnum[3:0]))
+  else
+    $error(
+        "timing front: ring entry %0d of channel %0d used before it was written",
+        commit_symnum[3:0],
+        use_ch
+    );
+
+  // The ring never reads the entry it writes in the same cycle
+  ring_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ring_rd_valid && tring_wr_valid && (rd_entry == wr_entry)));
+
+endmodule
+
+module ipk_timing_back_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        s_sy_valid,
+    input wire        s_sy_ontime,
+    input wire [15:0] s_sy_symnum,
+    input wire        tring_valid,
+    input wire [ 3:0] tring_idx,
+    input wire        take_valid,
+    input wire        post_full
+);
+
+  // A ring write comes exactly six cycles after its on-time output
+  ring_write_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) tring_valid |-> $past(
+      s_sy_valid && s_sy_ontime, 6
+  ) && (tring_idx == $past(
+      s_sy_symnum[3:0], 6
+  )));
+
+  // A gear post is taken only from a full mailbox
+  gear_take_full :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> post_full);
+
+endmodule
+
+bind ipk_timing_front ipk_timing_front_sva #(
+    .NUM_CH(NUM_CH)
+) u_timing_front_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .restart_valid (restart_valid),
+    .restart_ch    (restart_ch),
+    .tring_wr_valid(tring_wr_valid),
+    .tring_wr_ch   (tring_wr_ch),
+    .tring_wr_idx  (tring_wr_idx),
+    .ring_rd_valid (ring_rd_valid),
+    .ring_rd_ch    (f1_ch_reg),
+    .ring_rd_idx   (ring_rd_idx),
+    .commit_valid  (ctx_wr_valid),
+    .commit_ch     (f2_ch_reg),
+    .commit_load   (f2_load_reg),
+    .commit_symnum (f2_nnext_reg)
+);
+
+bind ipk_timing_back ipk_timing_back_sva u_timing_back_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_sy_valid (s_sy_valid),
+    .s_sy_ontime(s_sy_ontime),
+    .s_sy_symnum(s_sy_symnum),
+    .tring_valid(tring_valid_reg),
+    .tring_idx  (tring_idx_reg),
+    .take_valid (take_valid),
+    .post_full  (post_full)
+);
