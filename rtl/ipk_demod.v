@@ -245,7 +245,8 @@ module ipk_demod #(
   );
 
   ipk_timing_front #(
-      .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH),
+      .NUM_HB(NUM_HB)
   ) u_timing_front (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -353,7 +354,8 @@ module ipk_demod #(
   );
 
   ipk_timing_back #(
-      .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH),
+      .NUM_HB(NUM_HB)
   ) u_timing_back (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -1,7 +1,8 @@
 // Timing back: Gardner detector and PI filter
 
 module ipk_timing_back #(
-    parameter integer NUM_CH = 64
+    parameter integer NUM_CH = 64,
+    parameter integer NUM_HB = 3
 ) (
     clk,
     rst_n,
@@ -122,7 +123,9 @@ module ipk_timing_back #(
   reg signed [SYM_W-1:0] b1_i_reg;
   reg signed [SYM_W-1:0] b1_q_reg;
 
-  ipk_timing_tnom u_cfg_tnom (
+  ipk_timing_tnom #(
+      .NUM_HB(NUM_HB)
+  ) u_cfg_tnom (
       .sps (cfg_data),
       .tnom(cfg_tnom_in)
   );

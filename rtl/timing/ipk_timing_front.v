@@ -1,7 +1,8 @@
 // Timing front: NCO and two-lane interpolator
 
 module ipk_timing_front #(
-    parameter integer NUM_CH = 64
+    parameter integer NUM_CH = 64,
+    parameter integer NUM_HB = 3
 ) (
     clk,
     rst_n,
@@ -142,7 +143,9 @@ module ipk_timing_front #(
   reg signed [X6_W-1:0] f1_i6_reg;
   reg signed [X6_W-1:0] f1_q6_reg;
 
-  ipk_timing_tnom u_cfg_tnom (
+  ipk_timing_tnom #(
+      .NUM_HB(NUM_HB)
+  ) u_cfg_tnom (
       .sps (cfg_data),
       .tnom(cfg_tnom_in)
   );

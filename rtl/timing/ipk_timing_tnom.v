@@ -1,6 +1,8 @@
 // Nominal output interval from SPS
 
-module ipk_timing_tnom (
+module ipk_timing_tnom #(
+    parameter integer NUM_HB = 3
+) (
     sps,
     tnom
 );
@@ -15,9 +17,9 @@ module ipk_timing_tnom (
   localparam [31:0] SPS_8 = 32'h2000_0000;
   localparam [31:0] SPS_16 = 32'h4000_0000;
 
-  // Pick the halfband count and scale
+  // Pick the halfband count and scale; the small build stops at two stages
   always @(*) begin
-    if (sps >= SPS_16) begin
+    if ((NUM_HB > 2) && (sps >= SPS_16)) begin
       tnom = sps;
     end else if (sps >= SPS_8) begin
       tnom = {sps[30:0], 1'b0};
