@@ -13,13 +13,13 @@ module ipk_carrier_back_sva (
     input logic [23:0] cring_wr_data
 );
 
-  localparam int RING_LATENCY = 7;
+  localparam int RING_LATENCY = 10;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  // A ring write follows its on-time slot by exactly seven cycles
+  // A ring write follows its on-time slot by exactly ten cycles
   a_ring_timing :
   assert property (cring_wr_valid |-> $past(
       s_sy_valid && s_sy_ontime, RING_LATENCY

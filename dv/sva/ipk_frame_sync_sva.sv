@@ -15,6 +15,8 @@ module ipk_frame_sync_sva #(
     input logic                cmode_valid,
     input logic [         5:0] cmode_ch,
     input logic [        15:0] cmode_symnum,
+    input logic [         1:0] cmode_mode,
+    input logic                cmode_clear,
     input logic                tgear_valid,
     input logic [         5:0] tgear_ch,
     input logic [2*NUM_CH-1:0] fs_state_vec,
@@ -28,6 +30,7 @@ module ipk_frame_sync_sva #(
 
   localparam int POST_LATENCY = 16;
   localparam int STEP_MARGIN = 24;
+  localparam logic [1:0] CMODE_HOLD = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -54,6 +57,11 @@ module ipk_frame_sync_sva #(
 
   a_gear_with_mode :
   assert property (tgear_valid |-> cmode_valid && tgear_ch == cmode_ch);
+
+  // A hold comes from a search hit alone, without a step, a gear or a clear
+  a_hold_alone :
+  assert property (cmode_valid && cmode_mode == CMODE_HOLD |->
+                   !cmode_clear && !cstep_valid && !tgear_valid);
 
   // Released symbols follow their on-time slot by the same latency
   a_release_timing :
@@ -91,6 +99,8 @@ bind ipk_frame_sync ipk_frame_sync_sva #(
     .cmode_valid (cmode_valid),
     .cmode_ch    (cmode_ch),
     .cmode_symnum(cmode_symnum),
+    .cmode_mode  (cmode_mode),
+    .cmode_clear (cmode_clear),
     .tgear_valid (tgear_valid),
     .tgear_ch    (tgear_ch),
     .fs_state_vec(fs_state_vec),

@@ -36,107 +36,133 @@ module ipk_carrier_back #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam integer POW_W = 14;
-  localparam integer POW_FRAC = 8;
+  localparam integer POW_W = 16;
+  localparam integer POW_FRAC = 10;
   localparam integer ERR_W = 16;
+  localparam integer ERR_FRAC = 10;
   localparam integer ACC_W = FREQ_W + 16;
   localparam integer GAIN_W = 13;
   localparam integer MODE_CTX_W = 2 + 2 * POW_W;
   localparam integer CMD_W = SYMNUM_W + 3;
-  localparam integer DEPTH = 8;
+  localparam integer DEPTH = 11;
   localparam integer EFREQ_W = 2 * POW_W + 1;
-  localparam integer EFREQ_SHIFT = 2 * POW_FRAC - 10;
+  localparam integer EFREQ_SHIFT = 2 * POW_FRAC - ERR_FRAC - 1;
+  localparam integer EFREQ_SCALED_W = EFREQ_W - EFREQ_SHIFT;
+  localparam signed [EFREQ_W-1:0] EFREQ_HALF = {{(EFREQ_W - 1) {1'b0}}, 1'b1} <<< (EFREQ_SHIFT - 1);
+  localparam signed [EFREQ_SCALED_W-1:0] EFREQ_MAX = {
+    {(EFREQ_SCALED_W - ERR_W + 1) {1'b0}}, {(ERR_W - 1) {1'b1}}
+  };
+  localparam signed [EFREQ_SCALED_W-1:0] EFREQ_MIN = -EFREQ_MAX - 1;
+  localparam [5:0] SHIFT_BIAS = 6'd14;
   localparam signed [ACC_W:0] ACC_MAX = {2'b00, {(ACC_W - 1) {1'b1}}};
   localparam signed [ACC_W:0] ACC_MIN = -ACC_MAX - 1;
-  localparam signed [EFREQ_W-EFREQ_SHIFT-1:0] EFREQ_MAX = {
-    {(EFREQ_W - EFREQ_SHIFT - ERR_W + 1) {1'b0}}, {(ERR_W - 1) {1'b1}}
-  };
-  localparam signed [EFREQ_W-EFREQ_SHIFT-1:0] EFREQ_MIN = -EFREQ_MAX - 1;
 
-  integer                               stage;
+  integer                          stage;
 
   // Slot pipeline, index k holds the slot in cycle k after the port
-  reg                                   valid_reg         [1:DEPTH-1];
-  reg         [               CH_W-1:0] ch_reg            [1:DEPTH-1];
-  reg                                   epoch_reg         [1:DEPTH-1];
-  reg         [           SYMNUM_W-1:0] symnum_reg        [1:DEPTH-1];
-  reg         [                    1:0] mod_reg           [      2:4];
-  reg         [           2*GAIN_W-1:0] cloop_reg         [      2:5];
-  reg         [             GAIN_W+2:0] acq_reg           [      2:5];
-  reg signed  [              SYM_W-1:0] sym_i_reg;
-  reg signed  [              SYM_W-1:0] sym_q_reg;
+  reg                              valid_reg         [1:DEPTH-1];
+  reg         [          CH_W-1:0] ch_reg            [1:DEPTH-1];
+  reg                              epoch_reg         [1:DEPTH-1];
+  reg         [      SYMNUM_W-1:0] symnum_reg        [1:DEPTH-1];
+  reg         [               1:0] mod_reg           [      2:4];
+  reg         [      2*GAIN_W-1:0] cloop_reg         [      2:5];
+  reg         [        GAIN_W+2:0] acq_reg           [      2:5];
+  reg signed  [         SYM_W-1:0] sym_i_reg;
+  reg signed  [         SYM_W-1:0] sym_q_reg;
 
   // Configuration store
-  wire        [                    1:0] cfg_mod;
-  wire        [           2*GAIN_W-1:0] cfg_cloop;
-  wire        [             GAIN_W+2:0] cfg_acq;
-  wire                                  cfg_ch_ok;
-  wire                                  unused_cfg_bits;
+  wire        [               1:0] cfg_mod;
+  wire        [      2*GAIN_W-1:0] cfg_cloop;
+  wire        [        GAIN_W+2:0] cfg_acq;
+  wire                             unused_cfg_bits;
 
   // Power chain
-  wire signed [              POW_W-1:0] pow2_re;
-  wire signed [              POW_W-1:0] pow2_im;
-  wire signed [              POW_W-1:0] pow4_re;
-  wire signed [              POW_W-1:0] pow4_im;
-  wire signed [              POW_W-1:0] pow8_re;
-  wire signed [              POW_W-1:0] pow8_im;
-  reg signed  [              POW_W-1:0] pow2_d3_re_reg;
-  reg signed  [              POW_W-1:0] pow2_d3_im_reg;
-  reg signed  [              POW_W-1:0] pow2_d4_re_reg;
-  reg signed  [              POW_W-1:0] pow2_d4_im_reg;
-  reg signed  [              POW_W-1:0] pow4_d4_re_reg;
-  reg signed  [              POW_W-1:0] pow4_d4_im_reg;
-  reg signed  [              POW_W-1:0] pow_now_re;
-  reg signed  [              POW_W-1:0] pow_now_im;
-  wire signed [              ERR_W-1:0] phase_err;
+  wire signed [         POW_W-1:0] sym_re_wide;
+  wire signed [         POW_W-1:0] sym_im_wide;
+  wire signed [         POW_W-1:0] pow2_re;
+  wire signed [         POW_W-1:0] pow2_im;
+  wire signed [         POW_W-1:0] pow4_re;
+  wire signed [         POW_W-1:0] pow4_im;
+  reg signed  [         POW_W-1:0] sym_d2_re_reg;
+  reg signed  [         POW_W-1:0] sym_d2_im_reg;
+  reg signed  [         POW_W-1:0] sym_d3_re_reg;
+  reg signed  [         POW_W-1:0] sym_d3_im_reg;
+  reg signed  [         POW_W-1:0] sym_d4_re_reg;
+  reg signed  [         POW_W-1:0] sym_d4_im_reg;
+  reg signed  [         POW_W-1:0] pow2_d3_re_reg;
+  reg signed  [         POW_W-1:0] pow2_d3_im_reg;
+  reg signed  [         POW_W-1:0] pow2_d4_re_reg;
+  reg signed  [         POW_W-1:0] pow2_d4_im_reg;
+  reg signed  [         POW_W-1:0] half_re;
+  reg signed  [         POW_W-1:0] half_im;
+  wire signed [         ERR_W-1:0] phase_err;
 
   // Mode window
-  wire        [         MODE_CTX_W-1:0] mode_rd_data;
-  wire                                  unused_mode_fresh;
-  wire        [              CMD_W-1:0] cmd_data;
-  wire                                  cmd_full;
-  wire signed [              POW_W-1:0] pow_prev_re;
-  wire signed [              POW_W-1:0] pow_prev_im;
-  wire        [                    1:0] mode_old;
-  wire        [           SYMNUM_W-1:0] cmd_symnum;
-  wire        [                    1:0] cmd_mode;
-  wire                                  cmd_clear;
-  wire        [           SYMNUM_W-1:0] cmd_age;
-  wire                                  cmd_apply;
-  // Rounding drops the low bits of the full product
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [            EFREQ_W-1:0] efreq_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [EFREQ_W-EFREQ_SHIFT-1:0] efreq_scaled;
-  reg signed  [              ERR_W-1:0] efreq_reg;
-  reg signed  [              ERR_W-1:0] ephase_reg;
-  reg         [                    1:0] mode_reg;
-  reg                                   clear_reg;
-  reg                                   take_reg;
-  reg signed  [              POW_W-1:0] pow_re_reg;
-  reg signed  [              POW_W-1:0] pow_im_reg;
-  wire                                  live5;
+  wire        [    MODE_CTX_W-1:0] mode_rd_data;
+  wire                             unused_mode_fresh;
+  wire        [         CMD_W-1:0] cmd_data;
+  wire                             cmd_full;
+  wire        [      SYMNUM_W-1:0] hold_data;
+  wire                             hold_full;
+  wire signed [         POW_W-1:0] half_prev_re;
+  wire signed [         POW_W-1:0] half_prev_im;
+  wire        [               1:0] mode_old;
+  wire        [      SYMNUM_W-1:0] cmd_symnum;
+  wire        [               1:0] cmd_mode;
+  wire                             cmd_clear;
+  wire        [      SYMNUM_W-1:0] cmd_age;
+  wire        [      SYMNUM_W-1:0] hold_age;
+  wire        [      SYMNUM_W-1:0] hold_lead;
+  wire                             cmd_due;
+  wire                             hold_due;
+  wire                             hold_last;
+  wire                             post_hold;
+  reg         [               1:0] mode_reg;
+  reg                              clear_reg;
+  reg                              take_cmd_reg;
+  reg                              take_hold_reg;
+  reg signed  [         POW_W-1:0] half_re_reg;
+  reg signed  [         POW_W-1:0] half_im_reg;
+  wire                             live5;
 
-  // Gains and integrator window
-  reg                                   clear_d6_reg;
-  reg         [                    7:0] prop_mantissa;
-  reg         [                    4:0] prop_exponent;
-  reg         [                    3:0] prop_boost;
-  reg         [                    7:0] int_mantissa;
-  reg         [                    4:0] int_exponent;
-  reg         [                    3:0] int_boost;
-  wire        [                    2:0] c_boost;
-  wire signed [              ERR_W-1:0] err_sel;
-  wire signed [              ACC_W-1:0] prop_term;
-  wire signed [              ACC_W-1:0] int_term;
-  wire signed [              ACC_W-1:0] int_rd_data;
-  wire                                  unused_int_fresh;
-  wire signed [              ACC_W-1:0] int_now;
-  wire signed [                ACC_W:0] freq_sum;
-  wire signed [                ACC_W:0] int_sum;
-  reg signed  [              ACC_W-1:0] int_next_reg;
-  reg signed  [             FREQ_W-1:0] freq_reg;
-  wire                                  live7;
+  // Frequency error
+  wire signed [         POW_W-1:0] cross_re;
+  wire signed [         POW_W-1:0] cross_im;
+  // Rounding drops the low bits of the product
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [       EFREQ_W-1:0] efreq_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [EFREQ_SCALED_W-1:0] efreq_scaled;
+  reg signed  [         ERR_W-1:0] efreq_reg;
+  reg signed  [         ERR_W-1:0] ephase_reg        [      5:7];
+
+  // Gain selection
+  wire        [               2:0] c_boost;
+  reg         [               7:0] prop_mantissa;
+  reg         [               4:0] prop_exponent;
+  reg         [               3:0] prop_boost;
+  reg         [               7:0] int_mantissa;
+  reg         [               4:0] int_exponent;
+  reg         [               3:0] int_boost;
+  reg         [               1:0] mode_d_reg        [      6:7];
+  reg         [               7:0] prop_mantissa_reg [      6:7];
+  reg         [               7:0] int_mantissa_reg  [      6:7];
+  reg         [               5:0] prop_shift_reg    [      6:7];
+  reg         [               5:0] int_shift_reg     [      6:7];
+  reg                              clear_d_reg       [      6:9];
+  wire signed [         ERR_W-1:0] err_sel;
+
+  // Integrator window
+  wire signed [         ACC_W-1:0] prop_term;
+  wire signed [         ACC_W-1:0] int_term;
+  wire signed [         ACC_W-1:0] int_rd_data;
+  wire                             unused_int_fresh;
+  wire signed [         ACC_W-1:0] int_now;
+  wire signed [           ACC_W:0] freq_sum;
+  wire signed [           ACC_W:0] int_sum;
+  reg signed  [         ACC_W-1:0] int_next_reg;
+  reg signed  [        FREQ_W-1:0] freq_reg;
+  wire                             live10;
 
   // Register the slot; only on-time outputs enter the loop
   always @(posedge clk) begin
@@ -166,7 +192,6 @@ module ipk_carrier_back #(
   end
 
   // Keep MODE.MOD, CLOOP and ACQ per channel
-  assign cfg_ch_ok = cfg_valid;
   assign unused_cfg_bits = &{1'b0, cfg_data[31:29], cfg_data[15:13]};
 
   ipk_ram_1r1w #(
@@ -178,7 +203,7 @@ module ipk_carrier_back #(
       .rd_en  (s_sy_valid),
       .rd_addr(s_sy_ch[IDX_W-1:0]),
       .rd_data(cfg_mod),
-      .wr_en  (cfg_ch_ok && (cfg_word == CFGW_MODE)),
+      .wr_en  (cfg_valid && (cfg_word == CFGW_MODE)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
       .wr_data(cfg_data[1:0])
   );
@@ -192,7 +217,7 @@ module ipk_carrier_back #(
       .rd_en  (s_sy_valid),
       .rd_addr(s_sy_ch[IDX_W-1:0]),
       .rd_data(cfg_cloop),
-      .wr_en  (cfg_ch_ok && (cfg_word == CFGW_CLOOP)),
+      .wr_en  (cfg_valid && (cfg_word == CFGW_CLOOP)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
       .wr_data({cfg_data[28:16], cfg_data[12:0]})
   );
@@ -206,7 +231,7 @@ module ipk_carrier_back #(
       .rd_en  (s_sy_valid),
       .rd_addr(s_sy_ch[IDX_W-1:0]),
       .rd_data(cfg_acq),
-      .wr_en  (cfg_ch_ok && (cfg_word == CFGW_ACQ)),
+      .wr_en  (cfg_valid && (cfg_word == CFGW_ACQ)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
       .wr_data({cfg_data[22:20], cfg_data[12:0]})
   );
@@ -224,7 +249,8 @@ module ipk_carrier_back #(
     end
   end
 
-  // Raise the symbol to the 2nd, 4th and 8th power, scaled by A_ref
+  // Raise the symbol to the 2nd and 4th power. The matched filter registers
+  // its outputs, so the first products are taken straight from the port.
   ipk_carrier_back_square #(
       .IN_W    (SYM_W),
       .IN_FRAC (9),
@@ -232,8 +258,8 @@ module ipk_carrier_back #(
       .OUT_FRAC(POW_FRAC)
   ) u_square2 (
       .clk   (clk),
-      .in_re (sym_i_reg),
-      .in_im (sym_q_reg),
+      .in_re (s_sy_i),
+      .in_im (s_sy_q),
       .out_re(pow2_re),
       .out_im(pow2_im)
   );
@@ -251,42 +277,38 @@ module ipk_carrier_back #(
       .out_im(pow4_im)
   );
 
-  ipk_carrier_back_square #(
-      .IN_W    (POW_W),
-      .IN_FRAC (POW_FRAC),
-      .OUT_W   (POW_W),
-      .OUT_FRAC(POW_FRAC)
-  ) u_square8 (
-      .clk   (clk),
-      .in_re (pow4_re),
-      .in_im (pow4_im),
-      .out_re(pow8_re),
-      .out_im(pow8_im)
-  );
+  // Align the symbol and its square with the 4th power
+  assign sym_re_wide = {{(POW_W - SYM_W - 1) {sym_i_reg[SYM_W-1]}}, sym_i_reg, 1'b0};
+  assign sym_im_wide = {{(POW_W - SYM_W - 1) {sym_q_reg[SYM_W-1]}}, sym_q_reg, 1'b0};
 
   always @(posedge clk) begin
+    sym_d2_re_reg  <= sym_re_wide;
+    sym_d2_im_reg  <= sym_im_wide;
+    sym_d3_re_reg  <= sym_d2_re_reg;
+    sym_d3_im_reg  <= sym_d2_im_reg;
+    sym_d4_re_reg  <= sym_d3_re_reg;
+    sym_d4_im_reg  <= sym_d3_im_reg;
     pow2_d3_re_reg <= pow2_re;
     pow2_d3_im_reg <= pow2_im;
     pow2_d4_re_reg <= pow2_d3_re_reg;
     pow2_d4_im_reg <= pow2_d3_im_reg;
-    pow4_d4_re_reg <= pow4_re;
-    pow4_d4_im_reg <= pow4_im;
   end
 
-  // Select the M-th power for the modulation
+  // Select the (M/2)-th power; its cross square with the previous one is the
+  // M-th power of y_j conj(y_j-1)
   always @(*) begin
     case (mod_reg[4])
       MOD_BPSK: begin
-        pow_now_re = pow2_d4_re_reg;
-        pow_now_im = pow2_d4_im_reg;
+        half_re = sym_d4_re_reg;
+        half_im = sym_d4_im_reg;
       end
       MOD_8PSK: begin
-        pow_now_re = pow8_re;
-        pow_now_im = pow8_im;
+        half_re = pow4_re;
+        half_im = pow4_im;
       end
       default: begin
-        pow_now_re = pow4_d4_re_reg;
-        pow_now_im = pow4_d4_im_reg;
+        half_re = pow2_d4_re_reg;
+        half_im = pow2_d4_im_reg;
       end
     endcase
   end
@@ -302,7 +324,7 @@ module ipk_carrier_back #(
       .err (phase_err)
   );
 
-  // Read the mode context and the mode mailbox one cycle ahead of stage 4
+  // Read the mode context and both mailboxes one cycle ahead of stage 4
   ipk_ctx_pipe #(
       .WIDTH (MODE_CTX_W),
       .NUM_CH(NUM_CH),
@@ -316,10 +338,14 @@ module ipk_carrier_back #(
       .rd_fresh     (unused_mode_fresh),
       .wr_valid     (live5),
       .wr_ch        (ch_reg[5]),
-      .wr_data      ({mode_reg, pow_re_reg, pow_im_reg}),
+      .wr_data      ({mode_reg, half_re_reg, half_im_reg}),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
+
+  // Hold posts get a mailbox of their own. A hit can follow a loss of lock
+  // before the loss post has taken effect, and one mailbox would lose it.
+  assign post_hold = (cmode_mode == CMODE_HOLD);
 
   ipk_mailbox #(
       .WIDTH (CMD_W),
@@ -328,34 +354,91 @@ module ipk_carrier_back #(
   ) u_mode_mailbox (
       .clk          (clk),
       .rst_n        (rst_n),
-      .post_valid   (cmode_valid),
+      .post_valid   (cmode_valid && !post_hold),
       .post_ch      (cmode_ch),
       .post_data    ({cmode_symnum, cmode_mode, cmode_clear}),
       .look_valid   (valid_reg[3]),
       .look_ch      (ch_reg[3]),
       .look_full    (cmd_full),
       .look_data    (cmd_data),
-      .take_valid   (live5 && take_reg),
+      .take_valid   (live5 && take_cmd_reg),
       .take_ch      (ch_reg[5]),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
 
-  assign mode_old = mode_rd_data[MODE_CTX_W-1-:2];
-  assign pow_prev_re = mode_rd_data[2*POW_W-1-:POW_W];
-  assign pow_prev_im = mode_rd_data[POW_W-1:0];
-  assign cmd_symnum = cmd_data[CMD_W-1-:SYMNUM_W];
-  assign cmd_mode = cmd_data[2:1];
-  assign cmd_clear = cmd_data[0];
-
-  // Apply a posted mode change at the first symbol at or after its number
-  assign cmd_age = symnum_reg[4] - cmd_symnum;
-  assign cmd_apply = cmd_full && !cmd_age[SYMNUM_W-1];
-
-  // Form Im(z_j conj(z_{j-1})) in the error format
-  assign efreq_full = pow_now_im * pow_prev_re - pow_now_re * pow_prev_im + $signed(
-      {{(EFREQ_W - EFREQ_SHIFT) {1'b0}}, 1'b1, {(EFREQ_SHIFT - 1) {1'b0}}}
+  ipk_mailbox #(
+      .WIDTH (SYMNUM_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
+  ) u_hold_mailbox (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .post_valid   (cmode_valid && post_hold),
+      .post_ch      (cmode_ch),
+      .post_data    (cmode_symnum),
+      .look_valid   (valid_reg[3]),
+      .look_ch      (ch_reg[3]),
+      .look_full    (hold_full),
+      .look_data    (hold_data),
+      .take_valid   (live5 && take_hold_reg),
+      .take_ch      (ch_reg[5]),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch)
   );
+
+  assign mode_old     = mode_rd_data[MODE_CTX_W-1-:2];
+  assign half_prev_re = mode_rd_data[2*POW_W-1-:POW_W];
+  assign half_prev_im = mode_rd_data[POW_W-1:0];
+  assign cmd_symnum   = cmd_data[CMD_W-1-:SYMNUM_W];
+  assign cmd_mode     = cmd_data[2:1];
+  assign cmd_clear    = cmd_data[0];
+
+  // Apply posts at the first symbol at or after their number; when both are
+  // due, the later symbol number decides the mode
+  assign cmd_age      = symnum_reg[4] - cmd_symnum;
+  assign hold_age     = symnum_reg[4] - hold_data;
+  assign hold_lead    = hold_data - cmd_symnum;
+  assign cmd_due      = cmd_full && !cmd_age[SYMNUM_W-1];
+  assign hold_due     = hold_full && !hold_age[SYMNUM_W-1];
+  assign hold_last    = hold_due && !(cmd_due && hold_lead[SYMNUM_W-1]);
+
+  always @(posedge clk) begin
+    if (hold_last) begin
+      mode_reg <= CMODE_HOLD;
+    end else if (cmd_due) begin
+      mode_reg <= cmd_mode;
+    end else begin
+      mode_reg <= mode_old;
+    end
+    clear_reg     <= cmd_due && cmd_clear;
+    take_cmd_reg  <= cmd_due;
+    take_hold_reg <= hold_due;
+    half_re_reg   <= half_re;
+    half_im_reg   <= half_im;
+  end
+
+  assign live5 = valid_reg[5] && (epoch_reg[5] == epoch_vec[ch_reg[5][IDX_W-1:0]]);
+
+  // Cross the power with the previous symbol's
+  ipk_carrier_back_cross #(
+      .IN_W    (POW_W),
+      .IN_FRAC (POW_FRAC),
+      .OUT_W   (POW_W),
+      .OUT_FRAC(POW_FRAC)
+  ) u_cross (
+      .clk    (clk),
+      .now_re (half_re),
+      .now_im (half_im),
+      .prev_re(half_prev_re),
+      .prev_im(half_prev_im),
+      .out_re (cross_re),
+      .out_im (cross_im)
+  );
+
+  // Take Im of the cross square as 2 Re Im. The rounding constant joins the
+  // partial product tree, so this stage holds one multiply and a saturation.
+  assign efreq_full   = cross_re * cross_im + EFREQ_HALF;
   assign efreq_scaled = efreq_full[EFREQ_W-1:EFREQ_SHIFT];
 
   always @(posedge clk) begin
@@ -366,21 +449,17 @@ module ipk_carrier_back #(
     end else begin
       efreq_reg <= efreq_scaled[ERR_W-1:0];
     end
-    ephase_reg <= phase_err;
-    mode_reg   <= cmd_apply ? cmd_mode : mode_old;
-    clear_reg  <= cmd_apply && cmd_clear;
-    take_reg   <= cmd_apply;
-    pow_re_reg <= pow_now_re;
-    pow_im_reg <= pow_now_im;
   end
 
-  // Drop slots of an old epoch at each write stage
-  assign live5   = valid_reg[5] && (epoch_reg[5] == epoch_vec[ch_reg[5][IDX_W-1:0]]);
-  assign live7   = valid_reg[7] && (epoch_reg[7] == epoch_vec[ch_reg[7][IDX_W-1:0]]);
+  // Delay the phase error to stage 7
+  always @(posedge clk) begin
+    ephase_reg[5] <= phase_err;
+    ephase_reg[6] <= ephase_reg[5];
+    ephase_reg[7] <= ephase_reg[6];
+  end
 
-  // Choose detector and gains for the mode
+  // Choose gains for the mode; hold keeps the integrator and adds nothing
   assign c_boost = acq_reg[5][GAIN_W+2-:3];
-  assign err_sel = (mode_reg == CMODE_FREQ) ? efreq_reg : ephase_reg;
 
   always @(*) begin
     case (mode_reg)
@@ -400,7 +479,7 @@ module ipk_carrier_back #(
         int_exponent  = cloop_reg[5][GAIN_W+12:GAIN_W+8];
         int_boost     = {c_boost, 1'b0};
       end
-      default: begin
+      CMODE_PHASE_TRACK: begin
         prop_mantissa = cloop_reg[5][7:0];
         prop_exponent = cloop_reg[5][12:8];
         prop_boost    = 4'd0;
@@ -408,36 +487,59 @@ module ipk_carrier_back #(
         int_exponent  = cloop_reg[5][GAIN_W+12:GAIN_W+8];
         int_boost     = 4'd0;
       end
+      default: begin
+        prop_mantissa = 8'd0;
+        prop_exponent = 5'd0;
+        prop_boost    = 4'd0;
+        int_mantissa  = 8'd0;
+        int_exponent  = 5'd0;
+        int_boost     = 4'd0;
+      end
     endcase
   end
 
+  // Register the gains and shift amounts up to the error stage
+  always @(posedge clk) begin
+    mode_d_reg[6]        <= mode_reg;
+    prop_mantissa_reg[6] <= prop_mantissa;
+    int_mantissa_reg[6]  <= int_mantissa;
+    prop_shift_reg[6]    <= SHIFT_BIAS + {1'b0, prop_exponent} - {2'b00, prop_boost};
+    int_shift_reg[6]     <= SHIFT_BIAS + {1'b0, int_exponent} - {2'b00, int_boost};
+    mode_d_reg[7]        <= mode_d_reg[6];
+    prop_mantissa_reg[7] <= prop_mantissa_reg[6];
+    int_mantissa_reg[7]  <= int_mantissa_reg[6];
+    prop_shift_reg[7]    <= prop_shift_reg[6];
+    int_shift_reg[7]     <= int_shift_reg[6];
+    clear_d_reg[6]       <= clear_reg;
+    for (stage = 7; stage <= 9; stage = stage + 1) begin
+      clear_d_reg[stage] <= clear_d_reg[stage-1];
+    end
+  end
+
+  assign err_sel = (mode_d_reg[7] == CMODE_FREQ) ? efreq_reg : ephase_reg[7];
+
+  // Scale the error, two stages each
   ipk_carrier_back_gain #(
       .ERR_W(ERR_W),
       .ACC_W(ACC_W)
   ) u_prop_gain (
-      .clk     (clk),
-      .err     (err_sel),
-      .mantissa(prop_mantissa),
-      .exponent(prop_exponent),
-      .boost   (prop_boost),
-      .term    (prop_term)
+      .clk        (clk),
+      .err        (err_sel),
+      .mantissa   (prop_mantissa_reg[7]),
+      .right_shift(prop_shift_reg[7]),
+      .term       (prop_term)
   );
 
   ipk_carrier_back_gain #(
       .ERR_W(ERR_W),
       .ACC_W(ACC_W)
   ) u_int_gain (
-      .clk     (clk),
-      .err     (err_sel),
-      .mantissa(int_mantissa),
-      .exponent(int_exponent),
-      .boost   (int_boost),
-      .term    (int_term)
+      .clk        (clk),
+      .err        (err_sel),
+      .mantissa   (int_mantissa_reg[7]),
+      .right_shift(int_shift_reg[7]),
+      .term       (int_term)
   );
-
-  always @(posedge clk) begin
-    clear_d6_reg <= clear_reg;
-  end
 
   // Integrator window
   ipk_ctx_pipe #(
@@ -447,18 +549,18 @@ module ipk_carrier_back #(
   ) u_int_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_valid     (valid_reg[5]),
-      .rd_ch        (ch_reg[5]),
+      .rd_valid     (valid_reg[8]),
+      .rd_ch        (ch_reg[8]),
       .rd_data      (int_rd_data),
       .rd_fresh     (unused_int_fresh),
-      .wr_valid     (live7),
-      .wr_ch        (ch_reg[7]),
+      .wr_valid     (live10),
+      .wr_ch        (ch_reg[10]),
       .wr_data      (int_next_reg),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
 
-  assign int_now  = clear_d6_reg ? {ACC_W{1'b0}} : int_rd_data;
+  assign int_now  = clear_d_reg[9] ? {ACC_W{1'b0}} : int_rd_data;
   assign freq_sum = int_now + prop_term;
   assign int_sum  = int_now + int_term;
 
@@ -480,11 +582,13 @@ module ipk_carrier_back #(
     end
   end
 
+  assign live10 = valid_reg[10] && (epoch_reg[10] == epoch_vec[ch_reg[10][IDX_W-1:0]]);
+
   // Write the loop output into the carrier ring
   always @(*) begin
-    cring_wr_valid = live7;
-    cring_wr_ch    = ch_reg[7];
-    cring_wr_idx   = symnum_reg[7][RING_IDX_W-1:0];
+    cring_wr_valid = live10;
+    cring_wr_ch    = ch_reg[10];
+    cring_wr_idx   = symnum_reg[10][RING_IDX_W-1:0];
     cring_wr_data  = freq_reg;
   end
 

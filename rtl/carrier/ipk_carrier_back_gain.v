@@ -7,32 +7,32 @@ module ipk_carrier_back_gain #(
     input  wire                    clk,
     input  wire signed [ERR_W-1:0] err,
     input  wire        [      7:0] mantissa,
-    input  wire        [      4:0] exponent,
-    input  wire        [      3:0] boost,
+    input  wire        [      5:0] right_shift,
     output reg signed  [ACC_W-1:0] term
 );
 
   localparam integer PROD_W = ERR_W + 9;
   localparam integer WIDE_W = 64;
   localparam integer PRE_SHIFT = 36;
-  localparam integer SHIFT_BIAS = 14;
   localparam signed [WIDE_W-1:0] MAX_TERM = {{(WIDE_W - ACC_W + 1) {1'b0}}, {(ACC_W - 1) {1'b1}}};
   localparam signed [WIDE_W-1:0] MIN_TERM = -MAX_TERM - 1;
 
-  wire signed [PROD_W-1:0] prod;
+  reg signed  [PROD_W-1:0] prod_reg;
+  reg         [       5:0] right_shift_reg;
   wire signed [WIDE_W-1:0] wide;
-  wire        [       5:0] right_shift;
   wire signed [WIDE_W-1:0] shifted;
 
-  // Scale the error by M * 2^(boost - E - 8) into integrator units. The error
-  // carries 10 fraction bits and the integrator 40, so the product is placed
-  // 36 bits up and shifted right by 14 + E - boost.
-  assign prod        = err * $signed({1'b0, mantissa});
-  assign wide        = {{(WIDE_W - PROD_W - PRE_SHIFT) {prod[PROD_W-1]}}, prod, {PRE_SHIFT{1'b0}}};
-  assign right_shift = SHIFT_BIAS[5:0] + {1'b0, exponent} - {2'b00, boost};
-  assign shifted     = wide >>> right_shift;
+  // Multiply by the mantissa
+  always @(posedge clk) begin
+    prod_reg        <= err * $signed({1'b0, mantissa});
+    right_shift_reg <= right_shift;
+  end
 
-  // Saturate to the integrator width
+  // Shift into integrator units and saturate. The error carries 10 fraction
+  // bits and the integrator 40, so the product is placed 36 bits up first.
+  assign wide = {{(WIDE_W - PROD_W - PRE_SHIFT) {prod_reg[PROD_W-1]}}, prod_reg, {PRE_SHIFT{1'b0}}};
+  assign shifted = wide >>> right_shift_reg;
+
   always @(posedge clk) begin
     if (shifted > MAX_TERM) begin
       term <= MAX_TERM[ACC_W-1:0];

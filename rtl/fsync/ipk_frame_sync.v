@@ -65,6 +65,16 @@ module ipk_frame_sync #(
   localparam integer CFG_W = 44;
   localparam [SYMNUM_W-1:0] STEP_OFFSET = STEP_MARGIN[SYMNUM_W-1:0];
 
+  // Event vector fields
+  localparam integer EV_TRACK = 0;
+  localparam integer EV_LOSS = 1;
+  localparam integer EV_LOCK_MISS = 2;
+  localparam integer EV_LOCK_FOUND = 3;
+  localparam integer EV_VERIFY_FOUND = 4;
+  localparam integer EV_VERIFY_MISS = 5;
+  localparam integer EV_HIT = 6;
+  localparam integer EV_W = 7;
+
   // Configuration bundle fields
   localparam integer CFG_MOD = 0;
   localparam integer CFG_LLR = 2;
@@ -162,8 +172,11 @@ module ipk_frame_sync #(
   reg                            ev_lock_miss;
   reg                            ev_loss;
   reg                            ev_track;
+  reg                            ev_verify_miss;
+  reg                            ev_hit;
   reg         [     TRACK_W-1:0] track_wr_reg;
-  reg         [             4:0] event_reg          [10:DEPTH-1];
+  reg         [        EV_W-1:0] event_reg          [10:DEPTH-1];
+  wire        [        EV_W-1:0] ev15;
   reg         [    2*NUM_CH-1:0] state_vec_reg;
   wire                           live10;
   wire                           live15;
@@ -508,6 +521,8 @@ module ipk_frame_sync #(
     ev_lock_miss    = 1'b0;
     ev_loss         = 1'b0;
     ev_track        = 1'b0;
+    ev_verify_miss  = 1'b0;
+    ev_hit          = 1'b0;
     case (state_old)
       FS_VERIFY: begin
         if (uw_end_now) begin
@@ -518,7 +533,8 @@ module ipk_frame_sync #(
             tracked_new     = 1'b0;
             ev_verify_found = 1'b1;
           end else begin
-            state_new = FS_SEARCH;
+            state_new      = FS_SEARCH;
+            ev_verify_miss = 1'b1;
           end
         end
       end
@@ -544,14 +560,22 @@ module ipk_frame_sync #(
         if (hit) begin
           state_new  = FS_VERIFY;
           uw_end_new = symnum_reg[9] + {3'd0, frame_len[9]};
+          ev_hit     = 1'b1;
         end
       end
     endcase
   end
 
   always @(posedge clk) begin
-    track_wr_reg  <= {state_new, uw_end_new, miss_new, tracked_new};
-    event_reg[10] <= {ev_verify_found, ev_lock_found, ev_lock_miss, ev_loss, ev_track};
+    track_wr_reg                   <= {state_new, uw_end_new, miss_new, tracked_new};
+    event_reg[10]                  <= {EV_W{1'b0}};
+    event_reg[10][EV_TRACK]        <= ev_track;
+    event_reg[10][EV_LOSS]         <= ev_loss;
+    event_reg[10][EV_LOCK_MISS]    <= ev_lock_miss;
+    event_reg[10][EV_LOCK_FOUND]   <= ev_lock_found;
+    event_reg[10][EV_VERIFY_FOUND] <= ev_verify_found;
+    event_reg[10][EV_VERIFY_MISS]  <= ev_verify_miss;
+    event_reg[10][EV_HIT]          <= ev_hit;
     for (stage = 11; stage < DEPTH; stage = stage + 1) begin
       event_reg[stage] <= event_reg[stage-1];
     end
@@ -579,7 +603,11 @@ module ipk_frame_sync #(
 
   assign fs_state_vec = state_vec_reg;
 
-  // Post phase steps, mode changes and timing gears for S = E + 24
+  // Post phase steps, mode changes and timing gears for S = E + 24. A hit
+  // posts hold for j + 24; the next mode post of the channel comes at the end
+  // of VERIFY, a whole frame later, so the hold has taken effect by then.
+  assign ev15 = event_reg[15];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cstep_valid    <= 1'b0;
@@ -589,12 +617,14 @@ module ipk_frame_sync #(
       amp_wr_reg     <= 1'b0;
       post_valid_reg <= 1'b0;
     end else begin
-      cstep_valid    <= live15 && (event_reg[15][4] || (event_reg[15][3] && lock_post) ||
-                                   event_reg[15][1]);
-      cmode_valid <= live15 && (event_reg[15][4] || event_reg[15][1] || event_reg[15][0]);
-      tgear_valid <= live15 && (event_reg[15][1] || event_reg[15][0]);
-      desc_wr_reg <= live15 && (event_reg[15][4:1] != 4'd0);
-      amp_wr_reg <= live15 && (event_reg[15][4] || event_reg[15][3]);
+      cstep_valid <= live15 && (ev15[EV_VERIFY_FOUND] || (ev15[EV_LOCK_FOUND] && lock_post) ||
+                                ev15[EV_LOSS]);
+      cmode_valid <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOSS] || ev15[EV_TRACK] ||
+                                ev15[EV_VERIFY_MISS] || ev15[EV_HIT]);
+      tgear_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_TRACK]);
+      desc_wr_reg <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
+                                ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
+      amp_wr_reg <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND]);
       post_valid_reg <= valid_reg[15];
     end
   end
@@ -606,22 +636,29 @@ module ipk_frame_sync #(
     post_epoch_reg <= epoch_reg[15];
     cstep_ch <= ch_reg[15];
     cstep_symnum <= symnum_reg[15] + STEP_OFFSET;
-    cstep_phase <= event_reg[15][4] ? verify_phase : (event_reg[15][1] ? 16'd0 : lock_phase);
-    cstep_freq <= event_reg[15][4] ? verify_freq : 24'd0;
-    cstep_clear <= event_reg[15][1];
+    cstep_phase <= ev15[EV_VERIFY_FOUND] ? verify_phase : (ev15[EV_LOSS] ? 16'd0 : lock_phase);
+    cstep_freq <= ev15[EV_VERIFY_FOUND] ? verify_freq : 24'd0;
+    cstep_clear <= ev15[EV_LOSS];
     cmode_ch <= ch_reg[15];
     cmode_symnum <= symnum_reg[15] + STEP_OFFSET;
-    cmode_mode       <= event_reg[15][4] ? CMODE_PHASE_ACQ :
-                        (event_reg[15][0] ? CMODE_PHASE_TRACK : CMODE_FREQ);
-    cmode_clear <= event_reg[15][1];
+    if (ev15[EV_VERIFY_FOUND]) begin
+      cmode_mode <= CMODE_PHASE_ACQ;
+    end else if (ev15[EV_TRACK]) begin
+      cmode_mode <= CMODE_PHASE_TRACK;
+    end else if (ev15[EV_HIT]) begin
+      cmode_mode <= CMODE_HOLD;
+    end else begin
+      cmode_mode <= CMODE_FREQ;
+    end
+    cmode_clear <= ev15[EV_LOSS];
     tgear_ch <= ch_reg[15];
     tgear_symnum <= symnum_reg[15] + STEP_OFFSET;
-    tgear_acq <= event_reg[15][1];
+    tgear_acq <= ev15[EV_LOSS];
     desc_wr_data_reg <= {
       symnum_reg[15],
-      event_reg[15][3] || event_reg[15][2],
-      event_reg[15][3] && slip,
-      (event_reg[15][3] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}}
+      ev15[EV_LOCK_FOUND] || ev15[EV_LOCK_MISS],
+      ev15[EV_LOCK_FOUND] && slip,
+      (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}}
     };
     amp_wr_data_reg <= {amp, noise};
   end

@@ -49,7 +49,7 @@ module ipk_frame_sync_cordic #(
   wire signed [ ANG_W-1:0] z_turn;
   // Rounding drops the low angle bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ ANG_W-1:0] z_out;
+  wire signed [ ANG_W-1:0] z_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign x_in   = {{2{in_x[IN_W-1]}}, in_x, {GUARD{1'b0}}};
@@ -78,6 +78,11 @@ module ipk_frame_sync_cordic #(
     for (stage = 1; stage < STAGES; stage = stage + 1) begin : g_stage
       localparam integer ITER_A = 2 * stage - 1;
       localparam integer ITER_B = 2 * stage;
+      // The last stage also adds the rounding of the output angle, inside its
+      // constant, so the angle leaves a register with no adder after it
+      localparam signed [ANG_W-1:0] ROUND_B = (stage == STAGES - 1) ? ANG_ROUND : {ANG_W{1'b0}};
+      localparam signed [ANG_W-1:0] STEP_UP_B = atan_step(ITER_B) + ROUND_B;
+      localparam signed [ANG_W-1:0] STEP_DOWN_B = atan_step(ITER_B) - ROUND_B;
       wire signed [DATA_W-1:0] x_mid;
       wire signed [DATA_W-1:0] y_mid;
       wire signed [ ANG_W-1:0] z_mid;
@@ -98,19 +103,19 @@ module ipk_frame_sync_cordic #(
         if (y_mid[DATA_W-1]) begin
           x_reg[stage] <= x_mid - (y_mid >>> ITER_B);
           y_reg[stage] <= y_mid + (x_mid >>> ITER_B);
-          z_reg[stage] <= z_mid - atan_step(ITER_B);
+          z_reg[stage] <= z_mid - STEP_DOWN_B;
         end else begin
           x_reg[stage] <= x_mid + (y_mid >>> ITER_B);
           y_reg[stage] <= y_mid - (x_mid >>> ITER_B);
-          z_reg[stage] <= z_mid + atan_step(ITER_B);
+          z_reg[stage] <= z_mid + STEP_UP_B;
         end
       end
     end
   endgenerate
 
-  // Round the angle to 2^-16 cycles; the magnitude keeps the CORDIC gain
-  assign z_out = z_reg[STAGES-1] + ANG_ROUND;
-  assign angle = z_out[ANG_W-1:ANG_W-16];
-  assign mag   = x_reg[STAGES-1][DATA_W-2:GUARD];
+  // Take the rounded angle in 2^-16 cycles; the magnitude keeps the CORDIC gain
+  assign z_last = z_reg[STAGES-1];
+  assign angle = z_last[ANG_W-1:ANG_W-16];
+  assign mag = x_reg[STAGES-1][DATA_W-2:GUARD];
 
 endmodule

@@ -6,11 +6,12 @@ import numpy as np
 OUT = sys.argv[1] if len(sys.argv) > 1 else "."
 RNG = np.random.default_rng(4242)
 A_REF = 512.0
-CM_FREQ, CM_ACQ, CM_TRACK = 0, 1, 2
+CM_FREQ, CM_ACQ, CM_TRACK, CM_HOLD = 0, 1, 2, 3
 CLOOP = 0x1296_0993
 ACQ = 0x0022_0A80
 NUM_CYCLES = 16000
 START = 40
+RING_LATENCY = 10
 
 
 def gain(field, boost=0):
@@ -42,7 +43,9 @@ class Loop:
             self.posts.remove(p)
         e = self.detect(y)
         boost = (ACQ >> 20) & 7
-        if self.mode == CM_FREQ:
+        if self.mode == CM_HOLD:
+            f = self.integ
+        elif self.mode == CM_FREQ:
             f = self.integ
             self.integ += gain(ACQ) * e
         else:
@@ -56,9 +59,16 @@ class Loop:
 def main():
     chans = {0: (4, 0.011, 14), 3: (4, -0.007, 12), 6: (2, 0.004, 15), 7: (8, 0.002, 20)}
     mods = {2: 0, 4: 1, 8: 2}
-    # Mode posts: (cycle, ch, symbol, mode, clear)
-    posts = [(3000, 0, 1400, CM_ACQ, 0), (6000, 0, 2600, CM_TRACK, 0), (9000, 0, 4000, CM_FREQ, 1),
-             (2000, 3, 700, CM_ACQ, 0), (2500, 6, 900, CM_ACQ, 0), (2600, 7, 900, CM_ACQ, 0)]
+    # Mode posts: (session, posted once the channel reaches this symbol, ch, symbol, mode, clear).
+    # Channel 0 posts a hold while a loss-of-lock post is still pending, as a hit right
+    # after a loss of lock does.
+    posts = [(0, 1200, 0, 1400, CM_ACQ, 0), (0, 2400, 0, 2600, CM_TRACK, 0),
+             (0, 3800, 0, 4000, CM_FREQ, 1), (0, 4600, 0, 4800, CM_FREQ, 1),
+             (0, 4610, 0, 4830, CM_HOLD, 0), (0, 5600, 0, 5800, CM_ACQ, 0),
+             (0, 500, 3, 700, CM_ACQ, 0), (1, 200, 3, 300, CM_HOLD, 0), (1, 450, 3, 550, CM_ACQ, 0),
+             (0, 300, 6, 600, CM_HOLD, 0), (0, 650, 6, 750, CM_FREQ, 0), (0, 800, 6, 900, CM_ACQ, 0),
+             (0, 300, 7, 500, CM_HOLD, 0), (0, 700, 7, 900, CM_ACQ, 0)]
+    posted = []
     restart_ch, restart_cycle = 3, 8001
 
     loops = {ch: Loop(m) for ch, (m, _, _) in chans.items()}
@@ -84,9 +94,17 @@ def main():
         if cyc == restart_cycle:
             r[7:9] = [1, restart_ch]
             epoch[restart_ch] ^= 1
-        for pc, ch, s, mode, clear in posts:
-            if pc == cyc:
+        post = None
+        for p in posts:
+            sess_p, trigger, ch, s, mode, clear = p
+            cur = 1 if (ch == restart_ch and in_second) else 0
+            if p not in posted and sess_p == cur and sym[ch] >= trigger and cyc > len(cfg):
+                post = p
+                posted.append(p)
                 r[13:18] = [1, ch, s, mode, clear]
+                print("  cycle %d: ch %d post mode %d clear %d for symbol %d (at symbol %d)"
+                      % (cyc, ch, mode, clear, s, sym[ch]))
+                break
         if cyc >= START:
             ch = 0 if cyc % 2 == 0 else int(RNG.choice([3, 6, 7]))
             if ch == restart_ch and restart_cycle - 1 <= cyc < restart_cycle + 17:
@@ -111,17 +129,21 @@ def main():
                 r[0:7] = [1, ch, epoch[ch], ontime, yi, yq, j & 0xFFFF]
                 if ontime:
                     loop.step(j, complex(yi, yq))
-                    live = not (ch == restart_ch and sess == 0 and cyc + 7 >= restart_cycle)
+                    live = not (ch == restart_ch and sess == 0 and
+                                cyc + RING_LATENCY >= restart_cycle)
                     if live:
                         expect.append((ch, sess, j & 15, loop.out[-1][1]))
                     sym[ch] += 1
             last = ch
         rows.append(r)
         # Posts reach the loop model when the mailbox would hold them
-        for pc, ch, s, mode, clear in posts:
-            if pc == cyc:
-                (second if (ch == restart_ch and in_second) else loops[ch]).posts.append((s, mode, clear))
+        if post is not None:
+            _, _, ch, s, mode, clear = post
+            loop = second if (ch == restart_ch and in_second) else loops[ch]
+            loop.posts.append((s, mode, clear))
 
+    if len(posted) != len(posts):
+        sys.exit("carrier_back gen: %d posts never made" % (len(posts) - len(posted)))
     with open(f"{OUT}/slots.txt", "w") as f:
         for r in rows:
             f.write(" ".join(str(v) for v in r) + "\n")

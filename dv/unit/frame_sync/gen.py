@@ -8,7 +8,7 @@ RNG = np.random.default_rng(20261)
 
 A_REF = 512.0
 SEARCH, VERIFY, LOCK = 0, 1, 2
-CM_FREQ, CM_ACQ, CM_TRACK = 0, 1, 2
+CM_FREQ, CM_ACQ, CM_TRACK, CM_HOLD = 0, 1, 2, 3
 UW_PATTERN = (0x7A687E0E << 32) | 0xD4F208B8
 NUM_CYCLES = 26000
 START = 60
@@ -73,11 +73,13 @@ class Model:
                 self.ambiguity += ph
                 self.f_off = 0.0 if clear else self.f_off + fr
             elif kind == "mode":
-                if vals[0] != CM_FREQ and not self.tracking:
+                # Hold freezes a frequency loop that this front does not emulate
+                phase_mode = vals[0] in (CM_ACQ, CM_TRACK)
+                if phase_mode and not self.tracking:
                     self.ambiguity = np.round((self.theta - (true - extra)) * self.m) / self.m
-                elif vals[0] == CM_FREQ and self.tracking:
+                elif not phase_mode and self.tracking:
                     self.theta = true - extra + self.ambiguity
-                self.tracking = vals[0] != CM_FREQ
+                self.tracking = phase_mode
         self.pending = [p for p in self.pending if p[0] != j]
         # An ideal phase loop follows the transmitter up to the posted ambiguity
         rot = true - extra + self.ambiguity if self.tracking else self.theta
@@ -115,6 +117,8 @@ class Model:
                     lam2 += int(2 * max(a, b) + min(a, b))
                 if lam2 * 256 >= 3 * n * TH_SEARCH:
                     self.state, self.end = VERIFY, j + self.frame
+                    self.post(j, "cmode", sym=j + STEP, mode=CM_HOLD, clear=0)
+                    self.pending.append((j + STEP, "mode", (CM_HOLD,)))
         elif j == self.end:
             c = self.p.sum()
             found = abs(c) ** 2 >= TH_VERIFY * self.w * n / 256
@@ -134,6 +138,8 @@ class Model:
                     self.state, self.end, self.miss, self.tracked = LOCK, j + self.frame, 0, False
                     self.desc = (j, False, False, 0)
                 else:
+                    self.post(j, "cmode", sym=s, mode=CM_FREQ, clear=0)
+                    self.pending.append((s, "mode", (CM_FREQ,)))
                     self.state = SEARCH
             else:
                 if found:
@@ -194,6 +200,8 @@ def main():
     streams[0].slips = [(9 * 256 + 120, 0.25), (36 * 256 + 100, -0.25)]
     streams[1].slips = [(14 * 160 + 90, -0.25), (25 * 160 + 40, 0.5)]
     streams[5].slips = [(20 * 128 + 70, 0.25)]
+    # Channel 5 sends its second frame without a unique word, so VERIFY misses once
+    streams[5].missing = {1}
     second_stream = Stream(second["n"], second["frame"], second["esn0"], second["freq"],
                            second["phase"], second["start"])
 
@@ -273,6 +281,7 @@ def main():
 
     kinds = {"rel": 0, "cstep": 1, "cmode": 2, "tgear": 3, "state": 4}
     counts = {}
+    modes = {}
     with open(f"{OUT}/expect.txt", "w") as f:
         for model in list(models.values()) + [second_model]:
             for j, kind, kw in model.events:
@@ -288,6 +297,7 @@ def main():
                             int(np.round(kw["freq"] * 2 ** 24)), kw["clear"], 0, 0, 0]
                 elif kind == "cmode":
                     vals = [kw["sym"] & 0xFFFF, kw["mode"], kw["clear"], 0, 0, 0, 0]
+                    modes[kw["mode"]] = modes.get(kw["mode"], 0) + 1
                 elif kind == "tgear":
                     vals = [kw["sym"] & 0xFFFF, kw["acq"], 0, 0, 0, 0, 0]
                 else:
@@ -311,6 +321,12 @@ def main():
                     .format(**r))
 
     print("frame_sync gen: cycles %d, expected %s" % (NUM_CYCLES, counts))
+    print("  mode posts by mode %s" % dict(sorted(modes.items())))
+    verify_misses = sum(1 for m in list(models.values()) + [second_model]
+                        for j, k, kw in m.events if k == "cmode" and kw["mode"] == CM_FREQ
+                        and not kw["clear"])
+    if modes.get(CM_HOLD, 0) < 5 or verify_misses < 1:
+        sys.exit("frame_sync gen: schedule lacks hold posts or a VERIFY miss")
     for ch, model in models.items():
         st = [kw["value"] for _, k, kw in model.events if k == "state"]
         print("  ch %d states %s" % (ch, st))

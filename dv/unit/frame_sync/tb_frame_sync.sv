@@ -415,7 +415,8 @@ module tb_frame_sync;
     $display("frame_sync: checked rel %0d step %0d mode %0d gear %0d state %0d, alone events %0d",
              checked[0], checked[1], checked[2], checked[3], checked[4], trace_q[1].size());
     if (errors != 0) $fatal(1, "frame_sync: %0d errors", errors);
-    if (checked[K_REL] < 1000 || checked[K_STEP] < 10 || checked[K_STATE] < 10)
+    if (checked[K_REL] < 1000 || checked[K_STEP] < 10 || checked[K_MODE] < 15 ||
+        checked[K_STATE] < 10)
       $fatal(1, "frame_sync: too few events checked");
     $display("PASS frame_sync");
     $finish;
