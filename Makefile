@@ -1,7 +1,7 @@
 # icterine-psk build and test entry points
 
 BUILD ?= large
-TEST ?= qpsk_basic
+TEST ?= qpsk_sps4
 SEED ?= 1
 SCEN ?= scen/qpsk_single.txt
 UNIT ?= ctx_pipe

@@ -1,0 +1,464 @@
+#!/usr/bin/env python3
+# Demodulator test runner
+
+import argparse
+import glob
+import hashlib
+import json
+import os
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "tests"))
+
+import tests as test_list  # noqa: E402
+
+BUILDS = {
+    "large": {"NUM_CH": 64, "MAX_SPS": 32},
+    "small": {"NUM_CH": 8, "MAX_SPS": 16},
+    # Testbench stand-in with the large build's ports, for work on the testbench itself
+    "stub": {"NUM_CH": 64, "MAX_SPS": 32},
+}
+CASE_BUILD = {"large": "large", "small": "small", "stub": "large"}
+RTL_ARGS = ["dv/lint/waivers.vlt", "-f", "rtl/ipk.f", "-f", "rtl/ipk_macros.f"]
+VERILATOR_ARGS = [
+    "--binary", "--timing", "--assert", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "--top-module", "tb_top",
+]
+BUILD_TIMEOUT = 3600
+UNIT_TIMEOUT = 1800
+STEP_TIMEOUT = 3600
+SIM_TIMEOUT = 1800
+CASES = os.path.join("dv", "tests", "cases")
+
+# Initial state of the main run, and of the X check reruns. All zeros against
+# all ones catches every single-bit dependence that two random states can miss.
+MAIN_INIT = ("random", "+verilator+rand+reset+2", "+verilator+seed+1")
+XCHECK_INITS = (("zeros", "+verilator+rand+reset+0"), ("ones", "+verilator+rand+reset+1"))
+
+# Watchdog settings, in cycles and frames
+BUDGET_MARGIN = 200000
+QUIET_FRAMES = 3
+QUIET_MARGIN = 2000
+
+
+class StepFailed(Exception):
+    pass
+
+
+def say(text):
+    print(text, flush=True)
+
+
+def run_logged(command, log_path, timeout, echo=True):
+    """Run a command from the repository root, copy its output to a log and
+    optionally to the console, and return its exit code (124 on time-out)."""
+    with open(log_path, "w") as log:
+        try:
+            process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE,
+                                       stderr=subprocess.STDOUT, text=True)
+        except OSError as error:
+            log.write(f"cannot start {command[0]}: {error}\n")
+            say(f"    cannot start {command[0]}: {error}")
+            return 127
+
+        # Kill the command at the time-out even when it prints nothing
+        timer = threading.Timer(timeout, process.kill)
+        timer.start()
+        try:
+            for line in process.stdout:
+                log.write(line)
+                # Keep the simulator's closing report in the log only
+                if echo and not line.startswith("- "):
+                    say("    " + line.rstrip())
+            process.wait()
+        finally:
+            timed_out = not timer.is_alive()
+            timer.cancel()
+        if timed_out:
+            log.write(f"time-out after {timeout} s\n")
+            say(f"    time-out after {timeout} s")
+            return 124
+    return process.returncode
+
+
+def tail(path, lines=20):
+    try:
+        with open(path) as handle:
+            return handle.readlines()[-lines:]
+    except OSError:
+        return []
+
+
+# File lists
+
+def expand_file_list(args):
+    """Return every source file named by Verilator arguments, -f lists and
+    include directories followed."""
+    files = []
+    index = 0
+    while index < len(args):
+        arg = args[index]
+        if arg == "-f":
+            index += 1
+            list_path = os.path.join(ROOT, args[index])
+            files.append(list_path)
+            with open(list_path) as handle:
+                words = []
+                for line in handle:
+                    line = line.split("//")[0].strip()
+                    if line:
+                        words.extend(line.split())
+            files.extend(expand_file_list(words))
+        elif arg.startswith("+incdir+"):
+            include_dir = os.path.join(ROOT, arg[len("+incdir+"):])
+            files.extend(sorted(glob.glob(os.path.join(include_dir, "*.vh"))))
+            files.extend(sorted(glob.glob(os.path.join(include_dir, "*.svh"))))
+        elif not arg.startswith("-") and not arg.startswith("+"):
+            files.append(os.path.join(ROOT, arg))
+        index += 1
+    return files
+
+
+def tb_sources(build):
+    sva = sorted(glob.glob("dv/sva/*.sv", root_dir=ROOT))
+    tb = sorted(glob.glob("dv/tb/*.sv", root_dir=ROOT))
+    if build == "stub":
+        # The stand-in has only the top-level ports to bind to.
+        port_sva = ["dv/sva/ipk_axis_sva.sv", "dv/sva/ipk_apb_sva.sv"]
+        return sorted(glob.glob("dv/tb/stub/*.sv", root_dir=ROOT)) + port_sva + tb
+    return RTL_ARGS + sva + tb
+
+
+# Testbench build
+
+BUILT = {}
+
+
+def build_tb(build):
+    """Verilate tb_top for one build unless its sources and options are unchanged.
+    A failed build is not retried within one run."""
+    if build not in BUILT:
+        try:
+            BUILT[build] = (verilate(build), None)
+        except StepFailed as error:
+            BUILT[build] = (None, str(error))
+    binary, error = BUILT[build]
+    if error:
+        raise StepFailed(error)
+    return binary
+
+
+def verilate(build):
+    params = BUILDS[build]
+    out_dir = os.path.join("build", f"tb_{build}")
+    os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
+    command = (["verilator"] + VERILATOR_ARGS
+               + [f"-G{name}={value}" for name, value in params.items()]
+               + tb_sources(build)
+               + ["-Mdir", os.path.join(out_dir, "obj"), "-o", "tb_top"])
+
+    digest = hashlib.sha256(" ".join(command).encode())
+    for path in expand_file_list(tb_sources(build)):
+        try:
+            with open(path, "rb") as handle:
+                digest.update(path.encode() + b"\0" + handle.read())
+        except OSError:
+            raise StepFailed(f"missing source {os.path.relpath(path, ROOT)}")
+    stamp_path = os.path.join(ROOT, out_dir, "stamp")
+    binary = os.path.join(ROOT, out_dir, "obj", "tb_top")
+    if os.path.exists(binary) and os.path.exists(stamp_path):
+        with open(stamp_path) as handle:
+            if handle.read().strip() == digest.hexdigest():
+                say(f"build {build}: up to date")
+                return binary
+
+    say(f"build {build}: verilating tb_top")
+    if os.path.exists(stamp_path):
+        os.remove(stamp_path)
+    start = time.time()
+    log_path = os.path.join(ROOT, out_dir, "build.log")
+    code = run_logged(command, log_path, BUILD_TIMEOUT, echo=False)
+    if code != 0 or not os.path.exists(binary):
+        for line in tail(log_path):
+            say("    " + line.rstrip())
+        raise StepFailed(f"build {build} failed, see {os.path.relpath(log_path, ROOT)}")
+    with open(stamp_path, "w") as handle:
+        handle.write(digest.hexdigest() + "\n")
+    say(f"build {build}: done in {time.time() - start:.0f} s")
+    return binary
+
+
+# One top-level test
+
+def find_test(name):
+    for test in test_list.TESTS:
+        if test["name"] == name:
+            return dict(test)
+    scen = os.path.join("scen", name + ".txt")
+    if os.path.exists(os.path.join(ROOT, CASES, scen)):
+        return {"name": name, "scen": scen, "seed": 1, "tready": "always"}
+    return None
+
+
+def scenario_path(scen):
+    if os.path.exists(os.path.join(ROOT, scen)):
+        return scen
+    return os.path.join(CASES, scen)
+
+
+def count_lines(path):
+    with open(path) as handle:
+        return sum(1 for _ in handle)
+
+
+def last_apb_cycle(path):
+    last = 0
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words and not words[0].startswith("#"):
+                last = max(last, int(words[0]))
+    return last
+
+
+def python_step(label, module_args, test_dir, timeout=STEP_TIMEOUT):
+    log_path = os.path.join(ROOT, test_dir, label + ".log")
+    say(f"  {label}: python3 -m {' '.join(module_args)}")
+    code = run_logged([sys.executable, "-m"] + module_args, log_path, timeout)
+    if code != 0:
+        raise StepFailed(f"{label} exited with {code}, see {os.path.relpath(log_path, ROOT)}")
+
+
+def output_watchdog(test_dir, slots_path):
+    """Derive the first expected output cycle and the longest allowed output
+    gap from the generator's meta.json and the slot use of each channel.
+    Without meta.json the gap check is off."""
+    meta_path = os.path.join(ROOT, test_dir, "meta.json")
+    if not os.path.exists(meta_path):
+        return -1, 0
+    with open(meta_path) as handle:
+        channels = json.load(handle).get("channels", {})
+    beats = {}
+    cycles = 0
+    with open(slots_path) as handle:
+        for line in handle:
+            cycles += 1
+            words = line.split()
+            if words and words[0] == "1":
+                beats[words[1]] = beats.get(words[1], 0) + 1
+    first_output = -1
+    quiet = 0
+    for ch, info in channels.items():
+        locks = [session["lock_cycle"] for session in info.get("sessions", [])
+                 if session.get("lock_cycle") is not None]
+        if locks and (first_output < 0 or min(locks) < first_output):
+            first_output = min(locks)
+        if beats.get(ch):
+            frame_cycles = info["frame"] * info["sps"] * cycles / beats[ch]
+            quiet = max(quiet, int(QUIET_FRAMES * frame_cycles) + QUIET_MARGIN)
+    return first_output, quiet
+
+
+def simulate(binary, test, test_dir, init, log_name):
+    """Run tb_top on a test directory and require a clean finish."""
+    slots = os.path.join(ROOT, test_dir, "slots.txt")
+    apb = os.path.join(ROOT, test_dir, "apb.txt")
+    for path in (slots, apb):
+        if not os.path.exists(path):
+            raise StepFailed(f"missing {os.path.relpath(path, ROOT)}")
+    stimulus_cycles = max(count_lines(slots), last_apb_cycle(apb))
+    budget = test.get("budget", 2 * stimulus_cycles + BUDGET_MARGIN)
+    first_output, quiet = output_watchdog(test_dir, slots)
+    command = [binary, f"+dir={test_dir}", f"+seed={test['seed']}",
+               f"+tready={test.get('tready', 'always')}", f"+cycles={budget}",
+               f"+quiet={test.get('quiet', quiet)}", f"+first_output={first_output}"] + list(init[1:])
+    if "reset_at" in test:
+        command.append(f"+reset_at={test['reset_at']}")
+    log_path = os.path.join(ROOT, test_dir, log_name)
+    say(f"  tb: {stimulus_cycles} stimulus cycles, budget {budget}, {init[0]} initial state")
+    start = time.time()
+    code = run_logged(command, log_path, SIM_TIMEOUT)
+    passed = any(line.startswith("TB PASS") for line in tail(log_path))
+    with open(log_path) as handle:
+        errors = sum(1 for line in handle if "%Error" in line or "%Fatal" in line)
+    if code != 0 or not passed or errors:
+        raise StepFailed(f"testbench failed (exit {code}), see {os.path.relpath(log_path, ROOT)}")
+    say(f"  tb: done in {time.time() - start:.0f} s")
+    for line in tail(log_path):
+        if line.startswith("tb_top: output signature"):
+            return line.split()[-1]
+    raise StepFailed(f"no output signature in {os.path.relpath(log_path, ROOT)}")
+
+
+def run_test(test, build, seed, ber=False):
+    """Generate, simulate and check one test; return (result, reason, seconds)."""
+    test = dict(test, build=build, seed=seed)
+    tag = f"{test['name']}_{build}_s{seed}"
+    test_dir = os.path.join("build", "tests", tag)
+    say(f"test {tag}")
+    start = time.time()
+    try:
+        shutil.rmtree(os.path.join(ROOT, test_dir), ignore_errors=True)
+        os.makedirs(os.path.join(ROOT, test_dir))
+
+        # Stimulus
+        if "scen" in test:
+            scen = scenario_path(test["scen"])
+            if not os.path.exists(os.path.join(ROOT, scen)):
+                raise StepFailed(f"missing scenario {scen}")
+            python_step("gen", ["dv.model.gen", "--scen", scen, "--seed", str(seed),
+                                "--build", build, "--out", test_dir], test_dir)
+        else:
+            case_dir = os.path.join(ROOT, CASES, test["case"])
+            for name in ("slots.txt", "apb.txt"):
+                source = os.path.join(case_dir, name)
+                per_build = os.path.join(case_dir, name.replace(".txt", f"_{CASE_BUILD[build]}.txt"))
+                if os.path.exists(per_build):
+                    source = per_build
+                if not os.path.exists(source):
+                    raise StepFailed(f"missing {os.path.relpath(source, ROOT)}")
+                shutil.copy(source, os.path.join(ROOT, test_dir, name))
+
+        # Simulation, repeated from all-zero and all-one initial state for an X check
+        binary = build_tb(build)
+        signature = simulate(binary, test, test_dir, MAIN_INIT, "tb.log")
+        out_path = os.path.join(ROOT, test_dir, "out.txt")
+        if test.get("xcheck"):
+            main_out = os.path.join(ROOT, test_dir, "out_random.txt")
+            os.replace(out_path, main_out)
+            with open(main_out) as handle:
+                expected_out = handle.read()
+            for init in XCHECK_INITS:
+                if simulate(binary, test, test_dir, init, f"tb_{init[0]}.log") != signature:
+                    raise StepFailed(f"outputs from the {init[0]} initial state differ from the random one")
+                with open(out_path) as handle:
+                    if handle.read() != expected_out:
+                        raise StepFailed(f"out.txt from the {init[0]} initial state differs from out_random.txt")
+            os.replace(main_out, out_path)
+            say("  x-check: same outputs from random, all-zero and all-one initial state")
+
+        # Comparison
+        if "scen" in test:
+            python_step("check", ["dv.model.check", "--dir", test_dir], test_dir)
+        else:
+            beats = count_lines(os.path.join(ROOT, test_dir, "out.txt"))
+            expected = test.get("out_beats", 0)
+            if beats != expected:
+                raise StepFailed(f"{beats} output beats, expected {expected}")
+            say(f"  check: {beats} output beats as expected")
+        if ber:
+            python_step("ber", ["dv.model.ber", "--dir", test_dir], test_dir)
+        result, reason = "PASS", ""
+    except StepFailed as error:
+        result, reason = "FAIL", str(error)
+    except Exception as error:  # noqa: BLE001
+        result, reason = "FAIL", f"runner error: {error!r}"
+    elapsed = time.time() - start
+    say(f"test {tag}: {result} in {elapsed:.0f} s{(' (' + reason + ')') if reason else ''}")
+    return result, reason, elapsed
+
+
+# Unit tests
+
+def unit_names():
+    names = []
+    for unit_dir in sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", ""))):
+        name = os.path.basename(os.path.dirname(unit_dir))
+        if os.path.exists(os.path.join(unit_dir, f"tb_{name}.sv")):
+            names.append(name)
+    return names
+
+
+def run_unit(name):
+    say(f"unit {name}")
+    os.makedirs(os.path.join(ROOT, "build", "unit", name), exist_ok=True)
+    start = time.time()
+    log_path = os.path.join(ROOT, "build", "unit", name, "unit.log")
+    code = run_logged(["bash", "scripts/unit.sh", name], log_path, UNIT_TIMEOUT)
+    result = "PASS" if code == 0 else "FAIL"
+    reason = "" if code == 0 else f"unit.sh exited with {code}"
+    elapsed = time.time() - start
+    say(f"unit {name}: {result} in {elapsed:.0f} s")
+    return result, reason, elapsed
+
+
+# Commands
+
+def print_summary(rows):
+    say("")
+    say(f"{'test':<24} {'build':<6} {'seed':>5} {'result':<6} {'time':>7}  note")
+    say("-" * 78)
+    for name, build, seed, result, elapsed, note in rows:
+        say(f"{name:<24} {build:<6} {seed:>5} {result:<6} {elapsed:>6.0f}s  {note}")
+    counts = {}
+    for row in rows:
+        counts[row[3]] = counts.get(row[3], 0) + 1
+    say("-" * 78)
+    say(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
+
+
+def command_test(args):
+    rows = []
+    units = unit_names()
+    tests = [test for test in test_list.TESTS if test.get("ci")]
+    say(f"make test: {len(units)} unit tests, {len(tests)} top-level tests")
+
+    for name in units:
+        result, reason, elapsed = run_unit(name)
+        rows.append((f"unit/{name}", "-", "-", result, elapsed, reason))
+
+    for test in tests:
+        result, reason, elapsed = run_test(test, test["build"], test["seed"])
+        issue = test.get("known_issue")
+        if issue and result == "FAIL":
+            result, reason = "XFAIL", issue
+        elif issue:
+            result, reason = "XPASS", "listed as known issue: " + issue
+        rows.append((test["name"], test["build"], test["seed"], result, elapsed, reason))
+
+    print_summary(rows)
+    return 1 if any(row[3] == "FAIL" for row in rows) else 0
+
+
+def command_sim(args):
+    test = find_test(args.test)
+    if test is None:
+        say(f"sim: no test or scenario named {args.test}")
+        return 1
+    result, _, _ = run_test(test, args.build, args.seed)
+    return 0 if result == "PASS" else 1
+
+
+def command_ber(args):
+    scen = scenario_path(args.scen)
+    name = "ber_" + os.path.splitext(os.path.basename(scen))[0]
+    test = {"name": name, "scen": scen, "tready": "always"}
+    result, _, _ = run_test(test, args.build, args.seed, ber=True)
+    return 0 if result == "PASS" else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build and run the demodulator tests.")
+    commands = parser.add_subparsers(dest="command", required=True)
+    commands.add_parser("test", help="run the CI list")
+    sim = commands.add_parser("sim", help="run one test")
+    sim.add_argument("--build", choices=sorted(BUILDS), default="large")
+    sim.add_argument("--test", required=True)
+    sim.add_argument("--seed", type=int, default=1)
+    ber = commands.add_parser("ber", help="run a scenario and measure error rates")
+    ber.add_argument("--build", choices=sorted(BUILDS), default="large")
+    ber.add_argument("--scen", required=True)
+    ber.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    handlers = {"test": command_test, "sim": command_sim, "ber": command_ber}
+    sys.exit(handlers[args.command](args))
+
+
+if __name__ == "__main__":
+    main()

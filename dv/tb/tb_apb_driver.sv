@@ -1,0 +1,169 @@
+// APB4 transfer replay and check
+
+module tb_apb_driver #(
+    parameter integer TIMEOUT = 1000
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  int          cycle,
+    output logic        psel,
+    output logic        penable,
+    output logic        pwrite,
+    output logic [15:0] paddr,
+    output logic [31:0] pwdata,
+    output logic [ 3:0] pstrb,
+    output logic [ 2:0] pprot,
+    input  logic        pready,
+    input  logic [31:0] prdata,
+    input  logic        pslverr,
+    output logic        done,
+    output int          transfers,
+    output int          refused
+);
+
+  typedef enum {
+    IDLE,
+    SETUP,
+    ACCESS
+  } apb_state_t;
+
+  string      path;
+  int         file;
+  int         line_number;
+  apb_state_t state;
+  int         access_cycles;
+
+  // Next transfer from apb.txt
+  logic       have_next;
+  int         next_cycle;
+  logic       next_write;
+  logic [15:0] next_addr;
+  logic [31:0] next_data;
+  logic       next_check_data;
+  logic       next_error;
+  logic [ 3:0] next_strobe;
+  int         next_line;
+
+  // Split a line into blank-separated words
+  function automatic void split_words(input string line, ref string words[$]);
+    string word;
+    words.delete();
+    word = "";
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\r") begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(line[i])};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
+
+  // Read the next transfer line, skipping blanks and comments
+  task automatic load_next();
+    string line;
+    string words[$];
+
+    have_next = 1'b0;
+    while (!have_next && $fgets(line, file) != 0) begin
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0 || words[0].substr(0, 0) == "#") continue;
+      if (words.size() < 5 || words.size() > 6 || !(words[1] == "W" || words[1] == "R") ||
+          !(words[4] == "ok" || words[4] == "err") || $sscanf(words[0], "%d", next_cycle) != 1)
+        $fatal(1, "apb: %s line %0d is malformed: %s", path, line_number, line);
+      next_write      = words[1] == "W";
+      next_error      = words[4] == "err";
+      next_check_data = words[3] != "-";
+      next_line       = line_number;
+      if ($sscanf(words[2], "%h", next_addr) != 1)
+        $fatal(1, "apb: %s line %0d has a bad address", path, line_number);
+      if (next_write && !next_check_data)
+        $fatal(1, "apb: %s line %0d writes no data", path, line_number);
+      next_data = '0;
+      if (next_check_data && $sscanf(words[3], "%h", next_data) != 1)
+        $fatal(1, "apb: %s line %0d has bad data", path, line_number);
+      next_strobe = 4'hF;
+      if (words.size() == 6 && $sscanf(words[5], "%h", next_strobe) != 1)
+        $fatal(1, "apb: %s line %0d has a bad strobe", path, line_number);
+      have_next = 1'b1;
+    end
+  endtask
+
+  initial begin
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    state         = IDLE;
+    done          = 1'b0;
+    transfers     = 0;
+    refused       = 0;
+    line_number   = 0;
+    access_cycles = 0;
+    if (!$value$plusargs("dir=%s", path)) $fatal(1, "apb: +dir= not given");
+    path = {path, "/apb.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "apb: cannot open %s", path);
+    load_next();
+    $display("apb: replaying %s", path);
+  end
+
+  // Check the completed transfer at the edge that samples PREADY
+  always @(posedge clk) begin
+    if (!rst_n && state != IDLE)
+      $fatal(1, "apb: line %0d cycle %0d: transfer in flight at reset", next_line, cycle);
+    if (rst_n && state == ACCESS) begin
+      if (pready) begin
+        if (pslverr !== next_error)
+          $fatal(1, "apb: line %0d cycle %0d %0s %h: PSLVERR %0b, expected %0b", next_line, cycle,
+                 next_write ? "write" : "read", next_addr, pslverr, next_error);
+        if (!next_write && next_check_data && prdata !== next_data)
+          $fatal(1, "apb: line %0d cycle %0d read %h: got %h, expected %h", next_line, cycle,
+                 next_addr, prdata, next_data);
+        transfers++;
+        if (pslverr) refused++;
+        state = IDLE;
+        load_next();
+      end else begin
+        access_cycles++;
+        if (access_cycles > TIMEOUT)
+          $fatal(1, "apb: line %0d cycle %0d: no PREADY within %0d cycles", next_line, cycle,
+                 TIMEOUT);
+      end
+    end
+  end
+
+  // Drive setup and access phases
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (state == SETUP) begin
+        penable = 1'b1;
+        state   = ACCESS;
+      end else if (state == IDLE && have_next && cycle >= next_cycle) begin
+        psel          = 1'b1;
+        penable       = 1'b0;
+        pwrite        = next_write;
+        paddr         = next_addr;
+        pwdata        = next_write ? next_data : '0;
+        pstrb         = next_write ? next_strobe : 4'h0;
+        pprot         = 3'b000;
+        access_cycles = 0;
+        state         = SETUP;
+      end else if (state == IDLE) begin
+        psel    = 1'b0;
+        penable = 1'b0;
+        if (!have_next && !done) begin
+          done = 1'b1;
+          $fclose(file);
+          $display("apb: %0d transfers, %0d refused, done at cycle %0d", transfers, refused, cycle);
+        end
+      end
+    end
+  end
+
+endmodule
