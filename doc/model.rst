@@ -34,7 +34,7 @@ Structure
      - PSK symbol error rate on AWGN
    * - ``frames``
      - Alignment of released frames to transmitted frames
-   * - ``gen``, ``check``, ``ber``
+   * - ``gen``, ``check``, ``ber``, ``acq``
      - Command-line entry points
 
 Running it
@@ -74,11 +74,12 @@ prefix of a longer one.
 
 The cycle of an APB line is the setup phase. Ordinary transfers are spaced
 four cycles apart. A write that starts a session (enable, restart or commit)
-is placed at least 32 cycles after the previous transfer, so the testbench can
-start it at exactly the listed cycle, and the next transfer follows 24 cycles
-later. The model starts the session with the first beat of the channel at or
-after the setup cycle plus 18, which is 17 cycles after the first access-phase
-cycle.
+is placed at least 32 cycles after the previous transfer, so the bus is free
+and its first access-phase cycle ``t`` is the listed cycle plus 1. The next
+transfer follows 24 cycles later. A beat of the channel in cycle ``t`` still
+goes to the old session, beats in ``t + 1`` to ``t + 16`` are discarded, and
+the new session starts with the first beat in cycle ``t + 17`` or later. The
+model ends a session at a disable write by the same rule.
 
 ``check`` exits with 1 when any criterion of the specification fails, when a
 file is missing, or when a line of ``out.txt`` does not parse. It also fails
@@ -100,8 +101,16 @@ with the same delays in samples and symbols.
   bits.
 * The timing front, carrier front, matched filter, symbol gain, both loop
   backs and the frame sync are one loop over the decimated samples of the
-  channel. The matched filter uses the same Q1.15 coefficients as the RTL.
-  Both rings delay corrections by 16 symbols.
+  channel. One decimated sample is one slot, so the model knows the slot
+  grouping without the schedule. The matched filter uses the same Q1.15
+  coefficients as the RTL. Both rings delay corrections by 16 symbols.
+* ``T`` and ``f_loop`` read from the rings with on-time output ``n`` are used
+  for the step that follows that output. A mid sample ahead of it in the same
+  slot still advances with the previous frequency. A posted step adds its phase
+  before ``S`` is rotated and its frequency from the step after ``S``.
+* The carrier back has four modes: frequency, hold, phase acquisition and
+  phase tracking. A SEARCH hit at symbol ``j`` switches it to hold at
+  ``j + 24``, and a VERIFY miss switches it back to frequency mode at ``S``.
 * Released symbols are demapped with the max-log formula and quantized as
   the specification states, rounding halves away from zero.
 
@@ -186,17 +195,16 @@ or below 0.01: ``T_BOOST`` up to 1 and ``C_BOOST`` up to 2.
 Stability at the ring delay
 ===========================
 
-A correction computed from symbol ``j`` sets the frequency (or interval) used
-from front symbol ``j + 16``, and the phase (or sampling instant) of symbol
-``j + 17`` is the first to move. Both second-order loops therefore have the
-characteristic polynomial::
+A correction computed from symbol ``j`` is loaded with on-time output
+``j + 16`` and used for the step that follows it. Both second-order loops
+therefore have the characteristic polynomial::
 
    z^16 (z - 1)^2 + Kd (Kp (z - 1) + Ki) = 0
 
 and the FLL, whose discriminator spans two symbols, has
 ``z^18 - z^17 + Kf Kd = 0``. Because the gains are designed with the measured
 ``Kd``, both second-order loops have the same normalized open loop for a given
-``BLT``. With the register-quantized gains:
+``BLT``. With the register-quantized gains of the carrier loop:
 
 .. list-table::
    :header-rows: 1
@@ -208,34 +216,35 @@ and the FLL, whose discriminator spans two symbols, has
      - Noise bandwidth with delay
    * - 0.001
      - 0.9986
-     - 62.8
+     - 62.7
      - 31.0
-     - 0.0010
+     - 0.0011
    * - 0.002
      - 0.9972
-     - 60.0
+     - 59.9
      - 24.9
      - 0.0022
    * - 0.005
-     - 0.9926
-     - 51.4
+     - 0.9925
+     - 51.5
      - 16.7
      - 0.0065
    * - 0.010
-     - 0.9821
+     - 0.9820
      - 37.9
      - 10.2
      - 0.0182
    * - 0.020
-     - 0.9917
-     - 10.9
-     - 2.7
-     - 0.125
+     - 0.9918
+     - 10.8
+     - 2.6
+     - 0.128
 
-Both loops are stable up to ``BLT`` 0.024. At 0.01 the delay leaves 38
-degrees of phase margin and the noise bandwidth grows to 0.018, which is why
-the boosts stop there. The FLL at its default gain has a largest pole radius
-of 0.9990.
+The timing loop differs by at most 0.2 degrees. Both loops are stable up to
+``BLT`` 0.024. At 0.01 the delay leaves 38 degrees of phase margin and the noise
+bandwidth grows to 0.018, which is why the boosts stop there. The FLL at its
+default gain has a largest pole radius of 0.9990. ``python3 -m dv.model.loops``
+prints these tables.
 
 Results of the model
 ====================
@@ -259,40 +268,40 @@ the unique word that moves the channel to LOCK.
      - rms timing (%)
    * - ``qpsk_sps4.txt``, seed 11
      - 10.0
-     - 18,712
-     - 2.03e-3
+     - 16,920
+     - 2.07e-3
      - 1.56e-3
-     - 0.21
-     - 3118
-     - 0.97
-     - 2.95
+     - 0.23
+     - 5166
+     - 0.93
+     - 3.00
    * - ``qpsk_sps37.txt``, seed 12
      - 10.0
-     - 19,608
-     - 1.99e-3
+     - 17,816
+     - 2.08e-3
      - 1.56e-3
-     - 0.20
-     - 2093
-     - 1.10
-     - 3.07
+     - 0.23
+     - 4141
+     - 1.13
+     - 3.05
    * - 4.0 sps at SER 1e-2, seed 21
      - 8.215
-     - 83,393
-     - 1.36e-2
+     - 82,497
+     - 1.39e-2
      - 1.00e-2
-     - 0.38
-     - 4142
-     - 1.18
-     - 3.62
+     - 0.40
+     - 5166
+     - 1.22
+     - 3.68
    * - 3.7 sps at SER 1e-2, seed 21
      - 8.215
      - 91,392
-     - 1.30e-2
+     - 1.28e-2
      - 1.00e-2
-     - 0.31
+     - 0.30
      - 3116
      - 1.23
-     - 3.60
+     - 3.56
 
 The loss is the distance in Es/N0 between the theoretical curve and the
 measured SER. The rms phase error compares the carrier phase of the front with
@@ -300,13 +309,93 @@ the transmitted carrier phase, and the rms timing error compares the sampling
 instants with the transmitted symbol centres, both from two frames after lock
 on and with their mean removed.
 
+Both acceptance scenarios lock later than the 3,000 symbols of the
+acquisition target, although their offset is only 3.1 % at 10 dB. Every SEARCH
+hit freezes the frequency loop until 24 symbols after the VERIFY unique word,
+and VERIFY finds the word only when the residual frequency is below about
+0.005 cycles per symbol with ``UW_LEN`` 64, because ``C`` is a coherent sum
+over the whole word. Each early hit therefore costs a frame of frequency-loop
+time (hits at 558, 1582, 2606 and 3630 all miss in ``qpsk_sps4.txt``).
+
+Acquisition
+===========
+
+``acq`` runs the acquisition trial set: QPSK at Es/N0 6 dB, roll-off 0.20,
+4.0 samples per symbol, 200 ppm, and carrier offsets spread evenly from -5 %
+to +5 % of the symbol rate over the trials. Trial ``i`` uses seed ``S + i``,
+which draws the payload, noise, timing phase and carrier phase. A trial counts
+when the channel reaches LOCK by symbol 3,000 and is still in LOCK at the end
+of the run, ``MISS_LIMIT + 1`` frames later. The command prints every miss
+with its seed and offset and exits with 1 when fewer than 95 % of the trials
+count::
+
+   python3 -m dv.model.acq --trials 100 --seed 1 --jobs 2
+   python3 -m dv.model.acq --trials 100 --seed 1 --jobs 2 --frame 256 --uw 32 \
+       --fll-loop 0.0078125 --verify-th 64
+
+``--fll-loop`` is the FLL loop gain per symbol (``FLL_GAIN`` times the QPSK
+slope), and ``--t-boost``, ``--c-boost``, ``--search-th`` and ``--verify-th``
+override the other fields. A run of 100 trials takes about 25 seconds with
+two processes.
+
+.. list-table:: Trials 1 to 100 (``--seed 1``), FLL loop gain per symbol
+   :header-rows: 1
+
+   * - ``FRAME_LEN``
+     - ``UW_LEN``
+     - FLL gain
+     - ``T_BOOST``
+     - ``VERIFY_TH``
+     - Locked
+     - Median lock
+     - Misses (seed)
+   * - 512
+     - 64
+     - 2^-10
+     - 1
+     - 0x80
+     - 16
+     - 835
+     - 84 trials
+   * - 256
+     - 32
+     - 2^-7
+     - 1
+     - 0x20
+     - 94
+     - 803
+     - 4, 17, 18, 20, 52, 70
+   * - 256
+     - 32
+     - 2^-7
+     - 1
+     - 0x40
+     - 96
+     - 803
+     - 4, 18, 20, 52
+
+The first row is the register reset state. A coarse search over
+``FRAME_LEN`` 128 to 512, ``UW_LEN`` 16 to 64, FLL gains 2^-12 to 2^-6,
+``VERIFY_TH`` 0x20 to 0x80 and both boosts, with 40 trials each, found no
+setting above 39 of 40. ``UW_LEN`` 16 loses lock after false verifications,
+``UW_LEN`` 64 needs a residual frequency that the FLL reaches too slowly at
+6 dB, and FLL gains above 2^-7 are too noisy. The carrier boost has no effect
+on the lock symbol, and the timing boost changes the result by about one
+trial in 40.
+
+The last row meets the target with one trial to spare, using ``FRAME``
+0x00200100, ``ACQ`` 0x00210A51 and ``THRESH`` 0x000040A0. The frame overhead
+stays at 12.5 %. Its misses are of three kinds. Seeds 4 and 20 never pass
+VERIFY, seed 18 makes 12 SEARCH hits before its lock at symbol 4146, and
+seed 52 locks at symbol 291 and loses lock later because its timing loop
+slips.
+
 Known limits
 ============
 
-The frequency loop keeps running between the unique word that verifies a
-channel and the post symbol ``S``, and its integrator carries over to the
-phase loop while ``f_off`` adds the frequency error measured on the unique
-word. Whatever the FLL integrator moves in those symbols is counted twice. The
-default FLL gain is kept low to limit this, at the cost of acquisition time,
-and the acquisition times above are longer than the 3,000 symbols that the
-acquisition target asks for at 5 % offset and 6 dB.
+At Es/N0 6 dB the frequency discriminator is dominated by rare large values,
+because it grows with the eighth power of the symbol amplitude. While the
+symbol gain settles (the first 150 symbols) the amplitude can overshoot
+``A_ref`` by 40 %, and single symbols then move the integrator by several
+hundredths of a cycle per symbol. Seed 4 of the trial set is pushed to +0.13
+cycles per symbol this way and never recovers.

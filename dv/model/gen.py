@@ -40,7 +40,8 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log):
                 commits.append((control.access, cfg, stop_index))
                 stop_index += 1
                 continue
-            end = int(np.searchsorted(beats, control.access))
+            # a beat in the access cycle itself still belongs to the old session
+            end = int(np.searchsorted(beats, control.access, side="right"))
             break
 
         cfg = registers.decode_words(active["words"], coef_sets)

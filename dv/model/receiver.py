@@ -17,7 +17,7 @@ AGC_BLOCK = 256
 GAIN_BLOCK = 32
 
 SEARCH, VERIFY, LOCK = 0, 1, 2
-FREQUENCY, PHASE_ACQ, PHASE_TRACK = 0, 1, 2
+FREQUENCY, HOLD, PHASE_ACQ, PHASE_TRACK = 0, 1, 2, 3
 
 HALFBAND_HALVES = {
     "A": [-1068, 0, 9260, 16384],
@@ -239,7 +239,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
         cycle = beat_cycles[beat]
 
         # commits written to the channel
-        if commits and cycle >= commits[0][0] and pending is None:
+        if commits and cycle > commits[0][0] and pending is None:
             commit_cycle, new_cfg = commits.pop(0)
             if fs_state == SEARCH:
                 result.stop_beat = beat
@@ -259,6 +259,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
             c3 = (mu + 1) * mu * (mu - 1) / 6
             y = c0 * x3 + c1 * x2 + c2 * x1 + c3 * x0
             if ontime:
+                # Ring values and a posted step apply from the advance after this sample
                 if front_sym >= LOOP_DELAY:
                     period = ring_t[front_sym - LOOP_DELAY]
                     f_loop = ring_f[front_sym - LOOP_DELAY]
@@ -322,7 +323,11 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
 
         # mode changes posted for this symbol
         for action in back_events.pop(j, ()):
-            if action == "phase_acq":
+            if action == "hold":
+                carrier_mode = HOLD
+            elif action == "frequency":
+                carrier_mode = FREQUENCY
+            elif action == "phase_acq":
                 carrier_mode = PHASE_ACQ
             elif action == "track":
                 carrier_mode = PHASE_TRACK
@@ -355,6 +360,9 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
             e_c = fll_error(yg, prev_on, order) if prev_on is not None else 0.0
             f_value = carrier_int
             carrier_int += k_fll * e_c
+        elif carrier_mode == HOLD:
+            e_c = 0.0
+            f_value = carrier_int
         else:
             e_c = carrier_error(yg, order)
             f_value = carrier_int + kp_c * e_c
@@ -377,6 +385,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
                 if metric >= search_threshold:
                     fs_state = VERIFY
                     expected = j + cfg.frame_len
+                    back_events.setdefault(j + POST_DELAY, []).append("hold")
                     result.events.append(("hit", j, beat))
         elif j == expected:
             window = y_on[q - nuw + 1:q + 1]
@@ -406,6 +415,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
                     result.events.append(("lock", j, beat, df, ph))
                 else:
                     fs_state = SEARCH
+                    back_events.setdefault(post_symbol, []).append("frequency")
                     result.events.append(("verify_miss", j, beat))
             else:
                 if found:

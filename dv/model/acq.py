@@ -1,0 +1,165 @@
+# Acquisition trials
+
+import argparse
+import math
+import sys
+import time
+from multiprocessing import Pool
+
+import numpy as np
+
+from . import loops, registers, scenario, schedule, wavegen
+from .receiver import run_session
+
+LOCK_LIMIT = 3000
+HIT_FRACTION = 0.95
+MAX_JOBS = 2
+SLOT_PERIOD = 2
+
+
+def trial_cfo(index, trials, cfo_max):
+    if trials == 1:
+        return 0.0
+    return -cfo_max + 2 * cfo_max * index / (trials - 1)
+
+
+def trial_config(settings):
+    ch = scenario.Channel(number=0, mod=1, sps=settings.sps, uw=settings.uw, frame=settings.frame)
+    words = registers.channel_words(ch, 0)
+
+    # replace the acquisition fields under study
+    acq = words["ACQ"]
+    if settings.fll_loop is not None:
+        field = registers.encode_gain(settings.fll_loop / loops.FLL_SLOPE[4])
+        acq = (acq & ~0xFFFF) | field
+    if settings.t_boost is not None:
+        acq = (acq & ~(7 << 16)) | (settings.t_boost << 16)
+    if settings.c_boost is not None:
+        acq = (acq & ~(7 << 20)) | (settings.c_boost << 20)
+    words["ACQ"] = acq
+    thresh = words["THRESH"]
+    if settings.search_th is not None:
+        thresh = (thresh & ~0xFF) | settings.search_th
+    if settings.verify_th is not None:
+        thresh = (thresh & ~0xFF00) | (settings.verify_th << 8)
+    words["THRESH"] = thresh
+
+    coef_sets = {index: [0] * 17 for index in range(4)}
+    coef_sets[0] = registers.rrc_taps(ch.rolloff)
+    return words, registers.decode_words(words, coef_sets)
+
+
+def run_trial(job):
+    index, seed, cfo, settings = job
+
+    _words, cfg = trial_config(settings)
+
+    # run long enough to see MISS_LIMIT unique words after a late lock
+    symbols = settings.limit + (cfg.miss_limit + 1) * settings.frame
+    cycles = int(SLOT_PERIOD * settings.sps * (1 + 1e-6 * abs(settings.sto)) * symbols) + 4096
+    text = (f"seed {seed}\ncycles {cycles}\n"
+            f"ch 0 mod=qpsk sps={settings.sps} rolloff=0.20 cfo={cfo:+.6f} sto={settings.sto}ppm "
+            f"esn0={settings.esn0} uw={settings.uw} frame={settings.frame} slots=1/{SLOT_PERIOD}\n")
+    scen = scenario.parse(text)
+    beats = schedule.beat_cycles(schedule.build(scen), 0)
+    i, q, _truth = wavegen.generate(scen, 0, beats, seed)
+    result = run_session(i.astype(float) + 1j * q.astype(float), beats, cfg)
+    hits = sum(1 for event in result.events if event[0] == "hit")
+    lost = any(event[0] == "unlock" for event in result.events)
+    return index, seed, cfo, result.lock_symbol, hits, lost
+
+
+def locked(row, limit):
+    lock, lost = row[3], row[5]
+    return lock is not None and lock <= limit and not lost
+
+
+def parse_args(argv):
+    parser = argparse.ArgumentParser(description="Unique-word acquisition trials in the model")
+    parser.add_argument("--trials", type=int, default=100)
+    parser.add_argument("--seed", type=int, default=1, help="seed of the first trial, then one up per trial")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--esn0", type=float, default=6.0)
+    parser.add_argument("--cfo-max", type=float, default=0.05, help="largest offset, fraction of the symbol rate")
+    parser.add_argument("--sps", type=float, default=4.0)
+    parser.add_argument("--sto", type=float, default=200.0, help="symbol clock offset in ppm")
+    parser.add_argument("--limit", type=int, default=LOCK_LIMIT, help="lock deadline in symbols")
+    parser.add_argument("--frame", type=int, default=512)
+    parser.add_argument("--uw", type=int, default=64)
+    parser.add_argument("--fll-loop", type=float, help="FLL loop gain per symbol, FLL_GAIN times the QPSK slope")
+    parser.add_argument("--t-boost", type=int)
+    parser.add_argument("--c-boost", type=int)
+    parser.add_argument("--search-th", type=int)
+    parser.add_argument("--verify-th", type=int)
+    args = parser.parse_args(argv)
+    if args.trials < 1:
+        parser.error("--trials must be at least 1")
+    if not 1 <= args.jobs <= MAX_JOBS:
+        parser.error(f"--jobs must be 1 to {MAX_JOBS}")
+    return args
+
+
+def run(args, log=print):
+    words, cfg = trial_config(args)
+    log(f"acq: {args.trials} trials from seed {args.seed}, QPSK, Es/N0 {args.esn0} dB, "
+        f"cfo -{args.cfo_max} to +{args.cfo_max}, sps {args.sps}, sto {args.sto} ppm")
+    log(f"acq: FRAME 0x{words['FRAME']:08x} ACQ 0x{words['ACQ']:08x} THRESH 0x{words['THRESH']:08x} "
+        f"(FLL loop gain {cfg.fll_gain * loops.FLL_SLOPE[4]:.3e}, T_BOOST {cfg.t_boost}, "
+        f"C_BOOST {cfg.c_boost}), lock by symbol {args.limit}")
+    jobs = [(index, args.seed + index, trial_cfo(index, args.trials, args.cfo_max), args)
+            for index in range(args.trials)]
+    began = time.time()
+    results = []
+
+    # run the trials, at most two processes
+    if args.jobs > 1:
+        with Pool(args.jobs) as pool:
+            iterator = pool.imap_unordered(run_trial, jobs)
+            for row in iterator:
+                results.append(row)
+                report(row, args.limit, len(results), args.trials, began, log)
+    else:
+        for job in jobs:
+            row = run_trial(job)
+            results.append(row)
+            report(row, args.limit, len(results), args.trials, began, log)
+    return sorted(results)
+
+
+def describe(row):
+    _index, seed, cfo, lock, hits, lost = row
+    return (f"seed {seed:>6} cfo {cfo:+.4f} lock {'-' if lock is None else lock:>5} "
+            f"search hits {hits:>2}{' lost lock' if lost else ''}")
+
+
+def report(row, limit, done, total, began, log):
+    verdict = "ok" if locked(row, limit) else "MISS"
+    log(f"  [{done:>3}/{total} {time.time() - began:6.1f}s] {describe(row)} {verdict}")
+
+
+def summarize(results, limit, log=print):
+    good = [row[3] for row in results if locked(row, limit)]
+    misses = [row for row in results if not locked(row, limit)]
+    log(f"acq: {len(good)} of {len(results)} trials locked by symbol {limit} and held lock")
+    if good:
+        log(f"acq: lock symbol median {int(np.median(good))}, 90th percentile "
+            f"{int(np.percentile(good, 90))}, worst {max(good)}")
+    for row in misses:
+        log(f"acq: miss {describe(row)}")
+    return len(good), misses
+
+
+def main(argv=None):
+    args = parse_args(argv)
+    results = run(args)
+    good, _misses = summarize(results, args.limit)
+    needed = math.ceil(HIT_FRACTION * len(results))
+    if good < needed:
+        print(f"FAIL: {good} of {len(results)} locked, {needed} needed")
+        return 1
+    print(f"PASS: {good} of {len(results)} locked, {needed} needed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
