@@ -401,6 +401,7 @@ def print_summary(rows):
         counts[row[3]] = counts.get(row[3], 0) + 1
     say("-" * 78)
     say(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
+    say(f"{counts.get('PASS', 0) + counts.get('XPASS', 0)} passed, {counts.get('FAIL', 0)} failed")
 
 
 def command_test(args):
