@@ -1,0 +1,2 @@
+rtl/ctrl/ipk_restart_table.v
+rtl/ctrl/ipk_control.v

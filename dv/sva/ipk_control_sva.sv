@@ -1,0 +1,122 @@
+// APB and apply sequencing checks
+
+module ipk_control_sva #(
+    parameter integer NUM_CH = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_apb_psel,
+    input logic s_apb_penable,
+    input logic s_apb_pready,
+    input logic [31:0] s_apb_prdata,
+    input logic s_apb_pslverr,
+    input logic irq,
+    input logic cfg_valid,
+    input logic coef_valid,
+    input logic [NUM_CH-1:0] enable_vec,
+    input logic [NUM_CH-1:0] apply_vec,
+    input logic [NUM_CH-1:0] epoch_vec,
+    input logic restart_valid,
+    input logic [5:0] restart_ch,
+    input logic table_full,
+    input logic start_apply
+);
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam integer HOLD = 256;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Idle during reset
+  a_reset_pready :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_apb_pready && !s_apb_pslverr);
+
+  a_reset_outputs :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |->
+                   !restart_valid && !cfg_valid && !coef_valid && apply_vec == '0 && !irq);
+
+  // Responses only in the access phase; data and error only with PREADY
+  a_ready_in_access :
+  assert property (s_apb_pready |-> s_apb_psel && s_apb_penable);
+
+  a_error_with_ready :
+  assert property (s_apb_pslverr |-> s_apb_pready);
+
+  a_data_with_ready :
+  assert property (!s_apb_pready |-> s_apb_prdata == 32'd0);
+
+  a_no_irq :
+  assert property (!irq);
+
+  // An apply stalls the transfer for 16 cycles and holds the input off from its access cycle for 17
+  a_apply_stall :
+  assert property (restart_valid |-> !s_apb_pready [* 15] ##1 s_apb_pready);
+
+  a_apply_one_channel :
+  assert property ($onehot0(apply_vec));
+
+  a_apply_window :
+  assert property (restart_valid |-> $past(
+      apply_vec
+  ) == (NUM_CH'(1) << restart_ch[IDX_W-1:0]) &&
+      (apply_vec == (NUM_CH'(1) << restart_ch[IDX_W-1:0])) [* 16] ##1 apply_vec == '0);
+
+  a_apply_with_restart :
+  assert property ($rose(|apply_vec) |=> restart_valid);
+
+  a_cfg_in_apply :
+  assert property (cfg_valid |-> |apply_vec);
+
+  a_table_room :
+  assert property (start_apply |-> !table_full);
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
+    logic [8:0] since;
+    logic seen;
+
+    // Track the cycles since this channel's last restart
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        since <= '0;
+        seen  <= 1'b0;
+      end else if (restart_valid && restart_ch[IDX_W-1:0] == ch) begin
+        since <= '0;
+        seen  <= 1'b1;
+      end else if (since != 9'h1FF) begin
+        since <= since + 1'b1;
+      end
+    end
+
+    a_epoch_with_restart :
+    assert property ($changed(epoch_vec[ch]) |-> restart_valid && restart_ch[IDX_W-1:0] == ch);
+
+    a_restart_spacing :
+    assert property (restart_valid && restart_ch[IDX_W-1:0] == ch && seen |-> since >= HOLD - 1);
+  end
+
+endmodule
+
+bind ipk_control ipk_control_sva #(
+    .NUM_CH(NUM_CH)
+) u_control_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_prdata (s_apb_prdata),
+    .s_apb_pslverr(s_apb_pslverr),
+    .irq          (irq),
+    .cfg_valid    (cfg_valid),
+    .coef_valid   (coef_valid),
+    .enable_vec   (enable_vec),
+    .apply_vec    (apply_vec),
+    .epoch_vec    (epoch_vec),
+    .restart_valid(restart_valid),
+    .restart_ch   (restart_ch),
+    .table_full   (table_full),
+    .start_apply  (start_apply)
+);

@@ -1,0 +1,625 @@
+// Control unit testbench
+
+
+module control_env #(
+    parameter integer NUM_CH  = 8,
+    parameter integer MAX_SPS = 16,
+    parameter integer NUM_HB  = 2,
+    parameter string  NAME    = "small"
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int SHADOW_WORDS = 10;
+  localparam int STALL = 16;
+  localparam int HOLD_OFF = 17;
+  localparam int RESTART_GAP = 256;
+  // Loop-gain reset values come from the shared constants; the others are fixed
+  `include "ipk_params.vh"
+  localparam logic [31:0] RESET_SHADOW[1:SHADOW_WORDS] = '{
+      32'h0000_3301,
+      32'h1000_0000,
+      32'h0040_0200,
+      32'hD4F2_08B8,
+      32'h7A68_7E0E,
+      RST_TLOOP,
+      RST_CLOOP,
+      RST_ACQ,
+      32'h0000_0270,
+      32'h0000_80A0
+  };
+
+  typedef struct {
+    int idx;
+    int ch;
+    int word;
+    logic [31:0] data;
+  } cfg_event_t;
+
+  logic rst_n = 1'b0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  wire pready;
+  wire [31:0] prdata;
+  wire pslverr;
+  wire irq;
+  wire cfg_valid;
+  wire [5:0] cfg_ch;
+  wire [4:0] cfg_word;
+  wire [31:0] cfg_data;
+  wire coef_valid;
+  wire [1:0] coef_set;
+  wire [4:0] coef_idx;
+  wire [15:0] coef_data;
+  wire [NUM_CH-1:0] enable_vec;
+  wire [NUM_CH-1:0] apply_vec;
+  wire [NUM_CH-1:0] epoch_vec;
+  wire restart_valid;
+  wire [5:0] restart_ch;
+  logic in_accept = 1'b0;
+  logic in_discard = 1'b0;
+  logic out_symbol = 1'b0;
+  logic [2*NUM_CH-1:0] fs_state_vec = '0;
+
+  ipk_control #(
+      .NUM_CH (NUM_CH),
+      .MAX_SPS(MAX_SPS),
+      .NUM_HB (NUM_HB)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_apb_psel       (psel),
+      .s_apb_penable    (penable),
+      .s_apb_pwrite     (pwrite),
+      .s_apb_paddr      (paddr),
+      .s_apb_pwdata     (pwdata),
+      .s_apb_pstrb      (pstrb),
+      .s_apb_pprot      (3'b000),
+      .s_apb_pready     (pready),
+      .s_apb_prdata     (prdata),
+      .s_apb_pslverr    (pslverr),
+      .irq              (irq),
+      .cfg_valid        (cfg_valid),
+      .cfg_ch           (cfg_ch),
+      .cfg_word         (cfg_word),
+      .cfg_data         (cfg_data),
+      .coef_valid       (coef_valid),
+      .coef_set         (coef_set),
+      .coef_idx         (coef_idx),
+      .coef_data        (coef_data),
+      .enable_vec       (enable_vec),
+      .apply_vec        (apply_vec),
+      .epoch_vec        (epoch_vec),
+      .restart_valid    (restart_valid),
+      .restart_ch       (restart_ch),
+      .in_accept        (in_accept),
+      .in_discard       (in_discard),
+      .out_symbol       (out_symbol),
+      .drop_symbol_valid(1'b0),
+      .drop_symbol_ch   (6'd0),
+      .drop_frame_valid (1'b0),
+      .drop_frame_ch    (6'd0),
+      .fs_state_vec     (fs_state_vec)
+  );
+
+  // Register model
+  logic [31:0] shadow[NUM_CH][1:SHADOW_WORDS];
+  logic [15:0] coef[4][17];
+  bit enable[NUM_CH];
+  bit epoch[NUM_CH];
+  int active_set[NUM_CH];
+  int last_apply[NUM_CH];
+  logic [31:0] irq_enable;
+  logic [31:0] count_accept = 0;
+  logic [31:0] count_discard = 0;
+  logic [31:0] count_out = 0;
+  bit pulses_on = 1'b0;
+
+  // Monitor
+  int cycle = 0;
+  int restart_idx[$];
+  int restart_chs[$];
+  cfg_event_t cfg_events[$];
+  int coef_events = 0;
+  int apply_first[NUM_CH];
+  int apply_last[NUM_CH];
+  int access_cycle;
+  int checks = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      count_accept  <= count_accept + in_accept;
+      count_discard <= count_discard + in_discard;
+      count_out     <= count_out + out_symbol;
+      if (restart_valid) begin
+        restart_idx.push_back(cycle - 1);
+        restart_chs.push_back(restart_ch);
+      end
+      if (cfg_valid) begin
+        cfg_event_t item;
+        item.idx  = cycle - 1;
+        item.ch   = cfg_ch;
+        item.word = cfg_word;
+        item.data = cfg_data;
+        cfg_events.push_back(item);
+      end
+      if (coef_valid) begin
+        coef_events++;
+        if (coef_data !== coef[coef_set][coef_idx]) begin
+          $error("%s: coefficient broadcast %0d/%0d data %h, model %h", NAME, coef_set, coef_idx,
+                 coef_data, coef[coef_set][coef_idx]);
+          errors++;
+        end
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (apply_vec[ch]) begin
+          if (apply_first[ch] < 0) apply_first[ch] = cycle - 1;
+          apply_last[ch] = cycle - 1;
+        end
+      end
+      if (irq) begin
+        $error("%s: irq high", NAME);
+        errors++;
+      end
+    end
+  end
+
+  // Random counter events
+  always @(posedge clk) begin
+    in_accept  <= pulses_on && ($urandom_range(0, 99) < 40);
+    in_discard <= pulses_on && ($urandom_range(0, 99) < 15);
+    out_symbol <= pulses_on && ($urandom_range(0, 99) < 30);
+  end
+
+  task automatic model_reset();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int w = 1; w <= SHADOW_WORDS; w++) shadow[ch][w] = RESET_SHADOW[w];
+      enable[ch] = 1'b0;
+      epoch[ch] = 1'b0;
+      active_set[ch] = 0;
+      last_apply[ch] = -100000;
+      apply_first[ch] = -1;
+      apply_last[ch] = -1;
+    end
+    for (int s = 0; s < 4; s++) for (int t = 0; t < 17; t++) coef[s][t] = 16'd0;
+    irq_enable = 32'd0;
+  endtask
+
+  // One APB transfer; returns the wait cycles and records the first access cycle
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int waits);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= write ? strb : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    access_cycle = cycle;
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      waits++;
+      if (waits > 40) begin
+        $error("%s: PREADY stuck low", NAME);
+        errors++;
+        break;
+      end
+    end
+    rdata = prdata;
+    err   = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwdata  <= 32'($urandom);
+  endtask
+
+  function automatic logic [15:0] chan_addr(int ch, int word);
+    return 16'(32'h2000 + 32'h80 * ch + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] coef_addr(int set, int tap);
+    return 16'(32'h1000 + 32'h80 * set + 4 * tap);
+  endfunction
+
+  // Expected read value of a mapped address from the model, or refusal
+  task automatic expect_read(logic [15:0] addr, output logic [31:0] value, output bit err);
+    int word;
+    int ch;
+    value = 32'd0;
+    err   = 1'b0;
+    word  = addr[6:2];
+    if (addr < 16'h1000) begin
+      case (addr[15:2])
+        0: value = 32'h4950_4B31;
+        1: value = 32'(NUM_CH) | (32'(MAX_SPS) << 8) | (32'(NUM_HB) << 16);
+        2: value = 32'd0;
+        3: value = irq_enable;
+        4: value = count_accept;
+        5: value = count_discard;
+        6: value = count_out;
+        default: err = 1'b1;
+      endcase
+    end else if (addr < 16'h1200) begin
+      if (word < 17) value = {16'd0, coef[addr[8:7]][word]};
+      else err = 1'b1;
+    end else if (addr >= 16'h2000 && addr < 16'h4000) begin
+      ch = addr[12:7];
+      if (ch >= NUM_CH) err = 1'b1;
+      else if (word == 0) value = {31'd0, enable[ch]};
+      else if (word <= SHADOW_WORDS) value = shadow[ch][word];
+      else if (word == 16) begin
+        value = {
+          27'd0, (access_cycle - last_apply[ch]) < RESTART_GAP, 2'b00, fs_state_vec[2*ch+:2]
+        };
+      end else err = 1'b1;
+    end else begin
+      err = 1'b1;
+    end
+  endtask
+
+  task automatic check_read(logic [15:0] addr);
+    logic [31:0] got;
+    logic [31:0] want;
+    bit err;
+    bit want_err;
+    int waits;
+    apb(1'b0, addr, 32'd0, 4'h0, got, err, waits);
+    expect_read(addr, want, want_err);
+    checks++;
+    if (err !== want_err || got !== (want_err ? 32'd0 : want) || waits != 0) begin
+      $error("%s: read %h got %h err %0d waits %0d, model %h err %0d", NAME, addr, got, err, waits,
+             want, want_err);
+      errors++;
+    end
+  endtask
+
+  // Check the restart pulse, input hold-off and shadow broadcast of one apply
+  task automatic check_apply(int ch, int at, int waits);
+    int words;
+    if (waits != STALL) begin
+      $error("%s: apply on ch %0d stalled %0d cycles", NAME, ch, waits);
+      errors++;
+    end
+    repeat (3) @(posedge clk);
+    if (restart_idx.size() != 1 || restart_idx[0] != at + 1 || restart_chs[0] != ch) begin
+      $error("%s: apply on ch %0d at %0d: %0d restart pulses, first at %0d", NAME, ch, at,
+             restart_idx.size(), restart_idx.size() ? restart_idx[0] : -1);
+      errors++;
+    end
+    if (apply_first[ch] != at || apply_last[ch] != at + HOLD_OFF - 1) begin
+      $error("%s: apply_vec of ch %0d high %0d..%0d, expected %0d..%0d", NAME, ch, apply_first[ch],
+             apply_last[ch], at, at + HOLD_OFF - 1);
+      errors++;
+    end
+    words = 0;
+    foreach (cfg_events[k]) begin
+      cfg_event_t item;
+      item = cfg_events[k];
+      if (item.ch != ch || item.idx < at + 1 || item.idx >= at + HOLD_OFF ||
+          item.word != words + 1 || item.data !== shadow[ch][item.word]) begin
+        $error("%s: broadcast ch %0d word %0d data %h at %0d does not match the model", NAME,
+               item.ch, item.word, item.data, item.idx);
+        errors++;
+      end
+      words++;
+    end
+    if (words != SHADOW_WORDS) begin
+      $error("%s: apply on ch %0d broadcast %0d words", NAME, ch, words);
+      errors++;
+    end
+    if (enable_vec[ch] !== enable[ch] || epoch_vec[ch] !== epoch[ch]) begin
+      $error("%s: ch %0d enable %0d epoch %0d, model %0d %0d", NAME, ch, enable_vec[ch],
+             epoch_vec[ch], enable[ch], epoch[ch]);
+      errors++;
+    end
+    restart_idx.delete();
+    restart_chs.delete();
+    cfg_events.delete();
+    apply_first[ch] = -1;
+    apply_last[ch]  = -1;
+  endtask
+
+  // Write through the model: decide refusal, side effects and the apply
+  task automatic model_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    logic [31:0] dummy;
+    bit err;
+    bit want_err;
+    bit apply;
+    int waits;
+    int ch;
+    int word;
+    int at;
+    expect_read(addr, dummy, want_err);
+    word  = addr[6:2];
+    ch    = addr[12:7];
+    apply = 1'b0;
+    if (strb != 4'hF) want_err = 1'b1;
+    if (addr < 16'h1000 && addr[15:2] != 2 && addr[15:2] != 3) want_err = 1'b1;
+    if (addr >= 16'h2000 && addr < 16'h4000 && word == 16) want_err = 1'b1;
+    if (!want_err && addr >= 16'h1000 && addr < 16'h1200) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (enable[c] && active_set[c] == addr[8:7]) want_err = 1'b1;
+      end
+    end
+    if (!want_err && addr >= 16'h2000 && word == 0) begin
+      apply = (data[0] && !enable[ch]) || data[1] || data[2];
+    end
+
+    restart_idx.delete();
+    restart_chs.delete();
+    cfg_events.delete();
+    coef_events = 0;
+    apb(1'b1, addr, data, strb, unused, err, waits);
+    at = access_cycle;
+    if (apply && at - last_apply[ch] < RESTART_GAP) want_err = 1'b1;
+    checks++;
+
+    if (err !== want_err) begin
+      $error("%s: write %h data %h strb %h err %0d, model %0d", NAME, addr, data, strb, err,
+             want_err);
+      errors++;
+    end
+    if (want_err) begin
+      if (waits != 0) errors++;
+      repeat (3) @(posedge clk);
+      if (restart_idx.size() != 0 || cfg_events.size() != 0 || coef_events != 0) begin
+        $error("%s: refused write %h changed state", NAME, addr);
+        errors++;
+      end
+      return;
+    end
+
+    if (addr < 16'h1000) begin
+      if (addr[15:2] == 3) irq_enable = data;
+    end else if (addr < 16'h1200) begin
+      coef[addr[8:7]][word] = data[15:0];
+      repeat (2) @(posedge clk);
+      if (coef_events != 1) begin
+        $error("%s: coefficient write %h gave %0d broadcasts", NAME, addr, coef_events);
+        errors++;
+      end
+    end else if (word == 0) begin
+      enable[ch] = data[0];
+      if (apply) begin
+        epoch[ch] = !epoch[ch];
+        active_set[ch] = shadow[ch][1][5:4];
+        last_apply[ch] = at;
+        check_apply(ch, at, waits);
+      end else if (waits != 0) begin
+        $error("%s: CTRL write without apply stalled", NAME);
+        errors++;
+      end
+    end else begin
+      shadow[ch][word] = data;
+    end
+  endtask
+
+  // Wait until the next transfer's access phase falls on a given cycle
+  task automatic access_at(int target);
+    while (cycle < target - 2) @(posedge clk);
+  endtask
+
+  task automatic read_all();
+    for (int a = 0; a < 16'h0020; a += 4) check_read(16'(a));
+    for (int s = 0; s < 4; s++) for (int t = 0; t < 17; t++) check_read(coef_addr(s, t));
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int w = 0; w <= SHADOW_WORDS; w++) check_read(chan_addr(ch, w));
+      check_read(chan_addr(ch, 16));
+    end
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    bit err;
+    int waits;
+    int ch;
+    int at;
+    done   = 1'b0;
+    errors = 0;
+    model_reset();
+
+    // Reset with a transfer pending, then an access and a beat in the first cycle after
+    repeat (3) @(posedge clk);
+    psel  <= 1'b1;
+    paddr <= 16'h0000;
+    repeat (3) @(posedge clk);
+    if (pready !== 1'b0) begin
+      $error("%s: PREADY high during reset", NAME);
+      errors++;
+    end
+    psel  <= 1'b0;
+    rst_n <= 1'b1;
+    pulses_on = 1'b1;
+    $display("tb %s: access in the first cycle after reset", NAME);
+    check_read(16'h0000);
+
+    $display("tb %s: reset values of every register", NAME);
+    read_all();
+
+    $display("tb %s: write and read back, with refused writes", NAME);
+    for (int k = 0; k < 40 * NUM_CH; k++) begin
+      ch = $urandom_range(0, NUM_CH - 1);
+      case ($urandom_range(
+          0, 5
+      ))
+        0: model_write(chan_addr(ch, $urandom_range(1, SHADOW_WORDS)), $urandom);
+        1:
+        model_write(chan_addr(ch, $urandom_range(1, SHADOW_WORDS)), $urandom, 4'($urandom_range(
+                    0, 14)));
+        2: model_write(coef_addr($urandom_range(0, 3), $urandom_range(0, 16)), $urandom);
+        3: model_write(16'($urandom_range(0, 16'h3FFF) & 16'hFFFC), $urandom);
+        4: check_read(16'($urandom_range(0, 16'hFFFF) & 16'hFFFC));
+        default: check_read(chan_addr(ch, $urandom_range(0, 16)));
+      endcase
+    end
+    model_write(16'h000C, 32'hA5A5_0F0F);
+    model_write(16'h0008, 32'hFFFF_FFFF);
+    model_write(16'h0000, 32'h1);
+    model_write(16'h0004, 32'h1);
+    model_write(16'h0010, 32'h1);
+    model_write(chan_addr(0, 16), 32'h1);
+    model_write(16'h1044, 32'h1);
+    model_write(16'h202C, 32'h1);
+    model_write(16'h8000, 32'h1);
+    if (NUM_CH < 64) model_write(chan_addr(NUM_CH, 1), 32'h1);
+    read_all();
+
+    $display("tb %s: enable, restart and commit applies", NAME);
+    for (int c = 0; c < NUM_CH; c++) begin
+      model_write(chan_addr(c, 1), (shadow[c][1] & ~32'h30) | (32'(c % 3) << 4));
+    end
+    for (int c = 0; c < NUM_CH; c++) model_write(chan_addr(c, 0), 32'h1);
+    model_write(chan_addr(0, 0), 32'h1);
+    access_at(cycle + 300);
+    model_write(chan_addr(1 % NUM_CH, 0), 32'h3);
+    access_at(cycle + 300);
+    model_write(chan_addr(2 % NUM_CH, 0), 32'h5);
+    access_at(cycle + 300);
+    model_write(chan_addr(3 % NUM_CH, 0), 32'h0);
+    model_write(chan_addr(3 % NUM_CH, 0), 32'h2);
+
+    $display("tb %s: restarts inside and just outside 256 cycles", NAME);
+    ch = NUM_CH - 1;
+    access_at(cycle + 300);
+    model_write(chan_addr(ch, 0), 32'h3);
+    at = last_apply[ch];
+    access_at(at + 40);
+    model_write(chan_addr(ch, 0), 32'h3);
+    check_read(chan_addr(ch, 16));
+    model_write(chan_addr(0, 0), 32'h3);
+    access_at(at + RESTART_GAP - 1);
+    model_write(chan_addr(ch, 0), 32'h5);
+    if (access_cycle != at + RESTART_GAP - 1 || last_apply[ch] != at) begin
+      $error("%s: restart 255 cycles after the last was accepted", NAME);
+      errors++;
+    end
+    access_at(cycle + RESTART_GAP);
+    model_write(chan_addr(ch, 0), 32'h3);
+    at = last_apply[ch];
+    access_at(at + RESTART_GAP);
+    model_write(chan_addr(ch, 0), 32'h5);
+    if (access_cycle != at + RESTART_GAP || last_apply[ch] != at + RESTART_GAP) begin
+      $error("%s: restart 256 cycles after the last was refused", NAME);
+      errors++;
+    end
+    check_read(chan_addr(ch, 16));
+
+    $display("tb %s: coefficient writes against enabled sets", NAME);
+    for (int s = 0; s < 4; s++) for (int t = 0; t < 17; t++) model_write(coef_addr(s, t), $urandom);
+    for (int c = 0; c < NUM_CH; c++) model_write(chan_addr(c, 0), 32'h0);
+    for (int s = 0; s < 4; s++) for (int t = 0; t < 17; t++) model_write(coef_addr(s, t), $urandom);
+    model_write(chan_addr(0, 1), (shadow[0][1] & ~32'h30) | 32'h30);
+    access_at(cycle + 300);
+    model_write(chan_addr(0, 0), 32'h1);
+    model_write(coef_addr(3, 5), 32'h1234);
+    model_write(coef_addr(2, 5), 32'h1234);
+
+    $display("tb %s: random traffic with status and counters", NAME);
+    for (int k = 0; k < 30 * NUM_CH; k++) begin
+      ch = $urandom_range(0, NUM_CH - 1);
+      fs_state_vec[2*ch+:2] <= 2'($urandom_range(0, 2));
+      case ($urandom_range(
+          0, 6
+      ))
+        0: model_write(chan_addr(ch, 0), 32'($urandom_range(0, 7)));
+        1: model_write(chan_addr(ch, $urandom_range(1, SHADOW_WORDS)), $urandom);
+        2: model_write(coef_addr($urandom_range(0, 3), $urandom_range(0, 16)), $urandom);
+        3: check_read(16'h0010 + 16'(4 * $urandom_range(0, 2)));
+        4: check_read(chan_addr(ch, 16));
+        default: check_read(chan_addr(ch, $urandom_range(0, SHADOW_WORDS)));
+      endcase
+    end
+    read_all();
+
+    $display("tb %s: reset during an apply", NAME);
+    access_at(cycle + 300);
+    fork
+      model_write(chan_addr(0, 0), 32'h2);
+    join_none
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b0;
+    disable fork;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    repeat (4) @(posedge clk);
+    if (apply_vec !== '0 || enable_vec !== '0 || epoch_vec !== '0 || pready !== 1'b0) begin
+      $error("%s: outputs not idle in reset", NAME);
+      errors++;
+    end
+    rst_n <= 1'b1;
+    model_reset();
+    count_accept = 0;
+    count_discard = 0;
+    count_out = 0;
+    restart_idx.delete();
+    restart_chs.delete();
+    cfg_events.delete();
+    check_read(16'h0010);
+    read_all();
+    model_write(chan_addr(0, 0), 32'h1);
+
+    $display("tb %s: %0d accesses checked", NAME, checks);
+    done = 1'b1;
+  end
+
+endmodule
+
+module tb_control;
+
+  logic clk = 1'b0;
+  logic done_large;
+  logic done_small;
+  int   errors_large;
+  int   errors_small;
+
+  always #1 clk = ~clk;
+
+  control_env #(
+      .NUM_CH (64),
+      .MAX_SPS(32),
+      .NUM_HB (3),
+      .NAME   ("large")
+  ) u_large (
+      .clk   (clk),
+      .done  (done_large),
+      .errors(errors_large)
+  );
+
+  control_env #(
+      .NUM_CH (8),
+      .MAX_SPS(16),
+      .NUM_HB (2),
+      .NAME   ("small")
+  ) u_small (
+      .clk   (clk),
+      .done  (done_small),
+      .errors(errors_small)
+  );
+
+  initial begin
+    wait (done_large && done_small);
+    if (errors_large != 0 || errors_small != 0) begin
+      $fatal(1, "FAIL: control, %0d errors", errors_large + errors_small);
+    end
+    $display("PASS control");
+    $finish;
+  end
+
+  initial begin
+    #20000000;
+    $fatal(1, "FAIL: control, timeout");
+  end
+
+endmodule

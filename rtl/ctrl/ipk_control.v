@@ -1,0 +1,523 @@
+// APB4 registers, apply sequencing and epochs
+
+module ipk_control #(
+    parameter integer NUM_CH  = 64,
+    parameter integer MAX_SPS = 32,
+    parameter integer NUM_HB  = 3
+) (
+    clk,
+    rst_n,
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_pprot,
+    s_apb_pready,
+    s_apb_prdata,
+    s_apb_pslverr,
+    irq,
+    cfg_valid,
+    cfg_ch,
+    cfg_word,
+    cfg_data,
+    coef_valid,
+    coef_set,
+    coef_idx,
+    coef_data,
+    enable_vec,
+    apply_vec,
+    epoch_vec,
+    restart_valid,
+    restart_ch,
+    in_accept,
+    in_discard,
+    out_symbol,
+    drop_symbol_valid,
+    drop_symbol_ch,
+    drop_frame_valid,
+    drop_frame_ch,
+    fs_state_vec
+);
+
+  // Each module uses only some of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ipk_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam integer WORD_W = 32;
+  localparam integer SHADOW_WORDS = 10;
+  localparam integer ROW_W = SHADOW_WORDS * WORD_W;
+  localparam integer SET_W = 2;
+  localparam integer TAP_W = 5;
+  localparam integer COEF_ADDR_W = SET_W + TAP_W;
+  localparam integer COEF_SLOTS = 1 << COEF_ADDR_W;
+  localparam integer STALL_CYCLES = 16;
+  localparam integer COUNT_W = 5;
+  localparam integer RESTART_HOLD = 256;
+  localparam integer RESTART_SLOTS = 16;
+
+  localparam [31:0] ID_VALUE = 32'h4950_4B31;
+  localparam [31:0] BUILD_VALUE = {12'd0, NUM_HB[3:0], MAX_SPS[7:0], NUM_CH[7:0]};
+
+  // Address kinds and global word indices
+  localparam [1:0] KIND_NONE = 2'd0;
+  localparam [1:0] KIND_GLOBAL = 2'd1;
+  localparam [1:0] KIND_COEF = 2'd2;
+  localparam [1:0] KIND_CHAN = 2'd3;
+  localparam [2:0] GW_ID = 3'd0;
+  localparam [2:0] GW_BUILD = 3'd1;
+  localparam [2:0] GW_IRQ_STATUS = 3'd2;
+  localparam [2:0] GW_IRQ_ENABLE = 3'd3;
+  localparam [2:0] GW_IN_ACCEPTED = 3'd4;
+  localparam [2:0] GW_IN_DISCARDED = 3'd5;
+  localparam [2:0] GW_OUT_SYMBOLS = 3'd6;
+
+  // CTRL and STATUS fields
+  localparam integer CTRL_ENABLE = 0;
+  localparam integer CTRL_RESTART = 1;
+  localparam integer CTRL_COMMIT = 2;
+  localparam integer MODE_RRC_SET = 4;
+
+  localparam integer READY_AT = STALL_CYCLES - 1;
+  localparam integer LAST_WORD_AT = SHADOW_WORDS - 1;
+  localparam [COUNT_W-1:0] READY_COUNT = READY_AT[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] LAST_WORD_COUNT = LAST_WORD_AT[COUNT_W-1:0];
+  localparam [4:0] TAP_LIMIT = MF_UNIQUE[4:0];
+  localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
+  localparam [ROW_W-1:0] RESET_ROW = {
+    RST_THRESH,
+    RST_AGC,
+    RST_ACQ,
+    RST_CLOOP,
+    RST_TLOOP,
+    RST_UW1,
+    RST_UW0,
+    RST_FRAME,
+    RST_SPS,
+    RST_MODE
+  };
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_apb_psel;
+  input wire s_apb_penable;
+  input wire s_apb_pwrite;
+  // Address bits [1:0] and PPROT are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [APB_ADDR_W-1:0] s_apb_paddr;
+  input wire [2:0] s_apb_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [APB_DATA_W-1:0] s_apb_pwdata;
+  input wire [3:0] s_apb_pstrb;
+  output wire s_apb_pready;
+  output wire [APB_DATA_W-1:0] s_apb_prdata;
+  output wire s_apb_pslverr;
+  output wire irq;
+  output wire cfg_valid;
+  output wire [CH_W-1:0] cfg_ch;
+  output wire [CFG_WORD_W-1:0] cfg_word;
+  output wire [31:0] cfg_data;
+  output wire coef_valid;
+  output wire [1:0] coef_set;
+  output wire [4:0] coef_idx;
+  output wire [COEF_W-1:0] coef_data;
+  output wire [NUM_CH-1:0] enable_vec;
+  output wire [NUM_CH-1:0] apply_vec;
+  output wire [NUM_CH-1:0] epoch_vec;
+  output wire restart_valid;
+  output wire [CH_W-1:0] restart_ch;
+  input wire in_accept;
+  input wire in_discard;
+  input wire out_symbol;
+  // Drop events have no register in this map yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire drop_symbol_valid;
+  input wire [CH_W-1:0] drop_symbol_ch;
+  input wire drop_frame_valid;
+  input wire [CH_W-1:0] drop_frame_ch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [2*NUM_CH-1:0] fs_state_vec;
+
+  // Setup-phase decode; only read in the access phase that follows, so it needs no reset
+  reg [1:0] dec_kind_reg;
+  reg dec_write_reg;
+  reg [4:0] dec_word_reg;
+  reg [IDX_W-1:0] dec_index_reg;
+  reg [CH_W-1:0] dec_ch_reg;
+  reg [COEF_ADDR_W-1:0] dec_coef_reg;
+  reg [31:0] dec_wdata_reg;
+  reg dec_strb_reg;
+  reg dec_apply_reg;
+  reg dec_go_reg;
+  reg dec_busy_reg;
+  wire apply_next;
+  wire go_next;
+  reg [1:0] kind_next;
+  wire setup;
+  wire access;
+  wire [CH_W-1:0] addr_ch;
+  wire [4:0] addr_word;
+
+  // Register storage
+  reg [NUM_CH-1:0] enable_reg;
+  reg [NUM_CH-1:0] epoch_reg;
+  reg [NUM_CH-1:0] apply_vec_reg;
+  reg [NUM_CH-1:0] fresh_reg;
+  reg [SET_W-1:0] active_set_reg[0:NUM_CH-1];
+  reg [MF_SETS-1:0] set_used_reg;
+  reg [MF_SETS-1:0] set_used_next;
+  reg [COEF_SLOTS-1:0] coef_written_reg;
+  reg [31:0] irq_enable_reg;
+  reg [31:0] in_accepted_reg;
+  reg [31:0] in_discarded_reg;
+  reg [31:0] out_symbols_reg;
+  reg irq_reg;
+  wire [31:0] irq_events;
+  wire [ROW_W-1:0] shadow_ram_row;
+  wire [ROW_W-1:0] shadow_row;
+  reg [ROW_W-1:0] shadow_row_next;
+  reg [31:0] shadow_word;
+  wire [COEF_W-1:0] coef_ram_data;
+  wire [COEF_W-1:0] coef_value;
+
+  // Access checks
+  reg read_only;
+  reg refused;
+  reg [31:0] read_value;
+  wire ctrl_write;
+  wire shadow_write;
+  wire restart_busy;
+  wire table_full;
+  wire start_apply;
+  wire complete;
+  wire commit_write;
+
+  // Apply sequencer
+  reg apply_active_reg;
+  reg [COUNT_W-1:0] apply_count_reg;
+  reg [IDX_W-1:0] apply_index_reg;
+  reg [CH_W-1:0] apply_ch_reg;
+  reg restart_valid_reg;
+  reg [CH_W-1:0] restart_ch_reg;
+  reg cfg_valid_reg;
+  reg [CH_W-1:0] cfg_ch_reg;
+  reg [CFG_WORD_W-1:0] cfg_word_reg;
+  reg [31:0] cfg_data_reg;
+  reg coef_valid_reg;
+  reg [1:0] coef_set_reg;
+  reg [4:0] coef_idx_reg;
+  reg [COEF_W-1:0] coef_data_reg;
+
+  assign setup = s_apb_psel && !s_apb_penable;
+  assign access = s_apb_psel && s_apb_penable;
+  assign addr_ch = s_apb_paddr[12:7];
+  assign addr_word = s_apb_paddr[6:2];
+
+  // Classify the address in the setup phase
+  always @(*) begin
+    kind_next = KIND_NONE;
+    if ((s_apb_paddr[15:5] == 11'd0) && (s_apb_paddr[4:2] <= GW_OUT_SYMBOLS)) begin
+      kind_next = KIND_GLOBAL;
+    end else if ((s_apb_paddr[15:9] == 7'b0001_000) && (addr_word < TAP_LIMIT)) begin
+      kind_next = KIND_COEF;
+    end else if ((s_apb_paddr[15:13] == 3'b001) && ({1'b0, addr_ch} < CH_LIMIT) &&
+                 ((addr_word <= CFGW_THRESH) || (addr_word == CFGW_STATUS))) begin
+      kind_next = KIND_CHAN;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (setup) begin
+      dec_kind_reg  <= kind_next;
+      dec_write_reg <= s_apb_pwrite;
+      dec_word_reg  <= addr_word;
+      dec_index_reg <= addr_ch[IDX_W-1:0];
+      dec_ch_reg    <= addr_ch;
+      dec_coef_reg  <= s_apb_paddr[8:2];
+      dec_wdata_reg <= s_apb_pwdata;
+      dec_strb_reg  <= &s_apb_pstrb;
+      dec_apply_reg <= apply_next;
+      dec_go_reg    <= go_next;
+      dec_busy_reg  <= restart_busy;
+    end
+  end
+
+  // Start RAM reads in the setup phase
+  ipk_ram_1r1w #(
+      .WIDTH (ROW_W),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_shadow_ram (
+      .clk    (clk),
+      .rd_en  (setup && (kind_next == KIND_CHAN)),
+      .rd_addr(addr_ch[IDX_W-1:0]),
+      .rd_data(shadow_ram_row),
+      .wr_en  (commit_write && shadow_write),
+      .wr_addr(dec_index_reg),
+      .wr_data(shadow_row_next)
+  );
+
+  ipk_ram_1r1w #(
+      .WIDTH (COEF_W),
+      .DEPTH (COEF_SLOTS),
+      .ADDR_W(COEF_ADDR_W)
+  ) u_coef_ram (
+      .clk    (clk),
+      .rd_en  (setup && (kind_next == KIND_COEF)),
+      .rd_addr(s_apb_paddr[8:2]),
+      .rd_data(coef_ram_data),
+      .wr_en  (commit_write && (dec_kind_reg == KIND_COEF)),
+      .wr_addr(dec_coef_reg),
+      .wr_data(dec_wdata_reg[COEF_W-1:0])
+  );
+
+  // A channel that was never written reads its reset values
+  assign shadow_row = fresh_reg[dec_index_reg] ? RESET_ROW : shadow_ram_row;
+  assign coef_value = coef_written_reg[dec_coef_reg] ? coef_ram_data : {COEF_W{1'b0}};
+
+  // Select the addressed shadow word and merge a write into the row
+  integer word;
+  always @(*) begin
+    shadow_word = 32'd0;
+    shadow_row_next = shadow_row;
+    for (word = 0; word < SHADOW_WORDS; word = word + 1) begin
+      if (dec_word_reg == word[4:0] + 5'd1) begin
+        shadow_word = shadow_row[word*WORD_W+:WORD_W];
+        shadow_row_next[word*WORD_W+:WORD_W] = dec_wdata_reg;
+      end
+    end
+  end
+
+  // Check the access
+  assign ctrl_write = dec_write_reg && (dec_kind_reg == KIND_CHAN) && (dec_word_reg == CFGW_CTRL);
+  assign shadow_write = (dec_kind_reg == KIND_CHAN) && (dec_word_reg >= CFGW_MODE) &&
+      (dec_word_reg <= CFGW_THRESH);
+  // Decide an apply in the setup phase, so the input is held off from the access cycle on
+  assign apply_next = s_apb_pwrite && (kind_next == KIND_CHAN) && (addr_word == CFGW_CTRL) &&
+      ((s_apb_pwdata[CTRL_ENABLE] && !enable_reg[addr_ch[IDX_W-1:0]]) ||
+       s_apb_pwdata[CTRL_RESTART] || s_apb_pwdata[CTRL_COMMIT]);
+  assign go_next = apply_next && (&s_apb_pstrb) && !restart_busy && !table_full;
+
+  ipk_restart_table #(
+      .SLOTS(RESTART_SLOTS),
+      .HOLD (RESTART_HOLD)
+  ) u_restart_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lookup_ch  (addr_ch),
+      .busy       (restart_busy),
+      .alloc_valid(start_apply),
+      .alloc_ch   (dec_ch_reg),
+      .full       (table_full)
+  );
+
+  always @(*) begin
+    read_only = 1'b0;
+    case (dec_kind_reg)
+      KIND_GLOBAL: begin
+        read_only = (dec_word_reg[2:0] != GW_IRQ_STATUS) && (dec_word_reg[2:0] != GW_IRQ_ENABLE);
+      end
+      KIND_CHAN: begin
+        read_only = (dec_word_reg == CFGW_STATUS);
+      end
+      default: begin
+        read_only = 1'b0;
+      end
+    endcase
+    refused = (dec_kind_reg == KIND_NONE) ||
+        (dec_write_reg && (!dec_strb_reg || read_only ||
+                           ((dec_kind_reg == KIND_COEF) && set_used_reg[dec_coef_reg[TAP_W+:SET_W]]) ||
+                           (dec_apply_reg && !dec_go_reg)));
+  end
+
+  // An accepted apply stalls the transfer; anything else completes at once
+  assign start_apply = rst_n && access && !apply_active_reg && dec_go_reg;
+  assign complete = access && (apply_active_reg ? (apply_count_reg == READY_COUNT) : !start_apply);
+  assign commit_write = rst_n && access && !apply_active_reg && !start_apply && !refused &&
+      dec_write_reg;
+
+  // Read data
+  always @(*) begin
+    read_value = 32'd0;
+    case (dec_kind_reg)
+      KIND_GLOBAL: begin
+        case (dec_word_reg[2:0])
+          GW_ID: read_value = ID_VALUE;
+          GW_BUILD: read_value = BUILD_VALUE;
+          GW_IRQ_STATUS: read_value = irq_events;
+          GW_IRQ_ENABLE: read_value = irq_enable_reg;
+          GW_IN_ACCEPTED: read_value = in_accepted_reg;
+          GW_IN_DISCARDED: read_value = in_discarded_reg;
+          GW_OUT_SYMBOLS: read_value = out_symbols_reg;
+          default: read_value = 32'd0;
+        endcase
+      end
+      KIND_COEF: begin
+        read_value = {{(32 - COEF_W) {1'b0}}, coef_value};
+      end
+      KIND_CHAN: begin
+        if (dec_word_reg == CFGW_CTRL) begin
+          read_value = {31'd0, enable_reg[dec_index_reg]};
+        end else if (dec_word_reg == CFGW_STATUS) begin
+          read_value = {27'd0, dec_busy_reg, 1'b0, 1'b0, fs_state_vec[2*dec_index_reg+:2]};
+        end else begin
+          read_value = shadow_word;
+        end
+      end
+      default: begin
+        read_value = 32'd0;
+      end
+    endcase
+  end
+
+  assign s_apb_pready = rst_n && complete;
+  assign s_apb_pslverr = rst_n && complete && !apply_active_reg && refused;
+  assign s_apb_prdata = (rst_n && complete && !apply_active_reg && !refused && !dec_write_reg) ?
+      read_value : 32'd0;
+
+  // Per-channel state and coefficient bookkeeping
+  integer ch;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg       <= {NUM_CH{1'b0}};
+      epoch_reg        <= {NUM_CH{1'b0}};
+      fresh_reg        <= {NUM_CH{1'b1}};
+      coef_written_reg <= {COEF_SLOTS{1'b0}};
+      irq_enable_reg   <= 32'd0;
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+        active_set_reg[ch] <= {SET_W{1'b0}};
+      end
+    end else begin
+      if (start_apply) begin
+        enable_reg[dec_index_reg]     <= dec_wdata_reg[CTRL_ENABLE];
+        epoch_reg[dec_index_reg]      <= ~epoch_reg[dec_index_reg];
+        active_set_reg[dec_index_reg] <= shadow_row[MODE_RRC_SET+:SET_W];
+      end
+      if (commit_write && ctrl_write) begin
+        enable_reg[dec_index_reg] <= dec_wdata_reg[CTRL_ENABLE];
+      end
+      if (commit_write && shadow_write) begin
+        fresh_reg[dec_index_reg] <= 1'b0;
+      end
+      if (commit_write && (dec_kind_reg == KIND_COEF)) begin
+        coef_written_reg[dec_coef_reg] <= 1'b1;
+      end
+      if (commit_write && (dec_kind_reg == KIND_GLOBAL) && (dec_word_reg[2:0] == GW_IRQ_ENABLE)) begin
+        irq_enable_reg <= dec_wdata_reg;
+      end
+    end
+  end
+
+  // Mark the coefficient sets that an enabled channel selects
+  always @(*) begin
+    set_used_next = {MF_SETS{1'b0}};
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+      if (enable_reg[ch]) begin
+        set_used_next[active_set_reg[ch]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      set_used_reg <= {MF_SETS{1'b0}};
+    end else begin
+      set_used_reg <= set_used_next;
+    end
+  end
+
+  // Sequence the apply: input held off from the access cycle, restart pulse, shadow broadcast
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apply_active_reg  <= 1'b0;
+      apply_count_reg   <= {COUNT_W{1'b0}};
+      apply_index_reg   <= {IDX_W{1'b0}};
+      apply_ch_reg      <= {CH_W{1'b0}};
+      apply_vec_reg     <= {NUM_CH{1'b0}};
+      restart_valid_reg <= 1'b0;
+      restart_ch_reg    <= {CH_W{1'b0}};
+      cfg_valid_reg     <= 1'b0;
+      cfg_ch_reg        <= {CH_W{1'b0}};
+      cfg_word_reg      <= {CFG_WORD_W{1'b0}};
+      cfg_data_reg      <= 32'd0;
+    end else begin
+      restart_valid_reg <= start_apply;
+      cfg_valid_reg     <= apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT);
+      if (setup && go_next) begin
+        apply_vec_reg[addr_ch[IDX_W-1:0]] <= 1'b1;
+      end
+      if (start_apply) begin
+        apply_active_reg <= 1'b1;
+        apply_count_reg  <= {COUNT_W{1'b0}};
+        apply_index_reg  <= dec_index_reg;
+        apply_ch_reg     <= dec_ch_reg;
+        restart_ch_reg   <= dec_ch_reg;
+      end else if (apply_active_reg) begin
+        apply_count_reg <= apply_count_reg + 1'b1;
+        if (apply_count_reg == READY_COUNT) begin
+          apply_active_reg               <= 1'b0;
+          apply_vec_reg[apply_index_reg] <= 1'b0;
+        end
+      end
+      if (apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT)) begin
+        cfg_ch_reg   <= apply_ch_reg;
+        cfg_word_reg <= apply_count_reg + 1'b1;
+        cfg_data_reg <= shadow_row[apply_count_reg*WORD_W+:WORD_W];
+      end
+    end
+  end
+
+  // Broadcast accepted coefficient writes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      coef_valid_reg <= 1'b0;
+      coef_set_reg   <= 2'd0;
+      coef_idx_reg   <= 5'd0;
+      coef_data_reg  <= {COEF_W{1'b0}};
+    end else begin
+      coef_valid_reg <= commit_write && (dec_kind_reg == KIND_COEF);
+      if (commit_write && (dec_kind_reg == KIND_COEF)) begin
+        coef_set_reg  <= dec_coef_reg[TAP_W+:SET_W];
+        coef_idx_reg  <= dec_coef_reg[TAP_W-1:0];
+        coef_data_reg <= dec_wdata_reg[COEF_W-1:0];
+      end
+    end
+  end
+
+  // Count events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_accepted_reg  <= 32'd0;
+      in_discarded_reg <= 32'd0;
+      out_symbols_reg  <= 32'd0;
+      irq_reg          <= 1'b0;
+    end else begin
+      in_accepted_reg  <= in_accepted_reg + {31'd0, in_accept};
+      in_discarded_reg <= in_discarded_reg + {31'd0, in_discard};
+      out_symbols_reg  <= out_symbols_reg + {31'd0, out_symbol};
+      irq_reg          <= |(irq_events & irq_enable_reg);
+    end
+  end
+
+  // No interrupt sources exist yet
+  assign irq_events = 32'd0;
+
+  assign irq = irq_reg && rst_n;
+  assign cfg_valid = cfg_valid_reg;
+  assign cfg_ch = cfg_ch_reg;
+  assign cfg_word = cfg_word_reg;
+  assign cfg_data = cfg_data_reg;
+  assign coef_valid = coef_valid_reg;
+  assign coef_set = coef_set_reg;
+  assign coef_idx = coef_idx_reg;
+  assign coef_data = coef_data_reg;
+  assign enable_vec = enable_reg;
+  assign apply_vec = apply_vec_reg;
+  assign epoch_vec = epoch_reg;
+  assign restart_valid = restart_valid_reg;
+  assign restart_ch = restart_ch_reg;
+
+endmodule

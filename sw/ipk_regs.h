@@ -1,0 +1,133 @@
+/* icterine-psk register map */
+
+#ifndef IPK_REGS_H
+#define IPK_REGS_H
+
+#include <stdint.h>
+
+/* Global registers */
+#define IPK_ID                 0x0000u
+#define IPK_BUILD              0x0004u
+#define IPK_IRQ_STATUS         0x0008u
+#define IPK_IRQ_ENABLE         0x000Cu
+#define IPK_IN_ACCEPTED        0x0010u
+#define IPK_IN_DISCARDED       0x0014u
+#define IPK_OUT_SYMBOLS        0x0018u
+
+#define IPK_ID_VALUE           0x49504B31u
+
+#define IPK_BUILD_NUM_CH_SHIFT   0
+#define IPK_BUILD_NUM_CH_MASK    0x000000FFu
+#define IPK_BUILD_MAX_SPS_SHIFT  8
+#define IPK_BUILD_MAX_SPS_MASK   0x0000FF00u
+#define IPK_BUILD_NUM_HB_SHIFT   16
+#define IPK_BUILD_NUM_HB_MASK    0x000F0000u
+
+/* Matched-filter coefficient sets */
+#define IPK_COEF_BASE          0x1000u
+#define IPK_COEF_SET_STRIDE    0x80u
+#define IPK_COEF_SETS          4u
+#define IPK_COEF_TAPS          17u
+#define IPK_COEF(set, tap)     (IPK_COEF_BASE + IPK_COEF_SET_STRIDE * (uint32_t)(set) + 4u * (uint32_t)(tap))
+#define IPK_COEF_MASK          0x0000FFFFu
+
+/* Channel register blocks */
+#define IPK_CH_BASE            0x2000u
+#define IPK_CH_STRIDE          0x80u
+#define IPK_CH(ch, offset)     (IPK_CH_BASE + IPK_CH_STRIDE * (uint32_t)(ch) + (uint32_t)(offset))
+
+#define IPK_CH_CTRL            0x00u
+#define IPK_CH_MODE            0x04u
+#define IPK_CH_SPS             0x08u
+#define IPK_CH_FRAME           0x0Cu
+#define IPK_CH_UW0             0x10u
+#define IPK_CH_UW1             0x14u
+#define IPK_CH_TLOOP           0x18u
+#define IPK_CH_CLOOP           0x1Cu
+#define IPK_CH_ACQ             0x20u
+#define IPK_CH_AGC             0x24u
+#define IPK_CH_THRESH          0x28u
+#define IPK_CH_STATUS          0x40u
+
+/* CTRL */
+#define IPK_CTRL_ENABLE        (1u << 0)
+#define IPK_CTRL_RESTART       (1u << 1)
+#define IPK_CTRL_COMMIT        (1u << 2)
+
+/* MODE */
+#define IPK_MODE_MOD_SHIFT         0
+#define IPK_MODE_MOD_MASK          0x00000003u
+#define IPK_MODE_RRC_SET_SHIFT     4
+#define IPK_MODE_RRC_SET_MASK      0x00000030u
+#define IPK_MODE_LLR_SHIFT_SHIFT   8
+#define IPK_MODE_LLR_SHIFT_MASK    0x00000300u
+#define IPK_MODE_MISS_LIMIT_SHIFT  12
+#define IPK_MODE_MISS_LIMIT_MASK   0x0000F000u
+
+#define IPK_MOD_BPSK           0u
+#define IPK_MOD_QPSK           1u
+#define IPK_MOD_8PSK           2u
+
+/* SPS is unsigned Q6.26 */
+#define IPK_SPS_FRAC_BITS      26
+
+/* FRAME */
+#define IPK_FRAME_LEN_SHIFT    0
+#define IPK_FRAME_LEN_MASK     0x00001FFFu
+#define IPK_FRAME_UW_LEN_SHIFT 16
+#define IPK_FRAME_UW_LEN_MASK  0x007F0000u
+
+/* TLOOP and CLOOP */
+#define IPK_LOOP_KP_SHIFT      0
+#define IPK_LOOP_KP_MASK       0x0000FFFFu
+#define IPK_LOOP_KI_SHIFT      16
+#define IPK_LOOP_KI_MASK       0xFFFF0000u
+
+/* Loop gain field: value = M * 2^-(E + 8) */
+#define IPK_GAIN_MANT_SHIFT    0
+#define IPK_GAIN_MANT_MASK     0x00FFu
+#define IPK_GAIN_EXP_SHIFT     8
+#define IPK_GAIN_EXP_MASK      0x1F00u
+
+/* ACQ */
+#define IPK_ACQ_FLL_GAIN_SHIFT 0
+#define IPK_ACQ_FLL_GAIN_MASK  0x0000FFFFu
+#define IPK_ACQ_T_BOOST_SHIFT  16
+#define IPK_ACQ_T_BOOST_MASK   0x00070000u
+#define IPK_ACQ_C_BOOST_SHIFT  20
+#define IPK_ACQ_C_BOOST_MASK   0x00700000u
+
+/* AGC */
+#define IPK_AGC_TARGET_SHIFT   0
+#define IPK_AGC_TARGET_MASK    0x000000FFu
+#define IPK_AGC_SHIFT_SHIFT    8
+#define IPK_AGC_SHIFT_MASK     0x00000F00u
+
+/* THRESH */
+#define IPK_THRESH_SEARCH_SHIFT 0
+#define IPK_THRESH_SEARCH_MASK  0x000000FFu
+#define IPK_THRESH_VERIFY_SHIFT 8
+#define IPK_THRESH_VERIFY_MASK  0x0000FF00u
+
+/* STATUS */
+#define IPK_STATUS_FS_STATE_MASK    0x00000003u
+#define IPK_STATUS_COMMIT_PENDING   (1u << 3)
+#define IPK_STATUS_RESTART_BUSY     (1u << 4)
+
+#define IPK_FS_SEARCH          0u
+#define IPK_FS_VERIFY          1u
+#define IPK_FS_LOCK            2u
+
+/* Fixed reset values; TLOOP, CLOOP and ACQ follow the reference model */
+#define IPK_MODE_RESET         0x00003301u
+#define IPK_SPS_RESET          0x10000000u
+#define IPK_FRAME_RESET        0x00400200u
+#define IPK_UW0_RESET          0xD4F208B8u
+#define IPK_UW1_RESET          0x7A687E0Eu
+#define IPK_AGC_RESET          0x00000270u
+#define IPK_THRESH_RESET       0x000080A0u
+
+/* A second restart, commit or enable rise of one channel waits this many cycles */
+#define IPK_RESTART_HOLD_CYCLES 256u
+
+#endif /* IPK_REGS_H */
