@@ -530,9 +530,10 @@ decimator switch at a deterministic input sample. While a commit is pending,
 is refused. Clearing ``CTRL.ENABLE`` stops the channel's input at the ingress;
 symbols already in the pipeline and in the output FIFO still leave.
 
-A restart, commit in SEARCH or enable rise of a channel is refused within 256
-cycles of the previous restart of the same channel, because samples of the old
-epoch may still be in the pipeline.
+A restart, commit in SEARCH or enable rise of a channel is refused when its
+access phase starts less than 256 cycles after the access phase of the previous
+restart of the same channel, because samples of the old epoch may still be in
+the pipeline.
 
 The four matched-filter coefficient sets are shared. A write to a set that an
 enabled channel uses is refused.

@@ -19,7 +19,9 @@ endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_MEMORY_MAX_BITS = 4096
+# Constant tables such as the demapper's 512 x 15 rotation ROM are inferred as
+# memories and mapped to logic; every RAM over 4,096 bits is a macro already
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 # Register-file macros behind ipk_ram_1r1w
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
