@@ -13,7 +13,7 @@ PARAMS_large := -GNUM_CH=64 -GMAX_SPS=32
 PARAMS_small := -GNUM_CH=8 -GMAX_SPS=16
 RTL_F := dv/lint/waivers.vlt -f rtl/ipk.f -f rtl/ipk_macros.f
 
-.PHONY: all lint elab test unit sim ber synth clean
+.PHONY: all lint elab test unit sim ber synth mutants clean
 
 all: lint test elab
 
@@ -41,3 +41,9 @@ ber:
 
 clean:
 	rm -rf build
+
+mutants:
+	@$(PYTHON) scripts/mutants.py run --jobs 4
+
+synth:
+	@bash scripts/synth.sh large

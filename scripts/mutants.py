@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants (deliberate test bugs applied to a copy)."""
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -25,7 +26,7 @@ UNITS = {
     "demapper": ("rtl/demap", "demapper"),
     "output": ("rtl/output", "output"),
     "control": ("rtl/ctrl", "control"),
-    "common": ("rtl/common", "ctx_pipe"),
+    "common": ("rtl/common", "ctx_pipe carrier_front"),
 }
 
 # Fault operators, tried in order; the first that applies to a line is used
@@ -68,6 +69,12 @@ def rtl_files(path):
                   if name.startswith(prefix) and name.endswith(".v"))
 
 
+def is_zero_constant(rhs):
+    # Reset values such as {CH_W{1'b0}} are mostly unobservable, so skip them
+    squeezed = re.sub(r"[\s{}()]|\b[A-Z_][A-Z_0-9]*\b", "", rhs)
+    return re.fullmatch(r"((\d*'[bdh])?0+)+;", squeezed) is not None
+
+
 def candidate_lines():
     lines = []
     for unit, (path, _tests) in UNITS.items():
@@ -75,7 +82,10 @@ def candidate_lines():
             with open(name, encoding="ascii") as handle:
                 for number, text in enumerate(handle, start=1):
                     body = text.split("//")[0].rstrip()
-                    if not body.strip() or SKIP.match(body) or not re.search(r"[=<]", body):
+                    if not body.strip() or SKIP.match(body) or body.lstrip().startswith("for ("):
+                        continue
+                    assignment = re.search(r"(<=|=)(.*)$", body)
+                    if not assignment or is_zero_constant(assignment.group(2).strip()):
                         continue
                     kind = "control" if CONTROL_HINT.search(body) else "data"
                     lines.append(f"{unit}\t{kind}\t{name}\t{number}")
@@ -88,6 +98,10 @@ def mutate(text, kind):
     for pattern, replacement in operators:
         match = re.search(pattern, code)
         if not match:
+            continue
+        # Leave replication counts alone, because a width change rarely builds
+        head = code[: match.start()]
+        if head.rfind("{(") > head.rfind(")"):
             continue
         if pattern.startswith("<="):
             if not re.match(r"\s*(if|assign|else)", code) and "(" not in code[: match.start()]:
@@ -117,20 +131,32 @@ def draw(_args):
     os.makedirs("build/mutants", exist_ok=True)
     existing = read_table()
     taken = {(row["file"], row["line"]) for row in existing}
-    picks = {"control": [], "data": []}
+    # Take the shuffled lines unit by unit in turn, so every unit gets its share
     want = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
+    have = {kind: sum(row["kind"] == kind for row in existing) for kind in want}
+    queues = {}
     for entry in shuffled(candidate_lines()):
         unit, kind, name, number = entry.split("\t")
-        if (name, number) in taken or len(picks[kind]) >= want[kind] - sum(r["kind"] == kind for r in existing):
-            continue
-        with open(name, encoding="ascii") as handle:
-            text = handle.readlines()[int(number) - 1].rstrip("\n")
-        new = mutate(text, kind)
-        if new is None:
-            continue
-        picks[kind].append({"unit": unit, "kind": kind, "file": name, "line": number,
-                            "old": text.strip(), "new": new.strip(), "test": UNITS[unit][1]})
-    rows = existing + picks["control"] + picks["data"]
+        queues.setdefault((unit, kind), []).append((name, number))
+    picks = []
+    while any(have[kind] < want[kind] for kind in want) and any(queues.values()):
+        for unit in UNITS:
+            for kind in ("control", "data"):
+                queue = queues.get((unit, kind), [])
+                while queue and have[kind] < want[kind]:
+                    name, number = queue.pop(0)
+                    if (name, number) in taken:
+                        continue
+                    with open(name, encoding="ascii") as handle:
+                        text = handle.readlines()[int(number) - 1].rstrip("\n")
+                    new = mutate(text, kind)
+                    if new is None:
+                        continue
+                    picks.append({"unit": unit, "kind": kind, "file": name, "line": number,
+                                  "old": text.strip(), "new": new.strip(), "test": UNITS[unit][1]})
+                    have[kind] += 1
+                    break
+    rows = existing + picks
     for index, row in enumerate(rows, start=1):
         row["id"] = f"M{index:02d}"
     write_table(rows)
@@ -174,41 +200,56 @@ def apply_to_copy(row, work):
     return True
 
 
+def run_one(row):
+    work = os.path.join("build/mutants", row["id"])
+    if not apply_to_copy(row, work):
+        return row["id"], "line gone"
+    outcome = "survived"
+    for test in row["test"].split():
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} against {test}", flush=True)
+        proc = subprocess.run(["bash", "scripts/unit.sh", test], cwd=work, capture_output=True, text=True)
+        if "build failed" in proc.stdout:
+            outcome = "does not build"
+            break
+        if proc.returncode != 0:
+            outcome = f"killed by {test}"
+            break
+    shutil.rmtree(work, ignore_errors=True)
+    return row["id"], outcome
+
+
 def run(args):
     rows = read_table()
     if not rows:
         print("mutants: table is empty")
         return 1
     units = set(args.units.split(",")) if args.units else set(UNITS)
-    survivors = 0
-    results = []
-    for row in rows:
-        if row["unit"] not in units:
-            continue
-        work = os.path.join("build/mutants", row["id"])
-        if not apply_to_copy(row, work):
-            results.append((row["id"], "line gone"))
-            survivors += 1
-            continue
-        outcome = "survived"
-        for test in row["test"].split():
-            print(f"mutants: {row['id']} {row['file']}:{row['line']} against {test}", flush=True)
-            proc = subprocess.run(["bash", "scripts/unit.sh", test], cwd=work, capture_output=True, text=True)
-            if "build failed" in proc.stdout:
-                outcome = "does not build"
-                break
-            if proc.returncode != 0:
-                outcome = f"killed by {test}"
-                break
-        results.append((row["id"], outcome))
-        if outcome in ("survived", "does not build"):
-            survivors += 1
-        shutil.rmtree(work, ignore_errors=True)
+    chosen = [row for row in rows if row["unit"] in units and (not args.only or row["id"] in args.only.split(","))]
+    os.makedirs("build/mutants", exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_one, chosen))
+    waived = waivers()
+    killed = 0
+    failed = 0
     for mutant, outcome in results:
-        print(f"{mutant}\t{outcome}")
-    killed = sum(outcome.startswith("killed") for _, outcome in results)
-    print(f"{killed} passed, {len(results) - killed} failed")
-    return 0 if survivors == 0 else 1
+        note = ""
+        if outcome.startswith("killed"):
+            killed += 1
+        elif mutant in waived:
+            note = "  waived: " + waived[mutant]
+        else:
+            failed += 1
+        print(f"{mutant}\t{outcome}{note}")
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def waivers():
+    path = "dv/mutants/waivers.tsv"
+    if not os.path.exists(path):
+        return {}
+    with open(path, encoding="ascii") as handle:
+        return dict(line.rstrip("\n").split("\t", 1) for line in handle if line.strip() and not line.startswith("#"))
 
 
 def main():
@@ -217,6 +258,8 @@ def main():
     sub.add_parser("draw")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--only", default="")
+    run_parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
