@@ -132,6 +132,13 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False):
         if missing:
             reasons.append(f"{len(missing)} frames released by the model missing, first {missing[0]}")
 
+    # frames the RTL released and the model did not, allowed only just before a
+    # model session's first frame, where the two may lock a frame apart
+    extra = [f for f in sorted(released) if f not in model_by_frame
+             and not any(f + step in model_by_frame for step in range(1, FIRST_FRAME_SLACK + 1))]
+    if extra:
+        reasons.append(f"{len(extra)} frames released by the RTL and not by the model, first {extra[0]}")
+
     # symbol errors against theory
     errors = symbols = 0
     bound_lambda = 0.0

@@ -50,4 +50,14 @@ TESTS = [
         tready="always",
         ci=True,
     ),
+    dict(
+        name="qpsk_reenable",
+        scen="scen/qpsk_reenable.txt",
+        build="large",
+        seed=21,
+        tready="always",
+        # The new acquisition after the enable rise is silent for about 6,000 symbols
+        quiet=60000,
+        ci=True,
+    ),
 ]
