@@ -46,8 +46,9 @@ architecture get the same review and add rows here.
      - Misses target 2
      - A non-decimating anti-alias filter after the halfbands, switched in when
        the ratio is 2.8 or more.
-     - ``qpsk_sps37`` top-level test (SER bound at 3.7). The SER sweep over the
-       listed ratios is not run yet.
+     - ``qpsk_sps37`` top-level test (anti-alias filter in use, SER bound at
+       3.7 samples per symbol). The SER sweep over the listed ratios is not run
+       yet.
    * - DR4
      - 8PSK locked at a 45-degree ambiguity that is corrected only in the
        demapper. A change to QPSK leaves the phase detector on decision
@@ -63,8 +64,9 @@ architecture get the same review and add rows here.
      - Data corruption
      - The fronts use the reset value until on-time output 16 of the session.
      - Unit tests ``timing_front`` and ``carrier_front`` with a restart in
-       mid-traffic. The run from X-filled RAMs at the top level is not written
-       yet.
+       mid-traffic. ``qpsk_sps4`` runs from random, all-zero and all-one initial
+       state, RAMs included, with the same output, and ``qpsk_reenable``
+       restarts a locked channel. The gate-level run from X is not done yet.
    * - DR6
      - A restart in LOCK with symbols waiting in the output FIFO and 40 slots of
        the channel in flight. Old slots seed the new contexts, FIFO pointers
@@ -105,8 +107,12 @@ architecture get the same review and add rows here.
      - Minor
      - The ring delay allows for the 2-cycle spacing, the Farrow interpolator
        uses the direct form, and the loop delay is 16 symbols.
-     - Bound assertion that no ring entry is read before it is written, active
-       in every top-level test. The BLT 0.01 stability test is not written yet.
+     - Bound assertion in every simulation that no timing-ring entry is used
+       before it is written in the session. The carrier ring is only checked
+       for a read and a write of one entry in the same cycle. Loop stability at
+       the 16-symbol delay for BLT up to 0.024 is shown on the model
+       (``python3 -m dv.model.loops``). The RTL test at BLT 0.01 is not written
+       yet.
    * - R1
      - The AGC at the ingress holds the power of the whole input band. At 32
        samples per symbol and 6 dB the signal is 11% of it, so after the
@@ -125,12 +131,15 @@ architecture get the same review and add rows here.
      - Data corruption
      - A rising ENABLE applies the shadow by a restart: new epoch, fresh
        contexts, empty mailboxes, and the same refusal within 256 cycles.
-     - Unit test ``control`` (enable rise starts an apply).
+     - Unit test ``control`` (enable rise starts an apply) and top-level test
+       ``qpsk_reenable`` (a locked channel disabled and enabled again
+       reacquires and releases exactly the frames of the reference model).
    * - R3
      - With a one-bit epoch, a mailbox entry posted before a reset or before two
        restarts matches the new session's epoch and acts on it.
      - Data corruption
      - Every mailbox has a valid flag per channel, set only by a post from the
        current epoch and cleared on use, on restart and on reset.
-     - Unit tests of the units that take mailbox entries (restart in
-       mid-traffic).
+     - The unit tests of the carrier front, timing back and carrier back
+       restart channels in mid-traffic with posts outstanding. A directed
+       top-level test with an entry pending across a reset is not written yet.

@@ -76,10 +76,17 @@ Top-level tests
    * - ``qpsk_sps37``
      - The same at 3.7 samples per symbol (anti-alias filter in use)
      - As above
+   * - ``qpsk_reenable``
+     - A locked QPSK channel disabled and enabled again
+     - As above, and no frame released between the enable and the new lock
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset
      - Read data and PSLVERR as specified
+   * - ``reset_mid``
+     - A global reset in mid-traffic
+     - No beat counted during reset, an APB access and an input beat in the
+       first cycle after it
 
 Corner cases still to be written
 ================================
@@ -101,7 +108,5 @@ not written yet:
   symbol, counted at the ports;
 * a global reset and a channel restart, each in mid-traffic, each followed by
   an input beat and an APB access in the first cycle after it ends;
-* a disabled channel that is reprogrammed and enabled again starts a new
-  acquisition and releases nothing before lock;
 * a reset while a mailbox entry of the channel is pending, and two restarts in
   a row, after which the old entry never acts.
