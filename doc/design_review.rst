@@ -141,5 +141,6 @@ architecture get the same review and add rows here.
      - Every mailbox has a valid flag per channel, set only by a post from the
        current epoch and cleared on use, on restart and on reset.
      - The unit tests of the carrier front, timing back and carrier back
-       restart channels in mid-traffic with posts outstanding. A directed
+       restart channels in mid-traffic while posts arrive, and the timing back
+       test posts a gear change in the same cycle as a restart. A directed
        top-level test with an entry pending across a reset is not written yet.
