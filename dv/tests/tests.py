@@ -60,4 +60,12 @@ TESTS = [
         quiet=60000,
         ci=True,
     ),
+    dict(
+        name="qpsk_sps4_small",
+        scen="scen/qpsk_sps4.txt",
+        build="small",
+        seed=5,
+        tready="always",
+        ci=True,
+    ),
 ]
