@@ -16,10 +16,13 @@ for build in large small; do
       opt_clean
       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
       check -assert
+      tee -q -o build/elab/$build.stat stat
     " >/dev/null 2>&1; then
     grep -E "Warning|ERROR|Error" "$log" | head -40
     echo "elab: $build build FAILED (log in $log)"
     exit 1
   fi
-  echo "elab: $build build clean"
+  cells=$(awk '/cells$/ {print $1; exit}' "build/elab/$build.stat")
+  macros=$(awk '/fakeregfile/ {sum += $1} END {print sum + 0}' "build/elab/$build.stat")
+  echo "elab: $build build clean, $cells word-level cells, $macros register-file macros"
 done
