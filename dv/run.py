@@ -313,7 +313,8 @@ def run_test(test, build, seed, ber=False):
             if not os.path.exists(os.path.join(ROOT, scen)):
                 raise StepFailed(f"missing scenario {scen}")
             python_step("gen", ["dv.model.gen", "--scen", scen, "--seed", str(seed),
-                                "--build", build, "--out", test_dir], test_dir)
+                                "--build", build, "--out", test_dir] + test.get("gen_args", []),
+                        test_dir)
         else:
             case_dir = os.path.join(ROOT, CASES, test["case"])
             for name in ("slots.txt", "apb.txt"):
@@ -345,7 +346,8 @@ def run_test(test, build, seed, ber=False):
 
         # Comparison
         if "scen" in test:
-            python_step("check", ["dv.model.check", "--dir", test_dir], test_dir)
+            python_step("check", ["dv.model.check", "--dir", test_dir] + test.get("check_args", []),
+                        test_dir)
         else:
             beats = count_lines(os.path.join(ROOT, test_dir, "out.txt"))
             expected = test.get("out_beats", 0)
@@ -354,6 +356,17 @@ def run_test(test, build, seed, ber=False):
             say(f"  check: {beats} output beats as expected")
         if ber:
             python_step("ber", ["dv.model.ber", "--dir", test_dir], test_dir)
+
+        # Same channel alone, which must give the same output beats
+        if "alone" in test:
+            alone = {key: value for key, value in test.items() if key not in ("alone", "known_issue")}
+            alone.update(name=test["name"] + "_alone", scen=test["alone"])
+            result, reason, _ = run_test(alone, build, seed)
+            if result != "PASS":
+                raise StepFailed(f"run alone failed: {reason}")
+            alone_dir = os.path.join("build", "tests", f"{alone['name']}_{build}_s{seed}")
+            python_step("isolation", ["dv.isolation", "--channel", str(test["channel"]),
+                                      test_dir, alone_dir], test_dir)
         result, reason = "PASS", ""
     except StepFailed as error:
         result, reason = "FAIL", str(error)

@@ -87,7 +87,7 @@ def rtl_frames(truth, beats, llrs, mods, sofs, cycles):
     return result, lead
 
 
-def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False):
+def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False):
     reasons = []
     info = {}
 
@@ -170,6 +170,40 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False):
     elif model_first is not None and abs(rtl_first - model_first) > FIRST_FRAME_SLACK:
         reasons.append(f"first frame {rtl_first}, model {model_first}")
 
+    # every symbol the model released from the RTL's first frame on
+    if delivery:
+        rtl_count = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
+        m_session = model["session"][select]
+        flushed_frames = set()
+        for index, session in enumerate(meta["sessions"]):
+            # A restart flushes what is still in the pipeline and the output FIFO,
+            # so the frame in flight may end early or be missing.
+            if session.get("ended_by") in ("restart", "commit"):
+                frames_of_session = [f for f, (start, _) in model_by_frame.items()
+                                     if m_session[start] == index]
+                if frames_of_session:
+                    flushed_frames.add(max(frames_of_session))
+        expected = delivered = flushed = 0
+        short = []
+        for frame, (start, stop) in sorted(model_by_frame.items()):
+            if rtl_first is None or frame < rtl_first:
+                continue
+            got = rtl_count.get(frame, 0)
+            if frame in flushed_frames and got <= stop - start:
+                flushed += stop - start - got
+                expected += got
+                delivered += got
+                continue
+            expected += stop - start
+            delivered += min(got, stop - start)
+            if got != stop - start:
+                short.append((frame, stop - start, got))
+        info.update(expected=expected, delivered=delivered, flushed=flushed)
+        if short:
+            frame, want, got = short[0]
+            reasons.append(f"{len(short)} frames not delivered in full, first frame {frame} "
+                           f"with {got} of {want} symbols")
+
     # agreement with the model over frames both released in full
     agree = total = 0
     diff_sum = diff_count = 0
@@ -209,8 +243,16 @@ def main(argv=None):
     parser.add_argument("--dir", required=True)
     parser.add_argument("--allow-drops", action="store_true",
                         help="accept whole frames missing, for runs that overflow an output FIFO")
+    parser.add_argument("--delivery", action="store_true",
+                        help="require every symbol the model released from the RTL's first frame on")
+    parser.add_argument("--allow-silent", default="",
+                        help="channels (such as 1-63) that may release no frame in this run")
     args = parser.parse_args(argv)
     directory = args.dir
+    silent = set()
+    for part in filter(None, args.allow_silent.split(",")):
+        low, _, high = part.partition("-")
+        silent.update(range(int(low), int(high or low) + 1))
 
     try:
         with open(os.path.join(directory, "meta.json")) as handle:
@@ -232,12 +274,13 @@ def main(argv=None):
     header = (f"{'ch':>3} {'mod':>4} {'EsN0':>5} {'frames':>7} {'symbols':>8} {'SER':>9} "
               f"{'theory':>9} {'lock':>6} {'agree':>7} {'dLLR':>5}  result")
     print(header)
+    delivered = {}
     for number in sorted(known):
         info_meta = meta["channels"][str(number)]
         try:
             truth, beats = load_truth(directory, number)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta,
-                                          args.allow_drops)
+                                          args.allow_drops, args.delivery)
         except (KeyError, ValueError, IndexError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
         order = MOD_ORDER[info_meta["mod"]]
@@ -251,7 +294,20 @@ def main(argv=None):
               f"{str(info.get('lock')):>6} "
               f"{'-' if agreement is None else f'{agreement:.4f}':>7} "
               f"{'-' if diff is None else f'{diff:.2f}':>5}  {'FAIL' if reasons else 'pass'}", flush=True)
+        if not info.get("frames") and not info.get("model_frames") and number not in silent:
+            reasons.append("neither the RTL nor the model released a frame")
         failures += [f"ch {number}: {reason}" for reason in reasons]
+        if args.delivery:
+            delivered[number] = (info.get("expected", 0), info.get("delivered", 0), info.get("flushed", 0))
+
+    if args.delivery:
+        expected = sum(totals[0] for totals in delivered.values())
+        got = sum(totals[1] for totals in delivered.values())
+        flushed = sum(totals[2] for totals in delivered.values())
+        print(f"delivery: {got} of {expected} expected symbols over {len(delivered)} channels, "
+              f"{flushed} flushed by restarts", flush=True)
+        if expected == 0:
+            failures.append("delivery: the model released no symbol to check")
 
     if failures:
         print("FAIL")

@@ -12,9 +12,10 @@ from . import frames, registers, schedule, scenario, wavegen
 from .receiver import decimated_time, run_session
 
 APPLY_DELAY = 17
+COUNT_READ_DELAY = 64
 
 
-def channel_sessions(number, beats, samples, controls, coef_sets, log):
+def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3):
     """Run the model over every session of one channel."""
     controls = sorted((c for c in controls if c.channel == number), key=lambda c: c.access)
     sessions = []
@@ -32,23 +33,27 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log):
         # find where the session ends and which commits it sees
         commits = []
         end = len(beats)
+        ended_by = None
         stop_index = index
         while stop_index < len(controls):
             control = controls[stop_index]
             if control.kind == "commit":
-                cfg = registers.decode_words(control.words, coef_sets)
+                cfg = registers.decode_words(control.words, coef_sets, stages)
                 commits.append((control.access, cfg, stop_index))
                 stop_index += 1
                 continue
             # a beat in the access cycle itself still belongs to the old session
             end = int(np.searchsorted(beats, control.access, side="right"))
+            ended_by = control.kind
             break
 
-        cfg = registers.decode_words(active["words"], coef_sets)
+        cfg = registers.decode_words(active["words"], coef_sets, stages)
         start = active["start"]
         result = run_session(samples[start:end], beats[start:end], cfg,
                              [(c[0], c[1]) for c in commits])
         result.start = start
+        result.stop = end
+        result.ended_by = "commit" if result.stop_commit is not None else ended_by
         result.access = active["access"]
         sessions.append(result)
         log(f"  ch {number}: session from beat {start} (cycle {beats[start] if start < len(beats) else '-'}), "
@@ -105,6 +110,8 @@ def main(argv=None):
     parser.add_argument("--build", choices=("large", "small"), default="large")
     parser.add_argument("--out", required=True)
     parser.add_argument("--cycles", type=int)
+    parser.add_argument("--port-counts", action="store_true",
+                        help="read IN_ACCEPTED and IN_DISCARDED at the end and expect the model's counts")
     args = parser.parse_args(argv)
     began = time.time()
 
@@ -128,10 +135,14 @@ def main(argv=None):
     owner = schedule.build(scen)
     program = registers.Program(scen, args.build)
     log(f"schedule built, {len(program.transfers)} APB transfers")
+    if args.port_counts and any(c.kind == "commit" for c in program.controls):
+        print("gen: --port-counts needs a scenario without register commits", file=sys.stderr)
+        return 2
 
     # waveforms and model, channel by channel
     channel_samples, channel_beats, truths = {}, {}, {}
     model_rows, meta_channels, traces = [], {}, {}
+    accepted = 0
     for number in sorted(scen.channels):
         beats = schedule.beat_cycles(owner, number)
         i, q, truth = wavegen.generate(scen, number, beats, seed)
@@ -139,7 +150,9 @@ def main(argv=None):
         channel_beats[number] = beats
         truths[number] = truth
         samples = i.astype(float) + 1j * q.astype(float)
-        sessions = channel_sessions(number, beats, samples, program.controls, program.coef_sets, log)
+        sessions = channel_sessions(number, beats, samples, program.controls, program.coef_sets, log,
+                                    info["stages"])
+        accepted += sum(s.stop - s.start for s in sessions)
 
         outputs = []
         for index, result in enumerate(sessions):
@@ -170,7 +183,8 @@ def main(argv=None):
             "mod": ch.mod, "sps": ch.sps, "rolloff": ch.rolloff, "esn0": ch.esn0,
             "cfo": ch.cfo, "sto": ch.sto, "frame": ch.frame, "uw": ch.uw,
             "sessions": [{"start_beat": s.start, "access": s.access, "lock_symbol": s.lock_symbol,
-                          "lock_cycle": lc, "events": [list(map(str, e)) for e in s.events[:200]],
+                          "lock_cycle": lc, "ended_by": s.ended_by,
+                          "events": [list(map(str, e)) for e in s.events[:200]],
                           "commits_applied": [list(map(int, c)) for c in s.commits_applied]}
                          for s, (_, lc) in zip(sessions, lock)],
             "model_frames": len(aligned),
@@ -190,8 +204,20 @@ def main(argv=None):
 
     # stimulus files
     write_slots(os.path.join(args.out, "slots.txt"), owner, channel_samples, channel_beats)
+    lines = program.lines()
+    port_counts = None
+    if args.port_counts:
+        # read the input counters once the last beat has passed the ingress
+        sent = int(np.sum(owner >= 0))
+        port_counts = {"sent": sent, "accepted": accepted, "discarded": sent - accepted}
+        cycle = max(scen.cycles, program.transfers[-1].cycle + registers.TRANSFER_GAP) + COUNT_READ_DELAY
+        lines.append(f"{cycle} R {registers.ADDR_IN_ACCEPTED:04x} {accepted & 0xFFFFFFFF:08x} ok")
+        lines.append(f"{cycle + registers.TRANSFER_GAP} R {registers.ADDR_IN_DISCARDED:04x} "
+                     f"{(sent - accepted) & 0xFFFFFFFF:08x} ok")
+        log(f"port counts: {sent} beats sent, {accepted} accepted, {sent - accepted} discarded, "
+            f"read at cycle {cycle}")
     with open(os.path.join(args.out, "apb.txt"), "w") as handle:
-        handle.write("\n".join(program.lines()) + "\n")
+        handle.write("\n".join(lines) + "\n")
     log("wrote slots.txt and apb.txt")
 
     # model output and truth for the checker
@@ -208,7 +234,8 @@ def main(argv=None):
     np.savez_compressed(os.path.join(args.out, "truth.npz"), **truth_arrays)
     np.savez_compressed(os.path.join(args.out, "traces.npz"), **traces)
     meta = {"scenario": os.path.abspath(args.scen), "seed": seed, "build": args.build,
-            "cycles": scen.cycles, "channels": {str(k): v for k, v in meta_channels.items()}}
+            "cycles": scen.cycles, "port_counts": port_counts,
+            "channels": {str(k): v for k, v in meta_channels.items()}}
     with open(os.path.join(args.out, "meta.json"), "w") as handle:
         json.dump(meta, handle, indent=1, default=lambda value: value.item())
     log(f"wrote model.npz ({len(table)} symbols), truth.npz, traces.npz, meta.json in {args.out}")

@@ -32,12 +32,12 @@ def symmetric(half):
     return np.array(half + half[-2::-1], dtype=float) / 32768.0
 
 
-def decimation_stages(sps):
+def decimation_stages(sps, most=3):
     if sps < 4.0:
         return 0
     if sps < 8.0:
         return 1
-    if sps < 16.0:
+    if sps < 16.0 or most < 3:
         return 2
     return 3
 
@@ -71,8 +71,8 @@ def ingress(samples, cfg):
 
 
 # decimator
-def decimate(x, sps):
-    k = decimation_stages(sps)
+def decimate(x, sps, most=3):
+    k = decimation_stages(sps, most)
     for name in ("A", "B", "C")[3 - k:]:
         x = round12(lfilter(symmetric(HALFBAND_HALVES[name]), 1.0, x))[1::2]
     ratio = sps / 2 ** k
@@ -154,7 +154,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
 
     # vectorized front end
     ingress_out, agc_gains = ingress(samples, cfg)
-    xd, k, ratio = decimate(ingress_out, cfg.sps)
+    xd, k, ratio = decimate(ingress_out, cfg.sps, cfg.stages)
     result.trace["agc_gains"] = agc_gains
     result.trace["stages"] = k
     result.trace["ratio"] = ratio

@@ -186,6 +186,7 @@ class ChannelConfig:
     search_th: int
     verify_th: int
     taps: np.ndarray
+    stages: int = 3
 
     @property
     def mod_order(self):
@@ -200,7 +201,7 @@ class ChannelConfig:
         return np.array([-1.0 if b else 1.0 for b in bits])
 
 
-def decode_words(words, coef_sets):
+def decode_words(words, coef_sets, stages=3):
     mode, frame, tloop, cloop, acq = (words[k] for k in ("MODE", "FRAME", "TLOOP", "CLOOP", "ACQ"))
     rrc_set = (mode >> 4) & 3
     return ChannelConfig(
@@ -224,6 +225,7 @@ def decode_words(words, coef_sets):
         search_th=words["THRESH"] & 0xFF,
         verify_th=(words["THRESH"] >> 8) & 0xFF,
         taps=full_taps(coef_sets[rrc_set]),
+        stages=stages,
     )
 
 

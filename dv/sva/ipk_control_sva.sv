@@ -51,7 +51,8 @@ module ipk_control_sva #(
   a_no_irq :
   assert property (!irq);
 
-  // An apply stalls the transfer for 16 cycles and holds the input off from its access cycle for 17
+  // An apply stalls the transfer for 16 cycles and holds the input off for the 16 cycles after its
+  // first access cycle
   a_apply_stall :
   assert property (restart_valid |-> !s_apb_pready [* 15] ##1 s_apb_pready);
 
@@ -61,11 +62,10 @@ module ipk_control_sva #(
   a_apply_window :
   assert property (restart_valid |-> $past(
       apply_vec
-  ) == (NUM_CH'(1) << restart_ch[IDX_W-1:0]) &&
-      (apply_vec == (NUM_CH'(1) << restart_ch[IDX_W-1:0])) [* 16] ##1 apply_vec == '0);
+  ) == '0 ##0 (apply_vec == (NUM_CH'(1) << restart_ch[IDX_W-1:0])) [* 16] ##1 apply_vec == '0);
 
   a_apply_with_restart :
-  assert property ($rose(|apply_vec) |=> restart_valid);
+  assert property ($rose(|apply_vec) |-> restart_valid);
 
   a_cfg_in_apply :
   assert property (cfg_valid |-> |apply_vec);

@@ -12,6 +12,11 @@
 #   xcheck       rerun from all-zero and all-one initial state and require the same outputs
 #   ci           part of make test
 #   known_issue  one-line reason; the test still runs and reports XFAIL
+#   gen_args     extra options of dv.model.gen (--port-counts)
+#   check_args   extra options of dv.model.check (--delivery)
+#   alone        scenario with one channel of the test alone; its output beats
+#                for that channel must equal those of the test
+#   channel      the channel compared with the alone run
 
 TESTS = [
     dict(
@@ -66,6 +71,83 @@ TESTS = [
         build="small",
         seed=5,
         tready="always",
+        ci=True,
+    ),
+    dict(
+        name="mix8",
+        scen="scen/mix8.txt",
+        build="small",
+        seed=8,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=False,
+    ),
+    dict(
+        name="iso8",
+        scen="scen/iso8.txt",
+        alone="scen/iso8_alone.txt",
+        channel=3,
+        build="small",
+        seed=31,
+        tready="always",
+        gen_args=["--port-counts"],
+        # The channels around the watched one start and stop, and may not lock
+        check_args=["--delivery", "--allow-silent", "0-2,4-7"],
+        ci=True,
+    ),
+    dict(
+        name="full8",
+        scen="scen/full8.txt",
+        build="small",
+        seed=2,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="mix64",
+        scen="scen/mix64.txt",
+        build="large",
+        seed=64,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=False,
+        known_issue="roll-off 0.05 channels and late locks differ from the model",
+    ),
+    dict(
+        name="full64",
+        scen="scen/full64.txt",
+        build="large",
+        seed=3,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=False,
+    ),
+    dict(
+        name="iso64",
+        scen="scen/iso64.txt",
+        alone="scen/iso64_alone.txt",
+        channel=0,
+        build="large",
+        seed=5,
+        tready="always",
+        gen_args=["--port-counts"],
+        # The channels around the watched one start and stop, and may not lock
+        check_args=["--delivery", "--allow-silent", "1-63"],
+        ci=False,
+    ),
+    dict(
+        name="restart_beat",
+        scen="scen/restart_beat.txt",
+        build="small",
+        seed=7,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
         ci=True,
     ),
 ]

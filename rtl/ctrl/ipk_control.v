@@ -446,10 +446,8 @@ module ipk_control #(
     end else begin
       restart_valid_reg <= start_apply;
       cfg_valid_reg     <= apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT);
-      if (setup && go_next) begin
-        apply_vec_reg[addr_ch[IDX_W-1:0]] <= 1'b1;
-      end
       if (start_apply) begin
+        apply_vec_reg[dec_index_reg] <= 1'b1;
         apply_active_reg <= 1'b1;
         apply_count_reg  <= {COUNT_W{1'b0}};
         apply_index_reg  <= dec_index_reg;

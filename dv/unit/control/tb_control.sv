@@ -14,7 +14,7 @@ module control_env #(
 
   localparam int SHADOW_WORDS = 10;
   localparam int STALL = 16;
-  localparam int HOLD_OFF = 17;
+  localparam int HOLD_OFF = 16;
   localparam int RESTART_GAP = 256;
   // Loop-gain reset values come from the shared constants; the others are fixed
   `include "ipk_params.vh"
@@ -297,9 +297,9 @@ module control_env #(
              restart_idx.size(), restart_idx.size() ? restart_idx[0] : -1);
       errors++;
     end
-    if (apply_first[ch] != at || apply_last[ch] != at + HOLD_OFF - 1) begin
+    if (apply_first[ch] != at + 1 || apply_last[ch] != at + HOLD_OFF) begin
       $error("%s: apply_vec of ch %0d high %0d..%0d, expected %0d..%0d", NAME, ch, apply_first[ch],
-             apply_last[ch], at, at + HOLD_OFF - 1);
+             apply_last[ch], at + 1, at + HOLD_OFF);
       errors++;
     end
     words = 0;
