@@ -397,6 +397,11 @@ power, ``M`` being 2, 4 or 8::
    e_j = Im( (y_j conj(y_{j-1}))^M ) / A_ref^(2M)
    I_{j+1} = I_j + K_f e_j          F_j = I_j
 
+The discriminator is formed as ``r = u_j conj(u_{j-1})`` and ``e_j = 2 Re(r)
+Im(r)``, where ``u_j = (y_j / A_ref)^(M/2)`` comes from successive complex
+squarings. Each square and ``r`` are held to +-32 in each component, and
+``e_j`` to +-32, so one large sample cannot throw the integrator far.
+
 In the two phase modes it uses the decision-directed detector, with ``d_j`` the
 nearest constellation point of unit magnitude::
 

@@ -97,8 +97,25 @@ def gardner_error(mid, previous, current):
     return (mid.conjugate() * (previous - current)).real / (A_REF * A_REF)
 
 
+POWER_LIMIT = 32.0
+
+
+def clamp_complex(value):
+    return complex(min(max(value.real, -POWER_LIMIT), POWER_LIMIT),
+                   min(max(value.imag, -POWER_LIMIT), POWER_LIMIT))
+
+
+def half_power(y, order):
+    # (y / A_ref)^(M/2) by successive squaring, each square held to the limit
+    power = y / A_REF
+    for _ in range(int(math.log2(order)) - 1):
+        power = clamp_complex(power * power)
+    return power
+
+
 def fll_error(current, previous, order):
-    return ((current * previous.conjugate()) ** order).imag / (A_REF * A_REF) ** order
+    cross = clamp_complex(half_power(current, order) * half_power(previous, order).conjugate())
+    return min(max(2 * cross.real * cross.imag, -POWER_LIMIT), POWER_LIMIT)
 
 
 def carrier_error(y, order):
