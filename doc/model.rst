@@ -269,39 +269,27 @@ the unique word that moves the channel to LOCK.
    * - ``qpsk_sps4.txt``, seed 11
      - 10.0
      - 16,920
-     - 2.07e-3
+     - 2.13e-3
      - 1.56e-3
-     - 0.23
+     - 0.25
      - 5166
-     - 0.93
-     - 3.00
+     - 0.91
+     - 2.94
    * - ``qpsk_sps37.txt``, seed 12
-     - 10.0
+     - 10.0, then 14.0
      - 17,816
-     - 2.08e-3
-     - 1.56e-3
-     - 0.23
-     - 4141
-     - 1.13
-     - 3.05
-   * - 4.0 sps at SER 1e-2, seed 21
-     - 8.215
-     - 82,497
-     - 1.39e-2
-     - 1.00e-2
-     - 0.40
-     - 5166
-     - 1.22
-     - 3.68
-   * - 3.7 sps at SER 1e-2, seed 21
-     - 8.215
-     - 91,392
-     - 1.28e-2
-     - 1.00e-2
-     - 0.30
-     - 3116
-     - 1.23
-     - 3.56
+     - see note
+     - see note
+     - see note
+     - 5165
+     - 0.91
+     - 2.56
+
+``qpsk_sps37.txt`` raises Es/N0 to 14 dB after lock, so that a fixed LLR scale
+cannot pass it, and ``ber`` compares a channel with theory at its first Es/N0
+only. Its SER is therefore not listed here. The rows were measured with
+``python3 -m dv.model.gen`` and ``python3 -m dv.model.ber`` on the scenario
+seeds.
 
 The loss is the distance in Es/N0 between the theoretical curve and the
 measured SER. The rms phase error compares the carrier phase of the front with
