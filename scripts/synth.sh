@@ -13,4 +13,4 @@ netlist=$(find "$work/results" -name 1_synth.v -o -name 1_2_yosys.v | head -1)
 [ -n "$netlist" ] || { echo "synth: no netlist"; exit 1; }
 echo "synth: timing with OpenSTA"
 IPK_NETLIST="$netlist" IPK_SDC="$root/syn/constraint.sdc" sta -no_init -exit "$root/syn/sta_synth.tcl" | tee "$work/sta.rpt"
-grep -q "^worst slack" "$work/sta.rpt" || { echo "synth: timing report incomplete"; exit 1; }
+grep -q "^setup at the slow corner" "$work/sta.rpt" && grep -q "^clk  " "$work/sta.rpt" || { echo "synth: timing report incomplete"; exit 1; }

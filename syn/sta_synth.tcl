@@ -11,9 +11,9 @@ foreach corner {WC BC} tag {SS FF} {
   foreach lib $cell_libs {
     read_liberty -corner $corner $platform/lib/NLDM/asap7sc7p5t_[format $lib $tag]
   }
+  read_liberty -corner $corner $platform/lib/NLDM/fakeregfile_64x64.lib
+  read_liberty -corner $corner $platform/lib/NLDM/fakeregfile_128x64.lib
 }
-read_liberty $platform/lib/NLDM/fakeregfile_64x64.lib
-read_liberty $platform/lib/NLDM/fakeregfile_128x64.lib
 read_verilog $netlist
 link_design ipk_demod
 read_sdc $sdc
@@ -24,7 +24,6 @@ report_checks -corner WC -path_delay max -group_path_count 5 -format end
 report_checks -corner WC -path_delay max -fields {slew cap} -digits 1
 report_checks -corner BC -path_delay min -digits 1
 puts "setup at the slow corner:"
-report_worst_slack -max -digits 1
+report_checks -corner WC -path_delay max -format slack_only -digits 1
 puts "hold at the fast corner, before clock tree and hold repair:"
-report_worst_slack -min -digits 1
-report_tns -digits 1
+report_checks -corner BC -path_delay min -format slack_only -digits 1
