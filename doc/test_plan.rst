@@ -79,6 +79,24 @@ Top-level tests
    * - ``qpsk_reenable``
      - A locked QPSK channel disabled and enabled again
      - As above, and no frame released between the enable and the new lock
+   * - ``qpsk_sps4_small``
+     - ``qpsk_sps4`` on the small build
+     - As ``qpsk_sps4``
+   * - ``iso8``, ``iso64``
+     - One channel at every second slot, at 1.9996 samples per symbol, while
+       the other channels start, stop and restart, then the same channel alone
+     - The channel's output is bit-identical in both runs
+   * - ``full8``, ``full64``
+     - Every input slot filled by channels at 1.9996 samples per symbol
+       (target 1)
+     - ``IN_ACCEPTED`` and ``IN_DISCARDED`` read at the end equal the model,
+       and every symbol the model releases is delivered
+   * - ``mix8``, ``mix64``
+     - 8 and 64 QPSK channels of mixed ratios and roll-offs, every slot filled
+     - Comparison with the model for every channel
+   * - ``restart_beat``
+     - A restart write whose first access cycle carries a beat of the channel
+     - The beat is accepted and counted in the old session
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset
@@ -88,6 +106,20 @@ Top-level tests
      - No beat counted during reset, an APB access and an input beat in the
        first cycle after it
 
+``make test`` runs the unit tests and the top-level tests marked for
+continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix8``,
+``mix64``, ``full64`` and ``iso64`` take several minutes each and run on
+request with ``make sim``.
+
+Checks on the checks
+====================
+
+``python3 scripts/bypass.py run`` removes one unit's function or opens one loop
+in a copy of the RTL and runs ``qpsk_sps4`` and ``qpsk_sps37`` on it. Each
+bypass must make at least one of them fail. ``python3 scripts/mutants.py run``
+does the same for the 30 one-line faults of ``dv/mutants/mutants.tsv`` against
+the unit tests, and ``make mutants`` runs it.
+
 Corner cases still to be written
 ================================
 
@@ -96,16 +128,12 @@ not written yet:
 
 * the timing NCO at exactly 2.0 samples per symbol, drifting across its wrap,
   at the top level (the unit test covers it);
-* one channel at every second slot while others start and stop, with its
-  output bit-identical to a run alone;
 * a modulation change in mid-stream (8PSK to QPSK, QPSK to BPSK, QPSK to 8PSK,
   from every ambiguity);
 * an 8PSK cycle slip before, inside and after the unique word (``uw_slip``);
 * a 30 dB input step up and down (``input_step_30db``);
 * output backpressure long enough to overflow one channel's FIFO
   (``fifo_overflow``);
-* a full-load run with every slot filled by channels at 1.9996 samples per
-  symbol, counted at the ports;
 * a global reset and a channel restart, each in mid-traffic, each followed by
   an input beat and an APB access in the first cycle after it ends;
 * a reset while a mailbox entry of the channel is pending, and two restarts in
