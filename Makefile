@@ -13,7 +13,7 @@ PARAMS_large := -GNUM_CH=64 -GMAX_SPS=32
 PARAMS_small := -GNUM_CH=8 -GMAX_SPS=16
 RTL_F := dv/lint/waivers.vlt -f rtl/ipk.f -f rtl/ipk_macros.f
 
-.PHONY: all lint elab test unit sim ber synth mutants clean
+.PHONY: all lint elab test unit sim ber synth mutants formal clean
 
 all: lint test elab
 
@@ -47,3 +47,6 @@ mutants:
 
 synth:
 	@bash scripts/synth.sh large
+
+formal:
+	@bash scripts/formal.sh
