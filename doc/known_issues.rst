@@ -52,9 +52,18 @@ Missed targets
        unique word, a frequency-loop gain of 2^-7 and ``VERIFY_TH`` 0x40 gave 96
        of 100 in the model. Deciding VERIFY on a frequency-corrected sum of the
        partial correlations gave 99 of 100 in a trial copy of the model.
-   * - Timing closure at 333 MHz.
-     - Not measured yet.
-     - The synthesis run is not complete.
+   * - Cell count. The architecture expects about 55,000 cells and 70
+       register-file tiles for the large build.
+     - 581,680 cells, 70,381 of them flip-flops, and 75 tiles, from a
+       synthesis of an earlier snapshot of this RTL (``make synth``).
+     - Every context array of 4,096 bits or less is kept in flip-flops, and at
+       64 channels many arrays sit just below that limit. The multipliers are
+       not yet shared or narrowed.
+   * - Timing at 333 MHz after layout.
+     - Worst setup slack +137.8 ps at the slow corner after synthesis, with
+       ideal clock and wires; worst hold slack -102 ps at the fast corner
+       before clock tree and hold repair (``make synth``).
+     - No placement or routing has been run.
 
 Weaknesses
 ==========
@@ -79,6 +88,30 @@ Weaknesses
    * - At 6 dB the frequency discriminator is dominated by rare large values
        while the symbol gain settles, which can push the frequency loop far off.
      - Seen in the reference model (trial seed 4 of the target-3 set).
-   * - Verilator starts every RAM at zero, so random RAM contents at power-up are
-       exercised only through the all-zero and all-one initial-state reruns.
+   * - The output unit's flush-job queue (four entries) can overflow when four
+       restarts are pending while a symbol is dropped in every cycle, which
+       loses one restart's flush count. Found by the order proof's induction
+       step. The harness assumes room in the queue.
+     - Not reproduced from reset. Restarts are at least 17 cycles apart, and a
+       drop in every cycle needs many channels overflowing at once.
+   * - The drop-count property of the output unit is proved only to depth 15
+       (``make formal``).
+     - Induction and PDR did not close within 300 s.
+   * - The ingress AGC can be bypassed without failing the acceptance tests
+       (``python3 scripts/bypass.py run``).
+     - At -20 dBFS the fixed gain lands within 1 dB of the AGC target. At the
+       input levels where the AGC matters, the acquisition of both the RTL and
+       the reference model is fragile (lock between 1,068 and 6,188 symbols
+       from -22 to -29 dBFS).
+   * - Without drop counters the checker cannot tell a legitimate drop to the
+       next frame under backpressure from a lost tail of a frame.
+     - The per-channel counters are not built yet.
+   * - In ``mix64``, channels with roll-off 0.05 differ from the reference
+       model (mean LLR difference up to 5.2 steps against a limit of 3), and
+       several channels lock more than two frames apart from the model. The
+       test is marked as a known issue.
+     - Not yet known whether the model or the RTL is at fault.
+   * - The unit tests start from Verilator's default initial state, with RAMs
+       at zero. Only the top-level tests randomize the initial state and rerun
+       from all zeros and all ones.
      - Verilator has no X.
