@@ -8,6 +8,9 @@ RNG = np.random.default_rng(4242)
 A_REF = 512.0
 CM_FREQ, CM_ACQ, CM_TRACK, CM_HOLD = 0, 1, 2, 3
 CLOOP = 0x1296_0993
+# Channel 0 runs twice the proportional gain of its odd-slot neighbours, so a
+# stage that reads a neighbour's gain shows up in its ring writes
+CLOOP_WIDE = 0x1096_0893
 ACQ = 0x0022_0A80
 NUM_CYCLES = 16000
 START = 40
@@ -21,8 +24,9 @@ def gain(field, boost=0):
 class Loop:
     """Carrier back from the specification, in floating point."""
 
-    def __init__(self, mod_m):
+    def __init__(self, mod_m, cloop=CLOOP):
         self.m = mod_m
+        self.cloop = cloop
         self.integ, self.mode, self.prev = 0.0, CM_FREQ, 0j
         self.posts = []
         self.out = []
@@ -50,14 +54,19 @@ class Loop:
             self.integ += gain(ACQ) * e
         else:
             b = boost if self.mode == CM_ACQ else 0
-            f = self.integ + gain(CLOOP & 0xFFFF, b) * e
-            self.integ += gain(CLOOP >> 16, 2 * b) * e
+            f = self.integ + gain(self.cloop & 0xFFFF, b) * e
+            self.integ += gain(self.cloop >> 16, 2 * b) * e
         self.prev = y
-        self.out.append((j, f))
+        self.out.append((j, f, self.mode))
 
 
 def main():
-    chans = {0: (4, 0.011, 14), 3: (4, -0.007, 12), 6: (2, 0.004, 15), 7: (8, 0.002, 20)}
+    chans = {0: (4, 0.011, 14), 3: (4, -0.007, 12), 5: (4, 0.015, 14), 6: (2, 0.004, 15),
+             7: (8, 0.002, 20)}
+    # Channel 5 carries one constellation point throughout. With random data the
+    # frequency detector's rounding errors average out, so only a plain carrier
+    # shows a rounding offset of the wrong sign as a bias.
+    plain = {5}
     mods = {2: 0, 4: 1, 8: 2}
     # Mode posts: (session, posted once the channel reaches this symbol, ch, symbol, mode, clear).
     # Channel 0 posts a hold while a loss-of-lock post is still pending, as a hit right
@@ -71,14 +80,15 @@ def main():
     posted = []
     restart_ch, restart_cycle = 3, 8001
 
-    loops = {ch: Loop(m) for ch, (m, _, _) in chans.items()}
-    second = Loop(4)
+    cloops = {0: CLOOP_WIDE, 3: CLOOP, 5: CLOOP, 6: CLOOP, 7: CLOOP}
+    loops = {ch: Loop(m, cloops[ch]) for ch, (m, _, _) in chans.items()}
+    second = Loop(4, cloops[restart_ch])
     sym = {ch: 0 for ch in chans}
     epoch = {ch: 0 for ch in chans}
     phase = {ch: RNG.random() for ch in chans}
     cfg = []
     for ch, (m, _, _) in chans.items():
-        cfg += [(ch, 1, 0x3300 | mods[m]), (ch, 7, CLOOP), (ch, 8, ACQ)]
+        cfg += [(ch, 1, 0x3300 | mods[m]), (ch, 7, cloops[ch]), (ch, 8, ACQ)]
 
     rows, expect = [], []
     fed = {}
@@ -90,7 +100,7 @@ def main():
             r[9:13] = [1, *cfg[cyc]]
         k = cyc - restart_cycle - 2
         if 0 <= k < 3:
-            r[9:13] = [1, restart_ch, [1, 7, 8][k], [0x3301, CLOOP, ACQ][k]]
+            r[9:13] = [1, restart_ch, [1, 7, 8][k], [0x3301, cloops[restart_ch], ACQ][k]]
         if cyc == restart_cycle:
             r[7:9] = [1, restart_ch]
             epoch[restart_ch] ^= 1
@@ -106,7 +116,7 @@ def main():
                       % (cyc, ch, mode, clear, s, sym[ch]))
                 break
         if cyc >= START:
-            ch = 0 if cyc % 2 == 0 else int(RNG.choice([3, 6, 7]))
+            ch = 0 if cyc % 2 == 0 else int(RNG.choice([3, 5, 6, 7]))
             if ch == restart_ch and restart_cycle - 1 <= cyc < restart_cycle + 17:
                 ch = None
             if RNG.random() < 0.07:
@@ -121,18 +131,25 @@ def main():
                         in_second, sym[ch] = True, 0
                     loop, sess = second, 1
                 j = sym[ch]
-                s = np.exp(2j * np.pi * (RNG.integers(0, m) / m + phase[ch] + f0 * j))
+                point = 0 if ch in plain else RNG.integers(0, m)
+                s = np.exp(2j * np.pi * (point / m + phase[ch] + f0 * j))
                 sigma = A_REF * np.sqrt(10 ** (-esn0 / 10) / 2)
                 y = s * A_REF + sigma * (RNG.standard_normal() + 1j * RNG.standard_normal())
                 yi = int(np.clip(np.round(y.real), -2048, 2047))
                 yq = int(np.clip(np.round(y.imag), -2048, 2047))
+                # Move a symbol off an exact decision boundary, because the
+                # nearest point of a tie is left open
+                if m == 4 and abs(yi) == abs(yq):
+                    yq += 1 if yq >= 0 else -1
+                if m == 2 and yi == 0:
+                    yi = 1
                 r[0:7] = [1, ch, epoch[ch], ontime, yi, yq, j & 0xFFFF]
                 if ontime:
                     loop.step(j, complex(yi, yq))
                     live = not (ch == restart_ch and sess == 0 and
                                 cyc + RING_LATENCY >= restart_cycle)
                     if live:
-                        expect.append((ch, sess, j & 15, loop.out[-1][1]))
+                        expect.append((ch, sess, j & 15, loop.out[-1][1], loop.out[-1][2]))
                     sym[ch] += 1
             last = ch
         rows.append(r)
@@ -148,8 +165,8 @@ def main():
         for r in rows:
             f.write(" ".join(str(v) for v in r) + "\n")
     with open(f"{OUT}/expect.txt", "w") as f:
-        for ch, sess, idx, freq in expect:
-            f.write(f"{ch} {sess} {idx} {int(np.round(freq * 2 ** 24))}\n")
+        for ch, sess, idx, freq, mode in expect:
+            f.write(f"{ch} {sess} {idx} {int(np.round(freq * 2 ** 24))} {mode}\n")
     print("carrier_back gen: cycles %d, ring writes expected %d" % (NUM_CYCLES, len(expect)))
     for ch, loop in loops.items():
         print("  ch %d final F %.5f (true %.5f)" % (ch, loop.out[-1][1], chans[ch][1]))

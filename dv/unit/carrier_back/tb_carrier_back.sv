@@ -5,11 +5,16 @@ module tb_carrier_back;
   localparam int NUM_CH = 8;
   localparam int ABS_TOL = 1700;
   localparam int REL_TOL_DIV = 100;
+  localparam int STEP_TOL = 400;
+  localparam real BIAS_TOL = 1.0;
+  localparam int BIAS_MIN_CH = 2;
+  localparam int CM_FREQ = 0;
 
   typedef struct packed {
     logic [31:0] sess;
     logic [31:0] idx;
     logic [31:0] freq;
+    logic [31:0] mode;
   } rec_t;
 
   logic clk = 1'b0;
@@ -75,6 +80,13 @@ module tb_carrier_back;
   int errors;
   int checked;
   int worst;
+  int worst_step;
+  bit have_prev[NUM_CH];
+  rec_t prev_want[NUM_CH];
+  int prev_got[NUM_CH];
+  real freq_step_sum[NUM_CH];
+  real freq_step_sq[NUM_CH];
+  int freq_steps[NUM_CH];
   string out_dir;
 
   task automatic fail(string msg);
@@ -113,7 +125,53 @@ module tb_carrier_back;
            )
            ));
     end
+    check_step(ch, got, want);
     checked++;
+  endtask
+
+  // Compare the change from the previous write of the same session and mode,
+  // because the absolute check above scales with the integrator value
+  task automatic check_step(int ch, int got, rec_t want);
+    int step;
+    if (have_prev[ch] && want.sess == prev_want[ch].sess && want.mode == prev_want[ch].mode &&
+        want.idx == ((prev_want[ch].idx + 1) & 15)) begin
+      step = (got - prev_got[ch]) - (int'($signed(want.freq)) - int'($signed(prev_want[ch].freq)));
+      if (want.mode == CM_FREQ) begin
+        freq_step_sum[ch] += real'(step);
+        freq_step_sq[ch] += real'(step) * real'(step);
+        freq_steps[ch]++;
+      end
+      if (step < 0) step = -step;
+      if (step > worst_step) worst_step = step;
+      if (step > STEP_TOL)
+        fail($sformatf("ch %0d sess %0d idx %0d mode %0d: step off by %0d LSB",
+                       ch, want.sess, want.idx, want.mode, step));
+    end
+    have_prev[ch] = 1'b1;
+    prev_want[ch] = want;
+    prev_got[ch]  = got;
+  endtask
+
+  // Hold the mean frequency-mode step to the model, which catches a rounding
+  // offset of the wrong sign in the discriminator. One LSB of the detector
+  // output is 8 ring LSB at the reset FLL gain. A channel whose mean is too
+  // noisy to resolve the bound is reported but not held.
+  task automatic check_bias();
+    real mean;
+    real spread;
+    int held = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (freq_steps[c] < 2) continue;
+      mean = freq_step_sum[c] / freq_steps[c];
+      spread = $sqrt(freq_step_sq[c] / freq_steps[c] - mean * mean) / $sqrt(real'(freq_steps[c]));
+      $display("carrier_back: ch %0d frequency-mode step bias %.3f LSB over %0d steps, standard error %.3f",
+               c, mean, freq_steps[c], spread);
+      if (3.0 * spread > BIAS_TOL) continue;
+      held++;
+      if (mean > BIAS_TOL || mean < -BIAS_TOL)
+        fail($sformatf("ch %0d: frequency-mode step bias %.3f LSB", c, mean));
+    end
+    if (held < BIAS_MIN_CH) fail($sformatf("frequency-mode bias held on %0d channels only", held));
   endtask
 
   initial begin
@@ -122,6 +180,7 @@ module tb_carrier_back;
     int sess;
     int idx;
     int freq;
+    int mode;
     int v[18];
     rec_t rec;
     int cycle;
@@ -130,11 +189,12 @@ module tb_carrier_back;
     fd = $fopen({out_dir, "/expect.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open expect.txt");
     while ($fscanf(
-        fd, "%d %d %d %d", ch, sess, idx, freq
-    ) == 4) begin
+        fd, "%d %d %d %d %d", ch, sess, idx, freq, mode
+    ) == 5) begin
       rec.sess = sess;
       rec.idx  = idx;
       rec.freq = freq;
+      rec.mode = mode;
       expect_q[ch].push_back(rec);
     end
     $fclose(fd);
@@ -150,6 +210,11 @@ module tb_carrier_back;
     errors = 0;
     checked = 0;
     worst = 0;
+    worst_step = 0;
+    have_prev = '{default: 1'b0};
+    freq_step_sum = '{default: 0.0};
+    freq_step_sq = '{default: 0.0};
+    freq_steps = '{default: 0};
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -217,7 +282,9 @@ module tb_carrier_back;
       if (expect_q[c].size() != 0)
         fail($sformatf("ch %0d: %0d ring writes missing", c, expect_q[c].size()));
     end
-    $display("carrier_back: %0d ring writes checked, worst difference %0d LSB", checked, worst);
+    check_bias();
+    $display("carrier_back: %0d ring writes checked, worst difference %0d LSB, worst step %0d LSB",
+             checked, worst, worst_step);
     if (errors != 0) $fatal(1, "carrier_back: %0d errors", errors);
     if (checked < 5000) $fatal(1, "carrier_back: too few ring writes checked");
     $display("PASS carrier_back");

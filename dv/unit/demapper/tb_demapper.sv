@@ -5,7 +5,10 @@ module tb_demapper;
 
   localparam integer NUM_CH = 64;
   localparam integer LATENCY = 10;
-  localparam integer MAX_ROWS = 8192;
+  localparam integer MAX_ROWS = 12288;
+  localparam integer COLUMNS = 16;
+  localparam real BIAS_TOL = 0.0625;
+  localparam integer BIAS_MIN_COUNT = 400;
 
   typedef struct {
     int unsigned due;
@@ -15,6 +18,8 @@ module tb_demapper;
     logic sof;
     logic slip;
     int llr[3];
+    int exact[3];
+    int gain;
   } expect_t;
 
   logic clk = 1'b0;
@@ -40,10 +45,13 @@ module tb_demapper;
   wire m_dm_sof;
   wire m_dm_slip;
 
-  int rows[MAX_ROWS][12];
+  int rows[MAX_ROWS][COLUMNS];
   int row_count;
   int amp_frac;
   int noise_shift;
+  int exact_scale;
+  real bias_sum[3][3];
+  int bias_count[3][3];
   expect_t expected[$];
   int unsigned cycle = 0;
   int errors = 0;
@@ -89,9 +97,10 @@ module tb_demapper;
     if (!$value$plusargs("out=%s", path)) path = ".";
     fd = $fopen({path, "/vectors.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL: cannot open %s/vectors.txt", path);
-    status = $fscanf(fd, "%d %d %d", row_count, amp_frac, noise_shift);
+    status = $fscanf(fd, "%d %d %d %d", row_count, amp_frac, noise_shift, exact_scale);
+    if (row_count > MAX_ROWS) $fatal(1, "FAIL: %0d vectors, room for %0d", row_count, MAX_ROWS);
     for (int r = 0; r < row_count; r++) begin
-      for (int c = 0; c < 12; c++) begin
+      for (int c = 0; c < COLUMNS; c++) begin
         status = $fscanf(fd, "%d", rows[r][c]);
       end
     end
@@ -100,6 +109,39 @@ module tb_demapper;
   endtask
 
   int drive_index = 0;
+
+  // Sum the error against the unrounded model, leaving out saturated LLRs
+  task automatic add_bias(logic [1:0] mod, int b, int got, int exact);
+    int group;
+    group = (mod == 2'd0) ? 0 : (mod == 2'd2) ? 2 : 1;
+    if (b > group) return;
+    if (exact >= 30 * exact_scale || exact <= -30 * exact_scale) return;
+    bias_sum[group][b] += real'(got) - real'(exact) / exact_scale;
+    bias_count[group][b]++;
+  endtask
+
+  // Hold the mean LLR error of every modulation and bit to a fraction of a
+  // step, which catches a rounding offset of the wrong sign ahead of the metric.
+  // Only slots where one unit of y moves the output by half a step or more count.
+  task automatic check_bias();
+    string names[3] = '{"BPSK", "QPSK", "8PSK"};
+    real mean;
+    for (int group = 0; group < 3; group++) begin
+      for (int b = 0; b < 3; b++) begin
+        if (bias_count[group][b] == 0) continue;
+        mean = bias_sum[group][b] / bias_count[group][b];
+        $display("tb: %s LLR%0d mean error %.4f over %0d", names[group], b, mean,
+                 bias_count[group][b]);
+        if (bias_count[group][b] < BIAS_MIN_COUNT) begin
+          $error("%s LLR%0d: only %0d unsaturated values", names[group], b, bias_count[group][b]);
+          errors++;
+        end else if (mean > BIAS_TOL || mean < -BIAS_TOL) begin
+          $error("%s LLR%0d: mean error %.4f, bound %.4f", names[group], b, mean, BIAS_TOL);
+          errors++;
+        end
+      end
+    end
+  endtask
 
   // Drive one slot from a vector row
   task automatic drive_row(int r, bit stale);
@@ -134,6 +176,8 @@ module tb_demapper;
         item.sof   = 1'(rows[drive_index][3]);
         item.slip  = 1'(rows[drive_index][4]);
         for (int b = 0; b < 3; b++) item.llr[b] = rows[drive_index][9+b];
+        for (int b = 0; b < 3; b++) item.exact[b] = rows[drive_index][12+b];
+        item.gain = rows[drive_index][15];
         expected.push_back(item);
       end
     end
@@ -170,6 +214,7 @@ module tb_demapper;
             $error("LLR%0d: expected %0d, got %0d (check %0d)", b, item.llr[b], got, checked);
             errors++;
           end
+          if (2 * item.gain >= exact_scale) add_bias(item.mod, b, got, item.exact[b]);
         end
         checked++;
       end
@@ -226,6 +271,7 @@ module tb_demapper;
     repeat (LATENCY + 4) @(posedge clk);
 
     if (expected.size() != 0) errors++;
+    check_bias();
     $display("tb: %0d LLR triplets checked, %0d stale slots dropped, worst difference %0d",
              checked, dropped_stale, worst);
     if (errors != 0 || checked + dropped_stale != row_count || dropped_stale == 0) begin

@@ -15,6 +15,8 @@ START = 60
 MISS_LIMIT = 3
 TH_SEARCH, TH_VERIFY = 0xA0, 0x80
 STEP = 24
+EDGE_CH = 6
+EDGE_SEED = 606
 
 
 def wrap(x):
@@ -24,8 +26,9 @@ def wrap(x):
 class Stream:
     """Framed QPSK with offsets; the symbol source behind one channel session."""
 
-    def __init__(self, n_uw, frame, esn0, freq, phase, start, mod=4):
+    def __init__(self, n_uw, frame, esn0, freq, phase, start, mod=4, rng=None):
         self.n_uw, self.frame, self.mod = n_uw, frame, mod
+        self.rng = RNG if rng is None else rng
         self.sigma = A_REF * np.sqrt(10 ** (-esn0 / 10) / 2)
         self.freq, self.phase, self.start = freq, phase, start
         self.uw = np.array([-1.0 if (UW_PATTERN >> i) & 1 else 1.0 for i in range(n_uw)])
@@ -42,16 +45,17 @@ class Stream:
         if pos < self.n_uw and frame_idx not in self.missing:
             s = self.uw[pos]
         else:
-            s = np.exp(2j * np.pi * RNG.integers(0, self.mod) / self.mod)
-        noise = self.sigma * (RNG.standard_normal() + 1j * RNG.standard_normal())
+            s = np.exp(2j * np.pi * self.rng.integers(0, self.mod) / self.mod)
+        noise = self.sigma * (self.rng.standard_normal() + 1j * self.rng.standard_normal())
         return s * A_REF, noise
 
 
 class Model:
     """Frame sync from the specification, with the carrier front emulated."""
 
-    def __init__(self, stream, ch, sess):
+    def __init__(self, stream, ch, sess, th_search=TH_SEARCH):
         self.st, self.ch, self.sess = stream, ch, sess
+        self.th_search, self.peak = th_search, 0
         self.n, self.frame, self.m = stream.n_uw, stream.frame, stream.mod
         self.state, self.end, self.miss, self.tracked = SEARCH, 0, 0, False
         self.hist = []
@@ -115,7 +119,8 @@ class Model:
                     pm = sum(u[i] * h[i] for i in range(m * q, (m + 1) * q))
                     a, b = abs(pm.real), abs(pm.imag)
                     lam2 += int(2 * max(a, b) + min(a, b))
-                if lam2 * 256 >= 3 * n * TH_SEARCH:
+                self.peak = max(self.peak, lam2)
+                if lam2 * 256 >= 3 * n * self.th_search:
                     self.state, self.end = VERIFY, j + self.frame
                     self.post(j, "cmode", sym=j + STEP, mode=CM_HOLD, clear=0)
                     self.pending.append((j + STEP, "mode", (CM_HOLD,)))
@@ -183,6 +188,25 @@ def frame_word(n, frame):
     return (n << 16) | frame
 
 
+def edge_stream():
+    """Noiseless QPSK turned by a quarter cycle, so every quarter correlation of
+    the unique word lies on the imaginary axis."""
+    return Stream(16, 128, 200, 0.0, 0.25, 3, rng=np.random.default_rng(EDGE_SEED))
+
+
+def edge_threshold(symbols):
+    """SEARCH_TH one step above the peak metric of the edge channel."""
+    probe = Model(edge_stream(), EDGE_CH, 0, th_search=255)
+    for j in range(symbols):
+        probe.step(j, *probe.front(j))
+    if probe.events:
+        sys.exit("frame_sync gen: the edge channel hits at the largest SEARCH_TH")
+    th = (16 * probe.peak) // 3 + 1
+    if th > 255:
+        sys.exit("frame_sync gen: edge threshold %d does not fit SEARCH_TH" % th)
+    return probe.peak, th
+
+
 def main():
     chans = {
         0: dict(n=64, frame=256, esn0=12, freq=0.004, phase=0.31, start=37),
@@ -206,6 +230,14 @@ def main():
                            second["phase"], second["start"])
 
     models = {ch: Model(streams[ch], ch, 0) for ch in chans}
+
+    # Set the edge channel's SEARCH_TH just above its peak metric, so it must
+    # stay in SEARCH. It takes the odd slots that the schedule leaves empty.
+    edge_peak, edge_th = edge_threshold(NUM_CYCLES // 2)
+    edge_rng = np.random.default_rng(EDGE_SEED + 1)
+    models[EDGE_CH] = Model(edge_stream(), EDGE_CH, 0, th_search=edge_th)
+    chans[EDGE_CH] = dict(n=16, frame=128)
+    print("frame_sync gen: channel %d peak metric %d, SEARCH_TH %d" % (EDGE_CH, edge_peak, edge_th))
     second_model = Model(second_stream, restart_ch, 1)
     symnum = {ch: 0 for ch in chans}
     epoch = {ch: 0 for ch in chans}
@@ -216,7 +248,7 @@ def main():
     for k, ch in enumerate(chans):
         p = chans[ch]
         cfg += [(ch, 1, 0x3301), (ch, 3, frame_word(p["n"], p["frame"])), (ch, 4, 0xD4F208B8),
-                (ch, 5, 0x7A687E0E), (ch, 10, (TH_VERIFY << 8) | TH_SEARCH)]
+                (ch, 5, 0x7A687E0E), (ch, 10, (TH_VERIFY << 8) | models[ch].th_search)]
     second_cfg = [(restart_ch, 1, 0x3301), (restart_ch, 3, frame_word(second["n"], second["frame"])),
                   (restart_ch, 4, 0xD4F208B8), (restart_ch, 5, 0x7A687E0E),
                   (restart_ch, 10, (TH_VERIFY << 8) | TH_SEARCH)]
@@ -241,13 +273,16 @@ def main():
                 ch = 0
             else:
                 ch = int(RNG.choice(others)) if RNG.random() > 0.08 else None
+                if ch is None and cyc % 4 == 1:
+                    ch = EDGE_CH
                 if ch == restart_ch and restart_cycle - 1 <= cyc < restart_cycle + 17:
                     ch = None
             if ch is not None and ch != last_ch:
                 row.update(valid=1, ch=ch, epoch=epoch[ch])
-                if RNG.random() < 0.12:
-                    row.update(ontime=0, i=int(RNG.integers(-900, 900)),
-                               q=int(RNG.integers(-900, 900)), sym=symnum[ch] & 0xFFFF)
+                draw = edge_rng if ch == EDGE_CH else RNG
+                if draw.random() < 0.12:
+                    row.update(ontime=0, i=int(draw.integers(-900, 900)),
+                               q=int(draw.integers(-900, 900)), sym=symnum[ch] & 0xFFFF)
                 else:
                     if ch == restart_ch and cyc > restart_cycle:
                         if not in_second:

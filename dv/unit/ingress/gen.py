@@ -211,7 +211,30 @@ def main():
     sparse = schedule(rng, 40000, [5, 7], (), idle=0.9)
     run2 = build_run(sparse, agc_words, [5, 7], {15000: (5, 0x170), 25000: (7, 0x0A0)}, {}, data)
     write_run(out, 2, *run2)
-    (out / "runs.txt").write_text("3\n")
+
+    # Channel 2 takes every even cycle and is restarted at a sweep of offsets
+    # after the end of its fourth block, so one restart meets the channel's own
+    # gain update. Channel 4 takes every odd cycle and settles from a low level
+    # while idle channels restart on every fifth cycle, each at most once per
+    # 256 cycles, so restarts also meet the updates of a channel left running.
+    print("run 3: restart sweep against gain updates")
+    sweep = 48
+    restarts3 = {}
+    first = 0
+    for offset in range(sweep):
+        cycle = first + 2 * (4 * BLOCK - 1) + 1 + offset
+        restarts3[cycle] = (2, RST_AGC)
+        first = cycle + APPLY_CYCLES + (cycle + APPLY_CYCLES) % 2
+    cycles3 = first + 2 * 4 * BLOCK
+    idle = [ch for ch in range(NUM_CH["small"], 64)]
+    for cycle in range(5, cycles3, 5):
+        if not any(c in restarts3 for c in (cycle - 1, cycle, cycle + 1)):
+            restarts3[cycle] = (idle[(cycle // 5) % len(idle)], RST_AGC)
+    data3 = {2: waveform(rng, cycles3, -20), 4: waveform(rng, cycles3, -45, step_at=cycles3 // 4, step_db=25)}
+    slots3 = [2 if cycle % 2 == 0 else 4 for cycle in range(cycles3)]
+    run3 = build_run(slots3, {}, [2, 4], restarts3, {}, data3)
+    write_run(out, 3, *run3)
+    (out / "runs.txt").write_text("4\n")
 
 
 if __name__ == "__main__":

@@ -9,6 +9,7 @@ module tb_timing_front;
   localparam integer SLOT_LATENCY = 5;
   localparam integer RING_LATENCY = 21;
   localparam integer Y_TOL = 256;
+  localparam real BIAS_TOL = 16.0;
   localparam integer ALONE_CH = 2;
   localparam integer MIXED_CH = 5;
   localparam integer PENDING = 64;
@@ -125,6 +126,8 @@ module tb_timing_front;
   int compared_alone = 0;
   int max_error = 0;
   int ring_extra = 0;
+  longint lane_sum = 0;
+  int lanes = 0;
 
   function automatic longint ring_value(int ch, int symbol);
     longint unsigned hash;
@@ -194,6 +197,12 @@ module tb_timing_front;
     return (diff < 0) ? -diff : diff;
   endfunction
 
+  // Sum the signed lane errors for the bias check
+  task automatic add_bias(logic [SAMP_W-1:0] got, logic signed [31:0] want);
+    lane_sum += longint'(int'($signed(got)) * 256 - int'(want));
+    lanes++;
+  endtask
+
   task automatic check_slot(int cycle);
     slot_t want;
     seen_t seen;
@@ -227,6 +236,12 @@ module tb_timing_front;
       if (want.count == 2) begin
         if (lane_error(m_ip_i1, want.y1i) > err) err = lane_error(m_ip_i1, want.y1i);
         if (lane_error(m_ip_q1, want.y1q) > err) err = lane_error(m_ip_q1, want.y1q);
+      end
+      add_bias(m_ip_i0, want.y0i);
+      add_bias(m_ip_q0, want.y0q);
+      if (want.count == 2) begin
+        add_bias(m_ip_i1, want.y1i);
+        add_bias(m_ip_q1, want.y1q);
       end
       if (err > max_error) max_error = err;
       if (err > Y_TOL)
@@ -341,6 +356,14 @@ module tb_timing_front;
              checked, doubles, empties, ring_writes);
     $display("tb_timing_front: worst sample error %0d/256, %0d mixed slots equal to the run alone",
              max_error, compared_alone);
+
+    // Hold the mean error within 1/16 LSB, so an output that truncates or
+    // rounds the wrong way fails even where every sample stays inside Y_TOL
+    $display("tb_timing_front: mean sample error %.4f/256 over %0d lanes",
+             real'(lane_sum) / lanes, lanes);
+    if (real'(lane_sum) / lanes > BIAS_TOL || real'(lane_sum) / lanes < -BIAS_TOL)
+      fail($sformatf("mean sample error %.4f/256, bound %.2f/256", real'(lane_sum) / lanes, BIAS_TOL));
+
     if (errors != 0) $fatal(1, "tb_timing_front: FAIL with %0d errors", errors);
     $display("PASS tb_timing_front");
     $finish;
