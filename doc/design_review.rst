@@ -27,8 +27,10 @@ architecture get the same review and add rows here.
        interpolated samples of its channel. The Farrow interpolator and the
        CORDIC have two lanes, and the matched filter shifts in both samples and
        computes the on-time output.
-     - Unit test ``timing_front`` (r = 2.0 at +-200 ppm across the NCO wrap).
-       The top-level full-load test is not written yet.
+     - Unit test ``timing_front`` (r = 2.0 at +-200 ppm across the NCO wrap)
+       and top-level tests ``full8`` and ``full64`` (every slot filled by
+       channels at 1.9996 samples per symbol, every beat accepted and every
+       released symbol delivered, counted at the ports).
    * - DR2
      - QPSK at Es/N0 6 dB with a carrier offset of 5% of the symbol rate. A
        first-order discriminator on 2-sample-per-symbol data leaves about 1.1%
@@ -75,8 +77,11 @@ architecture get the same review and add rows here.
      - A per-channel epoch is stamped at the ingress. Old-epoch slots are
        bubbles, only current-epoch slots clear fresh bits, the FIFO is flushed
        and counted, and a second restart within 256 cycles is refused.
-     - Unit tests ``output`` (restart flush) and ``control`` (refusal). The
-       top-level restart-under-backpressure test is not written yet.
+     - Unit tests ``output`` (restart flush) and ``control`` (refusal),
+       top-level tests ``iso8`` and ``iso64`` (restarts of other channels leave
+       the watched channel bit-identical) and ``restart_beat``, and the order
+       proof of ``make formal``. The top-level restart under backpressure,
+       compared with a clean start of the same channel, is not written yet.
    * - DR7
      - A commit that changes SPS in LOCK switches the timing front at the apply
        symbol but the ingress and decimator some samples later, depending on
