@@ -190,9 +190,13 @@ def apply_to_copy(row, work):
     target = os.path.join(work, row["file"])
     with open(target, encoding="ascii") as handle:
         lines = handle.readlines()
+    # Follow the line if edits above it moved it; it is gone only when its text is
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w", encoding="ascii") as handle:

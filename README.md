@@ -55,13 +55,15 @@ and for synthesis the OpenROAD flow scripts with ASAP7 (`FLOW_HOME`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint test elab` | The continuous-integration checks (this is the test command) |
+| `make lint test elab mutants` | The continuous-integration checks (this is the test command, run by `.ci/run`) |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Unit tests and top-level tests |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make unit UNIT=timing_front` | One unit testbench |
 | `make sim BUILD=large TEST=qpsk_sps4 SEED=1` | One top-level test |
 | `make ber BUILD=large SCEN=scen/qpsk_sps4.txt` | Per channel: SER against theory, acquisition time, rms phase and timing error |
+| `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv` against the unit tests |
+| `make formal` | SymbiYosys proofs at 4 channels (not part of continuous integration yet) |
 | `make synth` | Synthesis of the large build and timing at the slow and fast corners |
 
 Scenario files live in `dv/tests/cases/scen/`. The software register header is
@@ -69,8 +71,24 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 
 ## Results
 
-Results are listed only where they were measured, with the make target that
-measured them.
+Results are listed only where they were measured, with the command that
+measured them. Targets 2 to 4 of the requirements are not measured yet (see
+the known issues).
+
+| Result | Figure | Measured by |
+| --- | --- | --- |
+| Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
+| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 75 register-file macros, small build 12 | `make elab` |
+| One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 1.99e-3 against 1.56e-3 theory, lock at symbol 5,166, 99.98% bit agreement and 0.19 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
+| The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 38 model frames delivered, lock at symbol 5,164, 100% bit agreement and 0.22 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
+| A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 39 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
+| Continuous-integration list | 12 unit tests and 9 top-level tests pass | `make test` |
+| Bypass study, one unit removed or one loop opened at a time | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail; the ingress AGC bypass does not (run before the last change to the control unit's apply timing) | `python3 scripts/bypass.py run` |
+| Mutants | 27 of 30 killed by their unit tests, M22 proved equivalent with eqy, M06 and M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
+| Proofs at 4 channels | Forwarding, isolation, output order and output progress proved unbounded; drop count bounded to depth 15 | `make formal` |
+| Synthesis of the large build (an earlier snapshot of this RTL) | 581,680 cells, 75 register-file macros, worst setup slack +137.8 ps at the slow corner with ideal clock and wires | `make synth` |
+| Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 342,337 of 342,337 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
+| Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
 
 ## Known issues
 
