@@ -54,13 +54,14 @@ Missed targets
        partial correlations gave 99 of 100 in a trial copy of the model.
    * - Cell count. The architecture expects about 55,000 cells and 70
        register-file tiles for the large build.
-     - 581,680 cells, 70,381 of them flip-flops, and 75 tiles, from a
-       synthesis of an earlier snapshot of this RTL (``make synth``).
+     - 579,722 cells, 70,381 of them flip-flops, and 75 tiles, from a
+       synthesis of this RTL before the last change to the control unit's apply
+       timing (``make synth``).
      - Every context array of 4,096 bits or less is kept in flip-flops, and at
        64 channels many arrays sit just below that limit. The multipliers are
        not yet shared or narrowed.
    * - Timing at 333 MHz after layout.
-     - Worst setup slack +137.8 ps at the slow corner after synthesis, with
+     - Worst setup slack +228.6 ps at the slow corner after synthesis, with
        ideal clock and wires; worst hold slack -102 ps at the fast corner
        before clock tree and hold repair (``make synth``).
      - No placement or routing has been run.

@@ -86,7 +86,7 @@ the known issues).
 | Bypass study, one unit removed or one loop opened at a time | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail; the ingress AGC bypass does not (run before the last change to the control unit's apply timing) | `python3 scripts/bypass.py run` |
 | Mutants | 27 of 30 killed by their unit tests, M22 proved equivalent with eqy, M06 and M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding, isolation, output order and output progress proved unbounded; drop count bounded to depth 15 | `make formal` |
-| Synthesis of the large build (an earlier snapshot of this RTL) | 581,680 cells, 75 register-file macros, worst setup slack +137.8 ps at the slow corner with ideal clock and wires | `make synth` |
+| Synthesis of the large build (this RTL before the last change to the control unit's apply timing) | 579,722 cells (70,381 flip-flops), 75 register-file macros, area 94,547 um2, worst setup slack +228.6 ps at the slow corner with ideal clock and wires, worst hold slack -102.0 ps at the fast corner before clock tree and hold repair | `make synth` |
 | Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 342,337 of 342,337 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
 | Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
 
