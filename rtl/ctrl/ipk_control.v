@@ -295,7 +295,7 @@ module ipk_control #(
   assign ctrl_write = dec_write_reg && (dec_kind_reg == KIND_CHAN) && (dec_word_reg == CFGW_CTRL);
   assign shadow_write = (dec_kind_reg == KIND_CHAN) && (dec_word_reg >= CFGW_MODE) &&
       (dec_word_reg <= CFGW_THRESH);
-  // Decide an apply in the setup phase, so the input is held off from the access cycle on
+  // Decide an apply in the setup phase, so it can start in the first access cycle
   assign apply_next = s_apb_pwrite && (kind_next == KIND_CHAN) && (addr_word == CFGW_CTRL) &&
       ((s_apb_pwdata[CTRL_ENABLE] && !enable_reg[addr_ch[IDX_W-1:0]]) ||
        s_apb_pwdata[CTRL_RESTART] || s_apb_pwdata[CTRL_COMMIT]);
@@ -429,7 +429,7 @@ module ipk_control #(
     end
   end
 
-  // Sequence the apply: input held off from the access cycle, restart pulse, shadow broadcast
+  // Sequence the apply: restart pulse, input hold-off after the access cycle, shadow broadcast
   always @(posedge clk) begin
     if (!rst_n) begin
       apply_active_reg  <= 1'b0;
