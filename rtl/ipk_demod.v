@@ -26,131 +26,131 @@ module ipk_demod #(
     output wire        irq
 );
 
-`include "ipk_params.vh"
+  `include "ipk_params.vh"
 
   localparam integer NUM_HB = (MAX_SPS > 16) ? 3 : 2;
 
   // Control broadcasts
-  wire                    cfg_valid;
-  wire [        CH_W-1:0] cfg_ch;
-  wire [  CFG_WORD_W-1:0] cfg_word;
-  wire [            31:0] cfg_data;
-  wire                    coef_valid;
-  wire [             1:0] coef_set;
-  wire [             4:0] coef_idx;
-  wire [      COEF_W-1:0] coef_data;
-  wire [      NUM_CH-1:0] enable_vec;
-  wire [      NUM_CH-1:0] apply_vec;
-  wire [      NUM_CH-1:0] epoch_vec;
-  wire                    restart_valid;
-  wire [        CH_W-1:0] restart_ch;
+  wire                  cfg_valid;
+  wire [      CH_W-1:0] cfg_ch;
+  wire [CFG_WORD_W-1:0] cfg_word;
+  wire [          31:0] cfg_data;
+  wire                  coef_valid;
+  wire [           1:0] coef_set;
+  wire [           4:0] coef_idx;
+  wire [    COEF_W-1:0] coef_data;
+  wire [    NUM_CH-1:0] enable_vec;
+  wire [    NUM_CH-1:0] apply_vec;
+  wire [    NUM_CH-1:0] epoch_vec;
+  wire                  restart_valid;
+  wire [      CH_W-1:0] restart_ch;
 
   // Events and status for registers
-  wire                    in_accept;
-  wire                    in_discard;
-  wire                    out_symbol;
-  wire                    drop_symbol_valid;
-  wire [        CH_W-1:0] drop_symbol_ch;
-  wire                    drop_frame_valid;
-  wire [        CH_W-1:0] drop_frame_ch;
-  wire [    2*NUM_CH-1:0] fs_state_vec;
+  wire                  in_accept;
+  wire                  in_discard;
+  wire                  out_symbol;
+  wire                  drop_symbol_valid;
+  wire [      CH_W-1:0] drop_symbol_ch;
+  wire                  drop_frame_valid;
+  wire [      CH_W-1:0] drop_frame_ch;
+  wire [  2*NUM_CH-1:0] fs_state_vec;
 
   // Ingress to decimator
-  wire                    smp0_valid;
-  wire [        CH_W-1:0] smp0_ch;
-  wire                    smp0_epoch;
-  wire [      SAMP_W-1:0] smp0_i;
-  wire [      SAMP_W-1:0] smp0_q;
+  wire                  smp0_valid;
+  wire [      CH_W-1:0] smp0_ch;
+  wire                  smp0_epoch;
+  wire [    SAMP_W-1:0] smp0_i;
+  wire [    SAMP_W-1:0] smp0_q;
 
   // Decimator to timing front
-  wire                    smp1_valid;
-  wire [        CH_W-1:0] smp1_ch;
-  wire                    smp1_epoch;
-  wire [      SAMP_W-1:0] smp1_i;
-  wire [      SAMP_W-1:0] smp1_q;
+  wire                  smp1_valid;
+  wire [      CH_W-1:0] smp1_ch;
+  wire                  smp1_epoch;
+  wire [    SAMP_W-1:0] smp1_i;
+  wire [    SAMP_W-1:0] smp1_q;
 
   // Timing front to carrier front
-  wire                    ip0_valid;
-  wire [        CH_W-1:0] ip0_ch;
-  wire                    ip0_epoch;
-  wire [             1:0] ip0_count;
-  wire [             1:0] ip0_ontime;
-  wire [      SAMP_W-1:0] ip0_i0;
-  wire [      SAMP_W-1:0] ip0_q0;
-  wire [      SAMP_W-1:0] ip0_i1;
-  wire [      SAMP_W-1:0] ip0_q1;
-  wire [    SYMNUM_W-1:0] ip0_symnum;
+  wire                  ip0_valid;
+  wire [      CH_W-1:0] ip0_ch;
+  wire                  ip0_epoch;
+  wire [           1:0] ip0_count;
+  wire [           1:0] ip0_ontime;
+  wire [    SAMP_W-1:0] ip0_i0;
+  wire [    SAMP_W-1:0] ip0_q0;
+  wire [    SAMP_W-1:0] ip0_i1;
+  wire [    SAMP_W-1:0] ip0_q1;
+  wire [  SYMNUM_W-1:0] ip0_symnum;
 
   // Carrier front to matched filter
-  wire                    ip1_valid;
-  wire [        CH_W-1:0] ip1_ch;
-  wire                    ip1_epoch;
-  wire [             1:0] ip1_count;
-  wire [             1:0] ip1_ontime;
-  wire [      SAMP_W-1:0] ip1_i0;
-  wire [      SAMP_W-1:0] ip1_q0;
-  wire [      SAMP_W-1:0] ip1_i1;
-  wire [      SAMP_W-1:0] ip1_q1;
-  wire [    SYMNUM_W-1:0] ip1_symnum;
+  wire                  ip1_valid;
+  wire [      CH_W-1:0] ip1_ch;
+  wire                  ip1_epoch;
+  wire [           1:0] ip1_count;
+  wire [           1:0] ip1_ontime;
+  wire [    SAMP_W-1:0] ip1_i0;
+  wire [    SAMP_W-1:0] ip1_q0;
+  wire [    SAMP_W-1:0] ip1_i1;
+  wire [    SAMP_W-1:0] ip1_q1;
+  wire [  SYMNUM_W-1:0] ip1_symnum;
 
   // Matched filter to timing back, carrier back and frame sync
-  wire                    sy_valid;
-  wire [        CH_W-1:0] sy_ch;
-  wire                    sy_epoch;
-  wire                    sy_ontime;
-  wire [       SYM_W-1:0] sy_i;
-  wire [       SYM_W-1:0] sy_q;
-  wire [    SYMNUM_W-1:0] sy_symnum;
+  wire                  sy_valid;
+  wire [      CH_W-1:0] sy_ch;
+  wire                  sy_epoch;
+  wire                  sy_ontime;
+  wire [     SYM_W-1:0] sy_i;
+  wire [     SYM_W-1:0] sy_q;
+  wire [  SYMNUM_W-1:0] sy_symnum;
 
   // Loop rings
-  wire                    tring_wr_valid;
-  wire [        CH_W-1:0] tring_wr_ch;
-  wire [  RING_IDX_W-1:0] tring_wr_idx;
-  wire [      TNCO_W-1:0] tring_wr_data;
-  wire                    cring_wr_valid;
-  wire [        CH_W-1:0] cring_wr_ch;
-  wire [  RING_IDX_W-1:0] cring_wr_idx;
-  wire [      FREQ_W-1:0] cring_wr_data;
+  wire                  tring_wr_valid;
+  wire [      CH_W-1:0] tring_wr_ch;
+  wire [RING_IDX_W-1:0] tring_wr_idx;
+  wire [    TNCO_W-1:0] tring_wr_data;
+  wire                  cring_wr_valid;
+  wire [      CH_W-1:0] cring_wr_ch;
+  wire [RING_IDX_W-1:0] cring_wr_idx;
+  wire [    FREQ_W-1:0] cring_wr_data;
 
   // Frame sync posts
-  wire                    cstep_valid;
-  wire [        CH_W-1:0] cstep_ch;
-  wire [    SYMNUM_W-1:0] cstep_symnum;
-  wire [     PHASE_W-1:0] cstep_phase;
-  wire [      FREQ_W-1:0] cstep_freq;
-  wire                    cstep_clear;
-  wire                    cmode_valid;
-  wire [        CH_W-1:0] cmode_ch;
-  wire [    SYMNUM_W-1:0] cmode_symnum;
-  wire [             1:0] cmode_mode;
-  wire                    cmode_clear;
-  wire                    tgear_valid;
-  wire [        CH_W-1:0] tgear_ch;
-  wire [    SYMNUM_W-1:0] tgear_symnum;
-  wire                    tgear_acq;
+  wire                  cstep_valid;
+  wire [      CH_W-1:0] cstep_ch;
+  wire [  SYMNUM_W-1:0] cstep_symnum;
+  wire [   PHASE_W-1:0] cstep_phase;
+  wire [    FREQ_W-1:0] cstep_freq;
+  wire                  cstep_clear;
+  wire                  cmode_valid;
+  wire [      CH_W-1:0] cmode_ch;
+  wire [  SYMNUM_W-1:0] cmode_symnum;
+  wire [           1:0] cmode_mode;
+  wire                  cmode_clear;
+  wire                  tgear_valid;
+  wire [      CH_W-1:0] tgear_ch;
+  wire [  SYMNUM_W-1:0] tgear_symnum;
+  wire                  tgear_acq;
 
   // Frame sync to demapper
-  wire                    fs_valid;
-  wire [        CH_W-1:0] fs_ch;
-  wire                    fs_epoch;
-  wire [       SYM_W-1:0] fs_i;
-  wire [       SYM_W-1:0] fs_q;
-  wire [             1:0] fs_mod;
-  wire                    fs_sof;
-  wire                    fs_slip;
-  wire [       ROT_W-1:0] fs_rot;
-  wire [     SCALE_W-1:0] fs_amp;
-  wire [     SCALE_W-1:0] fs_noise;
-  wire [             1:0] fs_llr_shift;
+  wire                  fs_valid;
+  wire [      CH_W-1:0] fs_ch;
+  wire                  fs_epoch;
+  wire [     SYM_W-1:0] fs_i;
+  wire [     SYM_W-1:0] fs_q;
+  wire [           1:0] fs_mod;
+  wire                  fs_sof;
+  wire                  fs_slip;
+  wire [     ROT_W-1:0] fs_rot;
+  wire [   SCALE_W-1:0] fs_amp;
+  wire [   SCALE_W-1:0] fs_noise;
+  wire [           1:0] fs_llr_shift;
 
   // Demapper to output FIFOs
-  wire                    dm_valid;
-  wire [        CH_W-1:0] dm_ch;
-  wire                    dm_epoch;
-  wire [     3*LLR_W-1:0] dm_llr;
-  wire [             1:0] dm_mod;
-  wire                    dm_sof;
-  wire                    dm_slip;
+  wire                  dm_valid;
+  wire [      CH_W-1:0] dm_ch;
+  wire                  dm_epoch;
+  wire [   3*LLR_W-1:0] dm_llr;
+  wire [           1:0] dm_mod;
+  wire                  dm_sof;
+  wire                  dm_slip;
 
   ipk_control #(
       .NUM_CH (NUM_CH),
@@ -416,77 +416,77 @@ module ipk_demod #(
   ipk_frame_sync #(
       .NUM_CH(NUM_CH)
   ) u_frame_sync (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .epoch_vec    (epoch_vec),
-      .cfg_valid    (cfg_valid),
-      .cfg_ch       (cfg_ch),
-      .cfg_word     (cfg_word),
-      .cfg_data     (cfg_data),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch),
-      .s_sy_valid   (sy_valid),
-      .s_sy_ch      (sy_ch),
-      .s_sy_epoch   (sy_epoch),
-      .s_sy_ontime  (sy_ontime),
-      .s_sy_i       (sy_i),
-      .s_sy_q       (sy_q),
-      .s_sy_symnum  (sy_symnum),
-      .cstep_valid  (cstep_valid),
-      .cstep_ch     (cstep_ch),
-      .cstep_symnum (cstep_symnum),
-      .cstep_phase  (cstep_phase),
-      .cstep_freq   (cstep_freq),
-      .cstep_clear  (cstep_clear),
-      .cmode_valid  (cmode_valid),
-      .cmode_ch     (cmode_ch),
-      .cmode_symnum (cmode_symnum),
-      .cmode_mode   (cmode_mode),
-      .cmode_clear  (cmode_clear),
-      .tgear_valid  (tgear_valid),
-      .tgear_ch     (tgear_ch),
-      .tgear_symnum (tgear_symnum),
-      .tgear_acq    (tgear_acq),
-      .fs_state_vec (fs_state_vec),
-      .m_fs_valid   (fs_valid),
-      .m_fs_ch      (fs_ch),
-      .m_fs_epoch   (fs_epoch),
-      .m_fs_i       (fs_i),
-      .m_fs_q       (fs_q),
-      .m_fs_mod     (fs_mod),
-      .m_fs_sof     (fs_sof),
-      .m_fs_slip    (fs_slip),
-      .m_fs_rot     (fs_rot),
-      .m_fs_amp     (fs_amp),
-      .m_fs_noise   (fs_noise),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .epoch_vec     (epoch_vec),
+      .cfg_valid     (cfg_valid),
+      .cfg_ch        (cfg_ch),
+      .cfg_word      (cfg_word),
+      .cfg_data      (cfg_data),
+      .restart_valid (restart_valid),
+      .restart_ch    (restart_ch),
+      .s_sy_valid    (sy_valid),
+      .s_sy_ch       (sy_ch),
+      .s_sy_epoch    (sy_epoch),
+      .s_sy_ontime   (sy_ontime),
+      .s_sy_i        (sy_i),
+      .s_sy_q        (sy_q),
+      .s_sy_symnum   (sy_symnum),
+      .cstep_valid   (cstep_valid),
+      .cstep_ch      (cstep_ch),
+      .cstep_symnum  (cstep_symnum),
+      .cstep_phase   (cstep_phase),
+      .cstep_freq    (cstep_freq),
+      .cstep_clear   (cstep_clear),
+      .cmode_valid   (cmode_valid),
+      .cmode_ch      (cmode_ch),
+      .cmode_symnum  (cmode_symnum),
+      .cmode_mode    (cmode_mode),
+      .cmode_clear   (cmode_clear),
+      .tgear_valid   (tgear_valid),
+      .tgear_ch      (tgear_ch),
+      .tgear_symnum  (tgear_symnum),
+      .tgear_acq     (tgear_acq),
+      .fs_state_vec  (fs_state_vec),
+      .m_fs_valid    (fs_valid),
+      .m_fs_ch       (fs_ch),
+      .m_fs_epoch    (fs_epoch),
+      .m_fs_i        (fs_i),
+      .m_fs_q        (fs_q),
+      .m_fs_mod      (fs_mod),
+      .m_fs_sof      (fs_sof),
+      .m_fs_slip     (fs_slip),
+      .m_fs_rot      (fs_rot),
+      .m_fs_amp      (fs_amp),
+      .m_fs_noise    (fs_noise),
       .m_fs_llr_shift(fs_llr_shift)
   );
 
   ipk_demapper #(
       .NUM_CH(NUM_CH)
   ) u_demapper (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .epoch_vec    (epoch_vec),
-      .s_fs_valid   (fs_valid),
-      .s_fs_ch      (fs_ch),
-      .s_fs_epoch   (fs_epoch),
-      .s_fs_i       (fs_i),
-      .s_fs_q       (fs_q),
-      .s_fs_mod     (fs_mod),
-      .s_fs_sof     (fs_sof),
-      .s_fs_slip    (fs_slip),
-      .s_fs_rot     (fs_rot),
-      .s_fs_amp     (fs_amp),
-      .s_fs_noise   (fs_noise),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .epoch_vec     (epoch_vec),
+      .s_fs_valid    (fs_valid),
+      .s_fs_ch       (fs_ch),
+      .s_fs_epoch    (fs_epoch),
+      .s_fs_i        (fs_i),
+      .s_fs_q        (fs_q),
+      .s_fs_mod      (fs_mod),
+      .s_fs_sof      (fs_sof),
+      .s_fs_slip     (fs_slip),
+      .s_fs_rot      (fs_rot),
+      .s_fs_amp      (fs_amp),
+      .s_fs_noise    (fs_noise),
       .s_fs_llr_shift(fs_llr_shift),
-      .m_dm_valid   (dm_valid),
-      .m_dm_ch      (dm_ch),
-      .m_dm_epoch   (dm_epoch),
-      .m_dm_llr     (dm_llr),
-      .m_dm_mod     (dm_mod),
-      .m_dm_sof     (dm_sof),
-      .m_dm_slip    (dm_slip)
+      .m_dm_valid    (dm_valid),
+      .m_dm_ch       (dm_ch),
+      .m_dm_epoch    (dm_epoch),
+      .m_dm_llr      (dm_llr),
+      .m_dm_mod      (dm_mod),
+      .m_dm_sof      (dm_sof),
+      .m_dm_slip     (dm_slip)
   );
 
   ipk_output #(

@@ -205,6 +205,7 @@ module ipk_carrier_back #(
       .rd_data(cfg_mod),
       .wr_en  (cfg_valid && (cfg_word == CFGW_MODE)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(2) {1'b1}}),
       .wr_data(cfg_data[1:0])
   );
 
@@ -219,6 +220,7 @@ module ipk_carrier_back #(
       .rd_data(cfg_cloop),
       .wr_en  (cfg_valid && (cfg_word == CFGW_CLOOP)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(2 * GAIN_W) {1'b1}}),
       .wr_data({cfg_data[28:16], cfg_data[12:0]})
   );
 
@@ -233,6 +235,7 @@ module ipk_carrier_back #(
       .rd_data(cfg_acq),
       .wr_en  (cfg_valid && (cfg_word == CFGW_ACQ)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(GAIN_W + 3) {1'b1}}),
       .wr_data({cfg_data[22:20], cfg_data[12:0]})
   );
 

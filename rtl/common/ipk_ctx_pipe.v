@@ -1,10 +1,10 @@
 // Per-channel context read, forward and write-back
 
 module ipk_ctx_pipe #(
-    parameter integer           WIDTH       = 32,
-    parameter integer           NUM_CH      = 64,
-    parameter integer           CH_W        = 6,
-    parameter [WIDTH-1:0]       RESET_VALUE = {WIDTH{1'b0}}
+    parameter integer             WIDTH       = 32,
+    parameter integer             NUM_CH      = 64,
+    parameter integer             CH_W        = 6,
+    parameter         [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -40,6 +40,7 @@ module ipk_ctx_pipe #(
       .rd_data(ram_data),
       .wr_en  (wr_valid),
       .wr_addr(wr_ch[IDX_W-1:0]),
+      .wr_mask({(WIDTH) {1'b1}}),
       .wr_data(wr_data)
   );
 

@@ -32,6 +32,7 @@ module ipk_loop_ring #(
       .rd_data(rd_data),
       .wr_en  (wr_valid),
       .wr_addr({wr_ch[IDX_W-1:0], wr_idx}),
+      .wr_mask({(WIDTH) {1'b1}}),
       .wr_data(wr_data)
   );
 

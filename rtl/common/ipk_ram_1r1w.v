@@ -11,10 +11,12 @@ module ipk_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_mask,
     input  wire [ WIDTH-1:0] wr_data
 );
 
-  localparam integer FLOP_LIMIT = 4096;
+  // Arrays above this many bits go to register-file tiles
+  localparam integer FLOP_LIMIT = 1024;
   localparam integer USE_FLOPS = (WIDTH * DEPTH <= FLOP_LIMIT) ? 1 : 0;
   localparam integer TILE_W = 64;
   localparam integer TILE_D = (DEPTH <= 64) ? 64 : 128;
@@ -44,27 +46,31 @@ module ipk_ram_1r1w #(
         end
       end
 
+      // Write the bits selected by the mask
       always @(posedge clk) begin
         if (wr_en) begin
-          mem[wr_addr] <= wr_data;
+          mem[wr_addr] <= (mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
         end
       end
 
       assign rd_data = rd_data_reg;
     end else begin : g_macros
       wire [COLS*TILE_W-1:0] wr_data_wide;
-      wire [COLS*TILE_W-1:0] rd_data_row[0:ROWS-1];
-      reg  [ROW_W-1:0]       rd_row_reg;
-      wire [ROW_W-1:0]       rd_row;
-      wire [ROW_W-1:0]       wr_row;
-      wire [TILE_A-1:0]      rd_tile_addr;
-      wire [TILE_A-1:0]      wr_tile_addr;
+      wire [COLS*TILE_W-1:0] wr_mask_wide;
+      wire [COLS*TILE_W-1:0] rd_data_row  [0:ROWS-1];
+      reg  [      ROW_W-1:0] rd_row_reg;
+      wire [      ROW_W-1:0] rd_row;
+      wire [      ROW_W-1:0] wr_row;
+      wire [     TILE_A-1:0] rd_tile_addr;
+      wire [     TILE_A-1:0] wr_tile_addr;
 
-      // Pad the last tile column with zeros
+      // Pad the last tile column with zeros, masked off
       if (COLS * TILE_W > WIDTH) begin : g_pad
         assign wr_data_wide = {{(COLS * TILE_W - WIDTH) {1'b0}}, wr_data};
+        assign wr_mask_wide = {{(COLS * TILE_W - WIDTH) {1'b0}}, wr_mask};
       end else begin : g_no_pad
         assign wr_data_wide = wr_data;
+        assign wr_mask_wide = wr_mask;
       end
 
       // Split addresses into row select and tile address
@@ -101,7 +107,7 @@ module ipk_ram_1r1w #(
                 .raddr_in (rd_tile_addr),
                 .waddr_in (wr_tile_addr),
                 .wdata_in (wr_data_wide[col*TILE_W+:TILE_W]),
-                .wmask_in ({TILE_W{1'b1}}),
+                .wmask_in (wr_mask_wide[col*TILE_W+:TILE_W]),
                 .rdata_out(rd_data_row[row][col*TILE_W+:TILE_W])
             );
           end else begin : g_tile128
@@ -113,7 +119,7 @@ module ipk_ram_1r1w #(
                 .raddr_in (rd_tile_addr),
                 .waddr_in (wr_tile_addr),
                 .wdata_in (wr_data_wide[col*TILE_W+:TILE_W]),
-                .wmask_in ({TILE_W{1'b1}}),
+                .wmask_in (wr_mask_wide[col*TILE_W+:TILE_W]),
                 .rdata_out(rd_data_row[row][col*TILE_W+:TILE_W])
             );
           end

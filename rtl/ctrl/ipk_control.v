@@ -257,6 +257,7 @@ module ipk_control #(
       .rd_data(shadow_ram_row),
       .wr_en  (commit_write && shadow_write),
       .wr_addr(dec_index_reg),
+      .wr_mask({(ROW_W) {1'b1}}),
       .wr_data(shadow_row_next)
   );
 
@@ -271,6 +272,7 @@ module ipk_control #(
       .rd_data(coef_ram_data),
       .wr_en  (commit_write && (dec_kind_reg == KIND_COEF)),
       .wr_addr(dec_coef_reg),
+      .wr_mask({(COEF_W) {1'b1}}),
       .wr_data(dec_wdata_reg[COEF_W-1:0])
   );
 
@@ -448,11 +450,11 @@ module ipk_control #(
       cfg_valid_reg     <= apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT);
       if (start_apply) begin
         apply_vec_reg[dec_index_reg] <= 1'b1;
-        apply_active_reg <= 1'b1;
-        apply_count_reg  <= {COUNT_W{1'b0}};
-        apply_index_reg  <= dec_index_reg;
-        apply_ch_reg     <= dec_ch_reg;
-        restart_ch_reg   <= dec_ch_reg;
+        apply_active_reg             <= 1'b1;
+        apply_count_reg              <= {COUNT_W{1'b0}};
+        apply_index_reg              <= dec_index_reg;
+        apply_ch_reg                 <= dec_ch_reg;
+        restart_ch_reg               <= dec_ch_reg;
       end else if (apply_active_reg) begin
         apply_count_reg <= apply_count_reg + 1'b1;
         if (apply_count_reg == READY_COUNT) begin

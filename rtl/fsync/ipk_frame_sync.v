@@ -246,6 +246,7 @@ module ipk_frame_sync #(
       .rd_data(cfg_mode_word),
       .wr_en  (cfg_valid && (cfg_word == CFGW_MODE)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(16) {1'b1}}),
       .wr_data(cfg_data[15:0])
   );
 
@@ -260,6 +261,7 @@ module ipk_frame_sync #(
       .rd_data(cfg_frame_word),
       .wr_en  (cfg_valid && (cfg_word == CFGW_FRAME)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(20) {1'b1}}),
       .wr_data({cfg_data[22:16], cfg_data[12:0]})
   );
 
@@ -274,6 +276,7 @@ module ipk_frame_sync #(
       .rd_data(cfg_uw0_word),
       .wr_en  (cfg_valid && (cfg_word == CFGW_UW0)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(32) {1'b1}}),
       .wr_data(cfg_data)
   );
 
@@ -288,6 +291,7 @@ module ipk_frame_sync #(
       .rd_data(cfg_uw1_word),
       .wr_en  (cfg_valid && (cfg_word == CFGW_UW1)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(32) {1'b1}}),
       .wr_data(cfg_data)
   );
 
@@ -302,6 +306,7 @@ module ipk_frame_sync #(
       .rd_data(cfg_thresh_word),
       .wr_en  (cfg_valid && (cfg_word == CFGW_THRESH)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(16) {1'b1}}),
       .wr_data(cfg_data[15:0])
   );
 

@@ -217,6 +217,7 @@ module ipk_output #(
       .rd_data(rd_entry),
       .wr_en  (wr_en),
       .wr_addr({in_index, wr_ptr_reg[in_index]}),
+      .wr_mask({(ENTRY_W) {1'b1}}),
       .wr_data(in_entry_reg)
   );
 

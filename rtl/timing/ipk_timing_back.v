@@ -141,6 +141,7 @@ module ipk_timing_back #(
       .rd_data(cfg_tnom),
       .wr_en  (cfg_valid && (cfg_word == CFGW_SPS)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(TNCO_W) {1'b1}}),
       .wr_data(cfg_tnom_in)
   );
 
@@ -155,6 +156,7 @@ module ipk_timing_back #(
       .rd_data(cfg_gains),
       .wr_en  (cfg_valid && (cfg_word == CFGW_TLOOP)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(2 * GAIN_W) {1'b1}}),
       .wr_data({cfg_data[16+:GAIN_W], cfg_data[0+:GAIN_W]})
   );
 
@@ -169,6 +171,7 @@ module ipk_timing_back #(
       .rd_data(cfg_boost),
       .wr_en  (cfg_valid && (cfg_word == CFGW_ACQ)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(BOOST_W) {1'b1}}),
       .wr_data(cfg_data[16+:BOOST_W])
   );
 

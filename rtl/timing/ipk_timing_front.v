@@ -161,6 +161,7 @@ module ipk_timing_front #(
       .rd_data(cfg_tnom),
       .wr_en  (cfg_valid && (cfg_word == CFGW_SPS)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask({(TNCO_W) {1'b1}}),
       .wr_data(cfg_tnom_in)
   );
 
