@@ -93,36 +93,39 @@ module ipk_ram_isolation_sva #(
     input logic [ WIDTH-1:0] rd_data,
     input logic              wr_en,
     input logic [ADDR_W-1:0] wr_addr,
+    input logic [ WIDTH-1:0] wr_mask,
     input logic [ WIDTH-1:0] wr_data
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
-  // Shadow the last write to every address
+  // Shadow the last write to every bit of every address
   logic [WIDTH-1:0] last_data [DEPTH];
-  logic             written   [DEPTH];
+  logic [WIDTH-1:0] written   [DEPTH];
   logic             check_valid;
   logic [WIDTH-1:0] check_data;
+  logic [WIDTH-1:0] check_bits;
 
   // Start with nothing written and no check pending, whatever the initial state
   initial begin
-    for (int addr = 0; addr < DEPTH; addr++) written[addr] = 1'b0;
+    for (int addr = 0; addr < DEPTH; addr++) written[addr] = '0;
     check_valid = 1'b0;
   end
 
   always_ff @(posedge clk) begin
     if (wr_en) begin
-      last_data[wr_addr] <= wr_data;
-      written[wr_addr]   <= 1'b1;
+      last_data[wr_addr] <= (last_data[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+      written[wr_addr]   <= written[wr_addr] | wr_mask;
     end
-    check_valid <= rd_en && written[rd_addr] && !(wr_en && wr_addr == rd_addr);
+    check_valid <= rd_en && !(wr_en && wr_addr == rd_addr);
     check_data  <= last_data[rd_addr];
+    check_bits  <= written[rd_addr];
   end
 
-  // A read returns the last write to its own address, whatever else was written
+  // A read returns the last write to each bit of its own address, whatever else was written
   a_word_isolated :
-  assert property (check_valid |-> rd_data == check_data)
+  assert property (check_valid |-> ((rd_data ^ check_data) & check_bits) == '0)
   else $error("ram: read %h, last write to the address was %h", rd_data, check_data);
 
 endmodule
@@ -138,6 +141,7 @@ bind ipk_ram_1r1w ipk_ram_isolation_sva #(
     .rd_data(rd_data),
     .wr_en  (wr_en),
     .wr_addr(wr_addr),
+    .wr_mask(wr_mask),
     .wr_data(wr_data)
 );
 
