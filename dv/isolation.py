@@ -13,13 +13,23 @@ class CompareError(Exception):
     pass
 
 
-def session_start(directory, channel):
+# New-session output needs a unique-word search and a verified frame first, so
+# no beat of it can leave within this many cycles of the session's access.
+QUIET_AFTER_ACCESS = 1024
+
+
+def session(directory, channel, index=None):
+    """Return the channel's session by index, or its only session."""
     with open(os.path.join(directory, "meta.json")) as handle:
         meta = json.load(handle)
     sessions = meta["channels"].get(str(channel), {}).get("sessions", [])
-    if len(sessions) != 1:
-        raise CompareError(f"{directory}: ch {channel} has {len(sessions)} sessions, expected one")
-    return sessions[0]["start_beat"]
+    if index is None:
+        if len(sessions) != 1:
+            raise CompareError(f"{directory}: ch {channel} has {len(sessions)} sessions, expected one")
+        return sessions[0]
+    if index >= len(sessions):
+        raise CompareError(f"{directory}: ch {channel} has no session {index}")
+    return sessions[index]
 
 
 def channel_samples(directory, channel):
@@ -40,9 +50,23 @@ def channel_beats(directory, channel):
     return rows
 
 
-def compare(mix_dir, alone_dir, channel):
+def session_beats(directory, channel, start):
+    """Return the channel's output beats of the session whose access cycle is
+    start. At most one beat of the session before may still leave after it,
+    the one that waited on the port."""
+    if start is None:
+        return channel_beats(directory, channel)
+    beats = [beat for beat in channel_beats(directory, channel) if beat[0] > start]
+    early = [beat for beat in beats if beat[0] < start + QUIET_AFTER_ACCESS]
+    if len(early) > 1:
+        raise CompareError(f"{len(early)} beats within {QUIET_AFTER_ACCESS} cycles of the access at {start}")
+    return beats[len(early):]
+
+
+def compare(mix_dir, alone_dir, channel, index=None):
     # check that both runs give the channel the same accepted samples
-    starts = [session_start(d, channel) for d in (mix_dir, alone_dir)]
+    sessions = [session(mix_dir, channel, index), session(alone_dir, channel)]
+    starts = [item["start_beat"] for item in sessions]
     if starts[0] != starts[1]:
         raise CompareError(f"sessions start at beat {starts[0]} in the mix and {starts[1]} alone")
     inputs = [channel_samples(d, channel)[starts[0]:] for d in (mix_dir, alone_dir)]
@@ -55,7 +79,11 @@ def compare(mix_dir, alone_dir, channel):
           flush=True)
 
     # compare output beats in order, cycles ignored
-    mix, alone = (channel_beats(d, channel) for d in (mix_dir, alone_dir))
+    if index is None:
+        mix = channel_beats(mix_dir, channel)
+    else:
+        mix = session_beats(mix_dir, channel, sessions[0]["access"])
+    alone = channel_beats(alone_dir, channel)
     frames = sum(1 for _, fields in alone if fields[4] == 1)
     print(f"isolation: {len(mix)} output beats in the mix, {len(alone)} alone, "
           f"{frames} frame starts alone", flush=True)
@@ -74,11 +102,13 @@ def compare(mix_dir, alone_dir, channel):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Compare one channel's output in a mix and alone")
     parser.add_argument("--channel", type=int, required=True)
+    parser.add_argument("--session", type=int, default=None,
+                        help="session of the channel in the mix run to compare, from 0")
     parser.add_argument("mix_dir")
     parser.add_argument("alone_dir")
     args = parser.parse_args(argv)
     try:
-        compare(args.mix_dir, args.alone_dir, args.channel)
+        compare(args.mix_dir, args.alone_dir, args.channel, args.session)
     except (CompareError, OSError, KeyError, ValueError) as error:
         print(f"isolation: FAIL: {error}")
         return 1

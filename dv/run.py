@@ -365,8 +365,9 @@ def run_test(test, build, seed, ber=False):
             if result != "PASS":
                 raise StepFailed(f"run alone failed: {reason}")
             alone_dir = os.path.join("build", "tests", f"{alone['name']}_{build}_s{seed}")
-            python_step("isolation", ["dv.isolation", "--channel", str(test["channel"]),
-                                      test_dir, alone_dir], test_dir)
+            session_args = ["--session", str(test["session"])] if "session" in test else []
+            python_step("isolation", ["dv.isolation", "--channel", str(test["channel"])]
+                        + session_args + [test_dir, alone_dir], test_dir)
         result, reason = "PASS", ""
     except StepFailed as error:
         result, reason = "FAIL", str(error)

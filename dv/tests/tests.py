@@ -17,6 +17,8 @@
 #   alone        scenario with one channel of the test alone; its output beats
 #                for that channel must equal those of the test
 #   channel      the channel compared with the alone run
+#   session      the channel's session in the test compared with the alone run,
+#                from 0; without it the channel must have one session
 
 TESTS = [
     dict(
@@ -146,6 +148,29 @@ TESTS = [
         build="small",
         seed=7,
         tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="nco_wrap",
+        scen="scen/nco_wrap.txt",
+        build="large",
+        seed=41,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="restart_bp",
+        scen="scen/restart_bp.txt",
+        alone="scen/restart_bp_alone.txt",
+        channel=0,
+        session=1,
+        build="large",
+        seed=43,
+        tready="random",
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=True,
