@@ -75,12 +75,31 @@ def is_zero_constant(rhs):
     return re.fullmatch(r"((\d*'[bdh])?0+)+;", squeezed) is not None
 
 
-def candidate_lines():
+def changed_lines(since):
+    """Return the (file, line) pairs of RTL lines added or changed since a revision."""
+    diff = subprocess.run(["git", "diff", "--unified=0", since, "--", "rtl"],
+                          capture_output=True, text=True, check=True).stdout
+    changed = set()
+    name = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            name = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and name:
+            match = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            first, count = int(match.group(1)), int(match.group(2) or "1")
+            changed.update((name, str(number)) for number in range(first, first + count))
+    return changed
+
+
+def candidate_lines(since=None):
+    changed = changed_lines(since) if since else None
     lines = []
     for unit, (path, _tests) in UNITS.items():
         for name in rtl_files(path):
             with open(name, encoding="ascii") as handle:
                 for number, text in enumerate(handle, start=1):
+                    if changed is not None and (name, str(number)) not in changed:
+                        continue
                     body = text.split("//")[0].rstrip()
                     if not body.strip() or SKIP.match(body) or body.lstrip().startswith("for ("):
                         continue
@@ -127,15 +146,20 @@ def shuffled(lines):
     return result.stdout.splitlines()
 
 
-def draw(_args):
+def draw(args):
     os.makedirs("build/mutants", exist_ok=True)
     existing = read_table()
     taken = {(row["file"], row["line"]) for row in existing}
+    have = {kind: sum(row["kind"] == kind for row in existing) for kind in ("control", "data")}
     # Take the shuffled lines unit by unit in turn, so every unit gets its share
-    want = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
-    have = {kind: sum(row["kind"] == kind for row in existing) for kind in want}
+    if args.since:
+        # Extra rows on lines changed since a revision, one of each kind
+        want = {kind: have[kind] + args.extra // 2 + (args.extra % 2 if kind == "control" else 0)
+                for kind in have}
+    else:
+        want = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
     queues = {}
-    for entry in shuffled(candidate_lines()):
+    for entry in shuffled(candidate_lines(args.since)):
         unit, kind, name, number = entry.split("\t")
         queues.setdefault((unit, kind), []).append((name, number))
     picks = []
@@ -259,7 +283,11 @@ def waivers():
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    sub.add_parser("draw")
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--since", default="",
+                             help="draw only from RTL lines changed since this revision")
+    draw_parser.add_argument("--extra", type=int, default=2,
+                             help="rows to add with --since")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--only", default="")
