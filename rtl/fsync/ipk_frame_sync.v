@@ -59,10 +59,12 @@ module ipk_frame_sync #(
   localparam integer ACC_W = 17;
   localparam integer POWER_W = 30;
   localparam integer SEEN_W = 7;
-  localparam integer ACCUM_W = 2 * UW_MAX + SEEN_W + 8 * ACC_W + POWER_W;
-  localparam integer TRACK_W = 2 + SYMNUM_W + 4 + 1;
-  localparam integer FRAME_DESC_W = SYMNUM_W + 2 + ROT_W;
-  localparam integer CFG_W = 44;
+  localparam integer ACCUM_W = 2 * UW_MAX + SEEN_W + 8 * ACC_W + POWER_W + SYMNUM_W;
+  localparam integer TRACK_W = 2 + SYMNUM_W + 4 + 1 + SYMNUM_W + 1;
+  localparam integer FRAME_W_EXT = SYMNUM_W - FRAME_W;
+  localparam integer NOTE_W = 2;
+  localparam [SYMNUM_W-1:0] NOTE_DELAY = 16'd4;
+  localparam integer ROW_W = 1 + ROT_W + 16 + 16;
   localparam [SYMNUM_W-1:0] STEP_OFFSET = STEP_MARGIN[SYMNUM_W-1:0];
 
   // Event vector fields
@@ -75,135 +77,164 @@ module ipk_frame_sync #(
   localparam integer EV_HIT = 6;
   localparam integer EV_W = 7;
 
-  // Configuration bundle fields
-  localparam integer CFG_MOD = 0;
-  localparam integer CFG_LLR = 2;
-  localparam integer CFG_MISS = 4;
-  localparam integer CFG_FLEN = 8;
-  localparam integer CFG_NLEN = 21;
-  localparam integer CFG_STH = 28;
-  localparam integer CFG_VTH = 36;
+  // Configuration row fields
+  localparam integer CFG_UW = 0;
+  localparam integer CFG_FLEN = 64;
+  localparam integer CFG_NLEN = 77;
+  localparam integer CFG_MOD = 84;
+  localparam integer CFG_LLR = 86;
+  localparam integer CFG_MISS = 88;
+  localparam integer CFG_STH = 92;
+  localparam integer CFG_VTH = 100;
+  localparam integer CFG_W = 108;
 
-  integer                        stage;
-  integer                        ch_idx;
+  // Fields carried from the configuration register to the state window
+  localparam integer LATE_MOD = 0;
+  localparam integer LATE_LLR = 2;
+  localparam integer LATE_MISS = 4;
+  localparam integer LATE_FLEN = 8;
+  localparam integer LATE_NLEN = 21;
+  localparam integer LATE_W = 28;
+
+  // Fields carried from the state window to the release stage
+  localparam integer REL_MOD = 0;
+  localparam integer REL_LLR = 2;
+  localparam integer REL_PAYLOAD = 4;
+  localparam integer REL_SOF = 5;
+  localparam integer REL_ROT = 6;
+  localparam integer REL_W = 7;
+
+  integer                    stage;
+  integer                    ch_idx;
 
   // Slot pipeline, index k holds the slot in cycle k after the port
-  reg                            valid_reg          [ 1:DEPTH-1];
-  reg         [        CH_W-1:0] ch_reg             [ 1:DEPTH-1];
-  reg                            epoch_reg          [ 1:DEPTH-1];
-  reg         [    SYMNUM_W-1:0] symnum_reg         [ 1:DEPTH-1];
-  reg signed  [       SYM_W-1:0] sym_i_reg          [ 1:DEPTH-1];
-  reg signed  [       SYM_W-1:0] sym_q_reg          [ 1:DEPTH-1];
-  reg         [       CFG_W-1:0] cfg_reg            [ 2:DEPTH-1];
-  reg         [      UW_MAX-1:0] pattern_reg        [       2:4];
-  wire        [       CFG_W-1:0] cfg_now;
-  wire        [      UW_MAX-1:0] pattern_now;
-  wire        [            15:0] cfg_mode_word;
-  wire        [            19:0] cfg_frame_word;
-  wire        [            31:0] cfg_uw0_word;
-  wire        [            31:0] cfg_uw1_word;
-  wire        [            15:0] cfg_thresh_word;
-  wire                           unused_cfg_bits;
-  wire        [             6:0] uw_len             [ 1:DEPTH-1];
-  wire        [     FRAME_W-1:0] frame_len          [ 1:DEPTH-1];
+  reg                        valid_reg          [ 1:DEPTH-1];
+  reg         [    CH_W-1:0] ch_reg             [ 1:DEPTH-1];
+  reg                        epoch_reg          [ 1:DEPTH-1];
+  reg         [SYMNUM_W-1:0] symnum_reg         [ 1:DEPTH-1];
+  reg signed  [   SYM_W-1:0] sym_i_reg          [ 1:DEPTH-1];
+  reg signed  [   SYM_W-1:0] sym_q_reg          [ 1:DEPTH-1];
+
+  // Configuration row and its carried fields
+  reg                        cfg_wr_valid;
+  reg         [   CFG_W-1:0] cfg_wr_mask;
+  reg         [   CFG_W-1:0] cfg_wr_data;
+  wire        [   CFG_W-1:0] cfg_now;
+  reg         [   CFG_W-1:0] cfg_row_reg;
+  reg         [  LATE_W-1:0] late_reg           [       5:9];
+  reg         [   REL_W-1:0] rel_reg            [10:DEPTH-1];
+  wire                       unused_cfg_bits;
+  wire        [  UW_MAX-1:0] pattern3;
+  wire        [         6:0] uw_len3;
+  wire        [ FRAME_W-1:0] frame_len3;
+  wire        [         6:0] uw_len9;
+  wire        [ FRAME_W-1:0] frame_len9;
 
   // Accumulation window
-  wire        [    SYMNUM_W-1:0] uw_end_copy;
-  wire                           unused_copy_fresh;
-  reg         [    SYMNUM_W-1:0] offset_reg;
-  reg         [            22:0] sq_i_reg;
-  reg         [            22:0] sq_q_reg;
-  reg         [     POWER_W-1:0] sym_power_reg;
-  reg                            in_uw_reg;
-  reg                            first_reg;
-  reg         [             1:0] quarter_reg;
-  reg                            uw_neg_reg;
-  wire        [     ACCUM_W-1:0] accum_rd_data;
-  wire                           unused_accum_fresh;
+  reg         [        22:0] sq_i_reg;
+  reg         [        22:0] sq_q_reg;
+  reg         [ POWER_W-1:0] sym_power_reg;
+  wire        [SYMNUM_W-1:0] offset;
+  wire                       in_uw;
+  wire                       first;
+  wire        [         1:0] quarter;
+  wire                       uw_neg;
+  wire        [ ACCUM_W-1:0] accum_rd_data;
+  wire                       unused_accum_fresh;
+  wire                       accum_live;
   // The oldest history bit and the rounded-off phase bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [      UW_MAX-1:0] hist_i_old;
+  wire        [  UW_MAX-1:0] hist_i_old;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [      UW_MAX-1:0] hist_q_old;
+  wire        [  UW_MAX-1:0] hist_q_old;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        [      SEEN_W-1:0] seen_old;
-  wire        [     POWER_W-1:0] power_old;
-  reg signed  [       ACC_W-1:0] acc_old            [       0:7];
-  reg signed  [       ACC_W-1:0] acc_new            [       0:7];
-  reg         [     POWER_W-1:0] power_new;
-  reg         [      UW_MAX-1:0] hist_i_reg;
-  reg         [      UW_MAX-1:0] hist_q_reg;
-  reg         [      SEEN_W-1:0] seen_reg;
-  reg signed  [       ACC_W-1:0] acc_reg            [       0:7];
-  reg         [     POWER_W-1:0] power_reg;
-  wire signed [       ACC_W-1:0] sym_i_ext;
-  wire signed [       ACC_W-1:0] sym_q_ext;
-  wire        [     ACCUM_W-1:0] accum_wr_data;
+  wire        [  SEEN_W-1:0] seen_old;
+  wire        [ POWER_W-1:0] power_old;
+  wire        [SYMNUM_W-1:0] win_end_old;
+  reg signed  [   ACC_W-1:0] acc_old            [       0:7];
+  reg signed  [   ACC_W-1:0] acc_new            [       0:7];
+  reg         [ POWER_W-1:0] power_new;
+  reg         [  UW_MAX-1:0] hist_i_reg;
+  reg         [  UW_MAX-1:0] hist_q_reg;
+  reg         [  SEEN_W-1:0] seen_reg;
+  reg signed  [   ACC_W-1:0] acc_reg            [       0:7];
+  reg         [ POWER_W-1:0] power_reg;
+  reg         [SYMNUM_W-1:0] win_end_reg;
+  reg                        note_take_reg;
+  wire signed [   ACC_W-1:0] sym_i_ext;
+  wire signed [   ACC_W-1:0] sym_q_ext;
+  wire        [ ACCUM_W-1:0] accum_wr_data;
+
+  // Hit notes from the state window
+  wire                       note_post;
+  wire                       note_full;
+  wire        [  NOTE_W-1:0] note_tag;
+  wire                       note_take;
 
   // Search and evaluation
-  wire                           hit;
-  wire                           found;
-  reg                            found_d9_reg;
-  wire signed [            15:0] verify_phase;
-  wire signed [            23:0] verify_freq;
-  wire signed [            15:0] lock_phase;
-  wire                           lock_post;
-  wire                           slip;
-  wire        [            15:0] amp;
-  wire        [            15:0] noise;
+  wire                       hit;
+  wire                       found;
+  reg                        found_d9_reg;
+  wire signed [        15:0] verify_phase;
+  wire signed [        23:0] verify_freq;
+  wire signed [        15:0] lock_phase;
+  wire                       lock_post;
+  wire                       slip;
+  wire        [        15:0] amp;
+  wire        [        15:0] noise;
 
   // State window
-  wire        [     TRACK_W-1:0] track_rd_data;
-  wire                           unused_track_fresh;
-  wire        [             1:0] state_old;
-  wire        [    SYMNUM_W-1:0] uw_end_old;
-  wire        [             3:0] miss_old;
-  wire                           tracked_old;
-  wire        [             3:0] miss_limit;
-  wire        [             3:0] miss_inc;
-  wire                           uw_end_now;
-  reg         [             1:0] state_new;
-  reg         [    SYMNUM_W-1:0] uw_end_new;
-  reg         [             3:0] miss_new;
-  reg                            tracked_new;
-  reg                            ev_verify_found;
-  reg                            ev_lock_found;
-  reg                            ev_lock_miss;
-  reg                            ev_loss;
-  reg                            ev_track;
-  reg                            ev_verify_miss;
-  reg                            ev_hit;
-  reg         [     TRACK_W-1:0] track_wr_reg;
-  reg         [        EV_W-1:0] event_reg          [10:DEPTH-1];
-  wire        [        EV_W-1:0] ev15;
-  reg         [    2*NUM_CH-1:0] state_vec_reg;
-  wire                           live10;
-  wire                           live15;
-  wire                           live16;
+  wire        [ TRACK_W-1:0] track_rd_data;
+  wire                       unused_track_fresh;
+  wire        [         1:0] state_old;
+  wire        [SYMNUM_W-1:0] uw_end_old;
+  wire        [         3:0] miss_old;
+  wire                       tracked_old;
+  wire        [SYMNUM_W-1:0] desc_end_old;
+  wire                       release_old;
+  wire        [         3:0] miss_limit;
+  wire        [         3:0] miss_inc;
+  wire                       uw_end_now;
+  reg         [         1:0] state_new;
+  reg         [SYMNUM_W-1:0] uw_end_new;
+  reg         [         3:0] miss_new;
+  reg                        tracked_new;
+  reg                        ev_verify_found;
+  reg                        ev_lock_found;
+  reg                        ev_lock_miss;
+  reg                        ev_loss;
+  reg                        ev_track;
+  reg                        ev_verify_miss;
+  reg                        ev_hit;
+  wire                       desc_update;
+  wire        [SYMNUM_W-1:0] frame_offset;
+  wire        [SYMNUM_W-1:0] payload_len;
+  wire                       payload;
+  reg         [ TRACK_W-1:0] track_wr_reg;
+  reg         [    EV_W-1:0] event_reg          [10:DEPTH-1];
+  wire        [    EV_W-1:0] ev15;
+  reg         [2*NUM_CH-1:0] state_vec_reg;
+  wire                       live10;
+  wire                       live15;
+  wire                       live16;
 
-  // Posts and frame descriptor
-  reg                            desc_wr_reg;
-  reg         [FRAME_DESC_W-1:0] desc_wr_data_reg;
-  reg                            amp_wr_reg;
-  reg         [            31:0] amp_wr_data_reg;
-  reg         [        CH_W-1:0] post_ch_reg;
-  reg                            post_epoch_reg;
-  reg                            post_valid_reg;
+  // Posts and estimates of the last unique word
+  reg                        row_wr_reg;
+  reg         [   ROW_W-1:0] row_wr_data_reg;
+  reg         [    CH_W-1:0] post_ch_reg;
+  reg                        post_epoch_reg;
+  reg                        post_valid_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [            15:0] step_rot_full;
+  wire        [        15:0] step_rot_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        [FRAME_DESC_W-1:0] desc_rd_data;
-  wire                           unused_desc_fresh;
-  wire        [            31:0] amp_rd_data;
-  wire                           unused_amp_fresh;
-  wire        [    SYMNUM_W-1:0] desc_uw_end;
-  wire                           desc_release;
-  wire                           desc_slip;
-  wire        [       ROT_W-1:0] desc_rot;
-  wire        [    SYMNUM_W-1:0] frame_offset;
-  wire        [    SYMNUM_W-1:0] payload_len;
-  wire                           payload;
+  wire        [   ROW_W-1:0] row_rd_data;
+  wire                       unused_row_fresh;
+  wire                       row_slip;
+  wire        [   ROT_W-1:0] row_rot;
+  wire        [        15:0] row_amp;
+  wire        [        15:0] row_noise;
+  wire                       amp_update;
 
   // Register the slot; only on-time outputs are seen here
   always @(posedge clk) begin
@@ -234,155 +265,93 @@ module ipk_frame_sync #(
     end
   end
 
-  // Keep MODE, FRAME, UW0, UW1 and THRESH per channel
-  ipk_ram_1r1w #(
-      .WIDTH (16),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_mode (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_mode_word),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_MODE)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(16) {1'b1}}),
-      .wr_data(cfg_data[15:0])
-  );
-
-  ipk_ram_1r1w #(
-      .WIDTH (20),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_frame (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_frame_word),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_FRAME)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(20) {1'b1}}),
-      .wr_data({cfg_data[22:16], cfg_data[12:0]})
-  );
-
-  ipk_ram_1r1w #(
-      .WIDTH (32),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_uw0 (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_uw0_word),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_UW0)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(32) {1'b1}}),
-      .wr_data(cfg_data)
-  );
-
-  ipk_ram_1r1w #(
-      .WIDTH (32),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_uw1 (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_uw1_word),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_UW1)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(32) {1'b1}}),
-      .wr_data(cfg_data)
-  );
-
-  ipk_ram_1r1w #(
-      .WIDTH (16),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_thresh (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_thresh_word),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_THRESH)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(16) {1'b1}}),
-      .wr_data(cfg_data[15:0])
-  );
-
-  assign unused_cfg_bits = &{1'b0, cfg_data[31:23], cfg_data[15:13], cfg_mode_word[11:10],
-                             cfg_mode_word[7:2]};
-  assign cfg_now = {
-    cfg_thresh_word[15:8],
-    cfg_thresh_word[7:0],
-    cfg_frame_word[19:13],
-    cfg_frame_word[12:0],
-    cfg_mode_word[15:12],
-    cfg_mode_word[9:8],
-    cfg_mode_word[1:0]
-  };
-  assign pattern_now = {cfg_uw1_word, cfg_uw0_word};
-
-  always @(posedge clk) begin
-    cfg_reg[2]     <= cfg_now;
-    pattern_reg[2] <= pattern_now;
-    for (stage = 3; stage < DEPTH; stage = stage + 1) begin
-      cfg_reg[stage] <= cfg_reg[stage-1];
-    end
-    for (stage = 3; stage <= 4; stage = stage + 1) begin
-      pattern_reg[stage] <= pattern_reg[stage-1];
-    end
-  end
-
-  genvar tap;
-  generate
-    for (tap = 1; tap < DEPTH; tap = tap + 1) begin : g_cfg_fields
-      if (tap == 1) begin : g_now
-        assign uw_len[tap]    = cfg_now[CFG_NLEN+:7];
-        assign frame_len[tap] = cfg_now[CFG_FLEN+:FRAME_W];
-      end else begin : g_delayed
-        assign uw_len[tap]    = cfg_reg[tap][CFG_NLEN+:7];
-        assign frame_len[tap] = cfg_reg[tap][CFG_FLEN+:FRAME_W];
+  // Write MODE, FRAME, UW0, UW1 and THRESH into one row per channel
+  always @(*) begin
+    cfg_wr_valid = cfg_valid;
+    cfg_wr_mask  = {CFG_W{1'b0}};
+    cfg_wr_data  = {CFG_W{1'b0}};
+    case (cfg_word)
+      CFGW_MODE: begin
+        cfg_wr_mask[CFG_MOD+:2]  = 2'b11;
+        cfg_wr_mask[CFG_LLR+:2]  = 2'b11;
+        cfg_wr_mask[CFG_MISS+:4] = 4'hF;
+        cfg_wr_data[CFG_MOD+:2]  = cfg_data[1:0];
+        cfg_wr_data[CFG_LLR+:2]  = cfg_data[9:8];
+        cfg_wr_data[CFG_MISS+:4] = cfg_data[15:12];
       end
-    end
-  endgenerate
-
-  // Locate the symbol in the expected unique word window
-  ipk_ctx_pipe #(
-      .WIDTH (SYMNUM_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
-  ) u_uw_end_copy (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_valid     (s_sy_valid && s_sy_ontime),
-      .rd_ch        (s_sy_ch),
-      .rd_data      (uw_end_copy),
-      .rd_fresh     (unused_copy_fresh),
-      .wr_valid     (live10),
-      .wr_ch        (ch_reg[10]),
-      .wr_data      (track_wr_reg[TRACK_W-3-:SYMNUM_W]),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
-  );
-
-  always @(posedge clk) begin
-    offset_reg <= symnum_reg[1] - uw_end_copy + {9'd0, uw_len[1]} - 16'd1;
-    sq_i_reg   <= sym_i_reg[1] * sym_i_reg[1];
-    sq_q_reg   <= sym_q_reg[1] * sym_q_reg[1];
+      CFGW_FRAME: begin
+        cfg_wr_mask[CFG_FLEN+:FRAME_W] = {FRAME_W{1'b1}};
+        cfg_wr_mask[CFG_NLEN+:7]       = 7'h7F;
+        cfg_wr_data[CFG_FLEN+:FRAME_W] = cfg_data[FRAME_W-1:0];
+        cfg_wr_data[CFG_NLEN+:7]       = cfg_data[22:16];
+      end
+      CFGW_UW0: begin
+        cfg_wr_mask[CFG_UW+:32] = 32'hFFFF_FFFF;
+        cfg_wr_data[CFG_UW+:32] = cfg_data;
+      end
+      CFGW_UW1: begin
+        cfg_wr_mask[CFG_UW+32+:32] = 32'hFFFF_FFFF;
+        cfg_wr_data[CFG_UW+32+:32] = cfg_data;
+      end
+      CFGW_THRESH: begin
+        cfg_wr_mask[CFG_STH+:8] = 8'hFF;
+        cfg_wr_mask[CFG_VTH+:8] = 8'hFF;
+        cfg_wr_data[CFG_STH+:8] = cfg_data[7:0];
+        cfg_wr_data[CFG_VTH+:8] = cfg_data[15:8];
+      end
+      default: begin
+        cfg_wr_valid = 1'b0;
+      end
+    endcase
   end
 
+  // Read the row with the accumulation context, so it arrives in cycle 3
+  ipk_ram_1r1w #(
+      .WIDTH (CFG_W),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_cfg_row (
+      .clk    (clk),
+      .rd_en  (valid_reg[2]),
+      .rd_addr(ch_reg[2][IDX_W-1:0]),
+      .rd_data(cfg_now),
+      .wr_en  (cfg_wr_valid),
+      .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask(cfg_wr_mask),
+      .wr_data(cfg_wr_data)
+  );
+
+  assign unused_cfg_bits = &{1'b0, cfg_data[31:23], cfg_data[15:13], cfg_data[11:10], cfg_data[7:2]};
+  assign pattern3 = cfg_now[CFG_UW+:UW_MAX];
+  assign uw_len3 = cfg_now[CFG_NLEN+:7];
+  assign frame_len3 = cfg_now[CFG_FLEN+:FRAME_W];
+
+  // Carry only the fields that later stages use
   always @(posedge clk) begin
-    in_uw_reg <= (offset_reg < {9'd0, uw_len[2]});
-    first_reg <= (offset_reg == 16'd0);
-    quarter_reg   <= {1'b0, (offset_reg >= {11'd0, uw_len[2][6:2]})} +
-                     {1'b0, (offset_reg >= {10'd0, uw_len[2][6:1]})} +
-                     {1'b0, (offset_reg >= ({9'd0, uw_len[2]} - {11'd0, uw_len[2][6:2]}))};
-    uw_neg_reg <= pattern_reg[2][offset_reg[5:0]];
+    cfg_row_reg <= cfg_now;
+    late_reg[5] <= {
+      cfg_row_reg[CFG_NLEN+:7],
+      cfg_row_reg[CFG_FLEN+:FRAME_W],
+      cfg_row_reg[CFG_MISS+:4],
+      cfg_row_reg[CFG_LLR+:2],
+      cfg_row_reg[CFG_MOD+:2]
+    };
+    for (stage = 6; stage <= 9; stage = stage + 1) begin
+      late_reg[stage] <= late_reg[stage-1];
+    end
+  end
+
+  assign uw_len9 = late_reg[9][LATE_NLEN+:7];
+  assign frame_len9 = late_reg[9][LATE_FLEN+:FRAME_W];
+
+  // Square the symbol ahead of the accumulation window
+  always @(posedge clk) begin
+    sq_i_reg      <= sym_i_reg[1] * sym_i_reg[1];
+    sq_q_reg      <= sym_q_reg[1] * sym_q_reg[1];
     sym_power_reg <= {7'd0, sq_i_reg} + {7'd0, sq_q_reg};
   end
 
-  // Accumulation window: history, quarter sums and power
+  // Accumulation window: history, quarter sums, power and unique word end
   ipk_ctx_pipe #(
       .WIDTH (ACCUM_W),
       .NUM_CH(NUM_CH),
@@ -394,44 +363,70 @@ module ipk_frame_sync #(
       .rd_ch        (ch_reg[2]),
       .rd_data      (accum_rd_data),
       .rd_fresh     (unused_accum_fresh),
-      .wr_valid     (valid_reg[4] && (epoch_reg[4] == epoch_vec[ch_reg[4][IDX_W-1:0]])),
+      .wr_valid     (accum_live),
       .wr_ch        (ch_reg[4]),
       .wr_data      (accum_wr_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
 
+  assign accum_live = valid_reg[4] && (epoch_reg[4] == epoch_vec[ch_reg[4][IDX_W-1:0]]);
   assign hist_i_old = accum_rd_data[ACCUM_W-1-:UW_MAX];
   assign hist_q_old = accum_rd_data[ACCUM_W-1-UW_MAX-:UW_MAX];
-  assign seen_old   = accum_rd_data[ACCUM_W-1-2*UW_MAX-:SEEN_W];
-  assign power_old  = accum_rd_data[POWER_W-1:0];
-  assign sym_i_ext  = {{(ACC_W - SYM_W) {sym_i_reg[3][SYM_W-1]}}, sym_i_reg[3]};
-  assign sym_q_ext  = {{(ACC_W - SYM_W) {sym_q_reg[3][SYM_W-1]}}, sym_q_reg[3]};
+  assign seen_old = accum_rd_data[ACCUM_W-1-2*UW_MAX-:SEEN_W];
+  assign power_old = accum_rd_data[SYMNUM_W+:POWER_W];
+  assign win_end_old = accum_rd_data[SYMNUM_W-1:0];
+  assign sym_i_ext = {{(ACC_W - SYM_W) {sym_i_reg[3][SYM_W-1]}}, sym_i_reg[3]};
+  assign sym_q_ext = {{(ACC_W - SYM_W) {sym_q_reg[3][SYM_W-1]}}, sym_q_reg[3]};
+
+  // Locate the symbol in the expected unique word window
+  assign offset = symnum_reg[3] - win_end_old + {9'd0, uw_len3} - 16'd1;
+  assign in_uw = (offset < {9'd0, uw_len3});
+  assign first = (offset == 16'd0);
+  assign quarter = {1'b0, (offset >= {11'd0, uw_len3[6:2]})} +
+                   {1'b0, (offset >= {10'd0, uw_len3[6:1]})} +
+                   {1'b0, (offset >= ({9'd0, uw_len3} - {11'd0, uw_len3[6:2]}))};
+  assign uw_neg = pattern3[offset[5:0]];
 
   // Add u_i y_i to the quarter sum; a window start clears all sums
   always @(*) begin
     for (stage = 0; stage < 8; stage = stage + 1) begin
-      acc_old[stage] = first_reg ? {ACC_W{1'b0}} : accum_rd_data[POWER_W+(7-stage)*ACC_W+:ACC_W];
+      acc_old[stage] = first ? {ACC_W{1'b0}} :
+          accum_rd_data[SYMNUM_W+POWER_W+(7-stage)*ACC_W+:ACC_W];
       acc_new[stage] = acc_old[stage];
     end
-    power_new = first_reg ? {POWER_W{1'b0}} : power_old;
-    if (in_uw_reg) begin
-      acc_new[2*quarter_reg]   = acc_old[2*quarter_reg] + (uw_neg_reg ? -sym_i_ext : sym_i_ext);
-      acc_new[2*quarter_reg+1] = acc_old[2*quarter_reg+1] + (uw_neg_reg ? -sym_q_ext : sym_q_ext);
-      power_new                = power_new + sym_power_reg;
+    power_new = first ? {POWER_W{1'b0}} : power_old;
+    if (in_uw) begin
+      acc_new[2*quarter]   = acc_old[2*quarter] + (uw_neg ? -sym_i_ext : sym_i_ext);
+      acc_new[2*quarter+1] = acc_old[2*quarter+1] + (uw_neg ? -sym_q_ext : sym_q_ext);
+      power_new            = power_new + sym_power_reg;
     end else begin
       power_new = power_old;
     end
   end
+
+  // Keep a copy of the unique word end for the window. It advances by itself
+  // at each end, as the state window's does in VERIFY and LOCK, and a search
+  // hit sets it from a note. The note is taken on the fourth symbol after the
+  // hit, the first one sure to see it, so no result depends on slot spacing.
+  assign note_take = note_full && (symnum_reg[3][NOTE_W-1:0] == note_tag);
 
   always @(posedge clk) begin
     hist_i_reg <= {hist_i_old[UW_MAX-2:0], sym_i_reg[3][SYM_W-1]};
     hist_q_reg <= {hist_q_old[UW_MAX-2:0], sym_q_reg[3][SYM_W-1]};
     seen_reg   <= (seen_old == UW_MAX[SEEN_W-1:0]) ? seen_old : seen_old + 1'b1;
     for (stage = 0; stage < 8; stage = stage + 1) begin
-      acc_reg[stage] <= in_uw_reg ? acc_new[stage] : acc_old[stage];
+      acc_reg[stage] <= in_uw ? acc_new[stage] : acc_old[stage];
     end
     power_reg <= power_new;
+    if (note_take) begin
+      win_end_reg <= symnum_reg[3] - NOTE_DELAY + {{FRAME_W_EXT{1'b0}}, frame_len3};
+    end else if (symnum_reg[3] == win_end_old) begin
+      win_end_reg <= win_end_old + {{FRAME_W_EXT{1'b0}}, frame_len3};
+    end else begin
+      win_end_reg <= win_end_old;
+    end
+    note_take_reg <= note_take;
   end
 
   assign accum_wr_data = {
@@ -446,8 +441,32 @@ module ipk_frame_sync #(
     acc_reg[5],
     acc_reg[6],
     acc_reg[7],
-    power_reg
+    power_reg,
+    win_end_reg
   };
+
+  // Pass each search hit back to the accumulation window
+  ipk_mailbox #(
+      .WIDTH (NOTE_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
+  ) u_hit_note (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .post_valid   (note_post),
+      .post_ch      (ch_reg[10]),
+      .post_data    (symnum_reg[10][NOTE_W-1:0]),
+      .look_valid   (valid_reg[2]),
+      .look_ch      (ch_reg[2]),
+      .look_full    (note_full),
+      .look_data    (note_tag),
+      .take_valid   (accum_live && note_take_reg),
+      .take_ch      (ch_reg[4]),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch)
+  );
+
+  assign note_post = live10 && event_reg[10][EV_HIT];
 
   // Search the hard decisions and evaluate the soft correlation
   ipk_frame_sync_search u_search (
@@ -455,9 +474,9 @@ module ipk_frame_sync #(
       .hist_i   (hist_i_reg),
       .hist_q   (hist_q_reg),
       .seen     (seen_reg),
-      .pattern  (pattern_reg[4]),
-      .uw_len   (uw_len[4]),
-      .search_th(cfg_reg[4][CFG_STH+:8]),
+      .pattern  (cfg_row_reg[CFG_UW+:UW_MAX]),
+      .uw_len   (cfg_row_reg[CFG_NLEN+:7]),
+      .search_th(cfg_row_reg[CFG_STH+:8]),
       .hit      (hit)
   );
 
@@ -472,9 +491,9 @@ module ipk_frame_sync #(
       .p3_re       (acc_reg[6]),
       .p3_im       (acc_reg[7]),
       .power       (power_reg),
-      .uw_len      (uw_len[4]),
-      .verify_th   (cfg_reg[4][CFG_VTH+:8]),
-      .mod         (cfg_reg[4][CFG_MOD+:2]),
+      .uw_len      (cfg_row_reg[CFG_NLEN+:7]),
+      .verify_th   (cfg_row_reg[CFG_VTH+:8]),
+      .mod         (cfg_row_reg[CFG_MOD+:2]),
       .found       (found),
       .verify_phase(verify_phase),
       .verify_freq (verify_freq),
@@ -489,7 +508,7 @@ module ipk_frame_sync #(
     found_d9_reg <= found;
   end
 
-  // State window
+  // State window: lock state, next unique word end and the released frame
   ipk_ctx_pipe #(
       .WIDTH (TRACK_W),
       .NUM_CH(NUM_CH),
@@ -508,13 +527,15 @@ module ipk_frame_sync #(
       .restart_ch   (restart_ch)
   );
 
-  assign state_old   = track_rd_data[TRACK_W-1-:2];
-  assign uw_end_old  = track_rd_data[TRACK_W-3-:SYMNUM_W];
-  assign miss_old    = track_rd_data[4:1];
-  assign tracked_old = track_rd_data[0];
-  assign miss_limit  = cfg_reg[9][CFG_MISS+:4];
-  assign miss_inc    = miss_old + 4'd1;
-  assign uw_end_now  = (symnum_reg[9] == uw_end_old);
+  assign state_old    = track_rd_data[TRACK_W-1-:2];
+  assign uw_end_old   = track_rd_data[TRACK_W-3-:SYMNUM_W];
+  assign miss_old     = track_rd_data[SYMNUM_W+5-:4];
+  assign tracked_old  = track_rd_data[SYMNUM_W+1];
+  assign desc_end_old = track_rd_data[SYMNUM_W:1];
+  assign release_old  = track_rd_data[0];
+  assign miss_limit   = late_reg[9][LATE_MISS+:4];
+  assign miss_inc     = miss_old + 4'd1;
+  assign uw_end_now   = (symnum_reg[9] == uw_end_old);
 
   always @(*) begin
     state_new       = state_old;
@@ -533,7 +554,7 @@ module ipk_frame_sync #(
         if (uw_end_now) begin
           if (found_d9_reg) begin
             state_new       = FS_LOCK;
-            uw_end_new      = uw_end_old + {3'd0, frame_len[9]};
+            uw_end_new      = uw_end_old + {3'd0, frame_len9};
             miss_new        = 4'd0;
             tracked_new     = 1'b0;
             ev_verify_found = 1'b1;
@@ -545,7 +566,7 @@ module ipk_frame_sync #(
       end
       FS_LOCK: begin
         if (uw_end_now) begin
-          uw_end_new = uw_end_old + {3'd0, frame_len[9]};
+          uw_end_new = uw_end_old + {3'd0, frame_len9};
           if (found_d9_reg) begin
             miss_new      = 4'd0;
             tracked_new   = 1'b1;
@@ -564,25 +585,46 @@ module ipk_frame_sync #(
       default: begin
         if (hit) begin
           state_new  = FS_VERIFY;
-          uw_end_new = symnum_reg[9] + {3'd0, frame_len[9]};
+          uw_end_new = symnum_reg[9] + {3'd0, frame_len9};
           ev_hit     = 1'b1;
         end
       end
     endcase
   end
 
+  // Release the payload that follows a unique word in LOCK
+  assign desc_update  = ev_verify_found || ev_lock_found || ev_lock_miss || ev_loss;
+  assign frame_offset = symnum_reg[9] - desc_end_old;
+  assign payload_len  = {3'd0, frame_len9} - {9'd0, uw_len9};
+  assign payload      = release_old && (frame_offset != 16'd0) && (frame_offset <= payload_len);
+
   always @(posedge clk) begin
-    track_wr_reg                   <= {state_new, uw_end_new, miss_new, tracked_new};
-    event_reg[10]                  <= {EV_W{1'b0}};
-    event_reg[10][EV_TRACK]        <= ev_track;
-    event_reg[10][EV_LOSS]         <= ev_loss;
-    event_reg[10][EV_LOCK_MISS]    <= ev_lock_miss;
-    event_reg[10][EV_LOCK_FOUND]   <= ev_lock_found;
+    track_wr_reg <= {
+      state_new,
+      uw_end_new,
+      miss_new,
+      tracked_new,
+      desc_update ? symnum_reg[9] : desc_end_old,
+      desc_update ? (ev_lock_found || ev_lock_miss) : release_old
+    };
+    event_reg[10] <= {EV_W{1'b0}};
+    event_reg[10][EV_TRACK] <= ev_track;
+    event_reg[10][EV_LOSS] <= ev_loss;
+    event_reg[10][EV_LOCK_MISS] <= ev_lock_miss;
+    event_reg[10][EV_LOCK_FOUND] <= ev_lock_found;
     event_reg[10][EV_VERIFY_FOUND] <= ev_verify_found;
-    event_reg[10][EV_VERIFY_MISS]  <= ev_verify_miss;
-    event_reg[10][EV_HIT]          <= ev_hit;
+    event_reg[10][EV_VERIFY_MISS] <= ev_verify_miss;
+    event_reg[10][EV_HIT] <= ev_hit;
+    rel_reg[10] <= {
+      frame_offset < {11'd0, STEP_MARGIN[4:0]},
+      frame_offset == 16'd1,
+      payload,
+      late_reg[9][LATE_LLR+:2],
+      late_reg[9][LATE_MOD+:2]
+    };
     for (stage = 11; stage < DEPTH; stage = stage + 1) begin
       event_reg[stage] <= event_reg[stage-1];
+      rel_reg[stage]   <= rel_reg[stage-1];
     end
   end
 
@@ -612,14 +654,14 @@ module ipk_frame_sync #(
   // posts hold for j + 24; the next mode post of the channel comes at the end
   // of VERIFY, a whole frame later, so the hold has taken effect by then.
   assign ev15 = event_reg[15];
+  assign amp_update = ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cstep_valid    <= 1'b0;
       cmode_valid    <= 1'b0;
       tgear_valid    <= 1'b0;
-      desc_wr_reg    <= 1'b0;
-      amp_wr_reg     <= 1'b0;
+      row_wr_reg     <= 1'b0;
       post_valid_reg <= 1'b0;
     end else begin
       cstep_valid <= live15 && (ev15[EV_VERIFY_FOUND] || (ev15[EV_LOCK_FOUND] && lock_post) ||
@@ -627,9 +669,8 @@ module ipk_frame_sync #(
       cmode_valid <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOSS] || ev15[EV_TRACK] ||
                                 ev15[EV_VERIFY_MISS] || ev15[EV_HIT]);
       tgear_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_TRACK]);
-      desc_wr_reg <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
-                                ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
-      amp_wr_reg <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND]);
+      row_wr_reg <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
+                               ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
       post_valid_reg <= valid_reg[15];
     end
   end
@@ -659,66 +700,43 @@ module ipk_frame_sync #(
     tgear_ch <= ch_reg[15];
     tgear_symnum <= symnum_reg[15] + STEP_OFFSET;
     tgear_acq <= ev15[EV_LOSS];
-    desc_wr_data_reg <= {
-      symnum_reg[15],
-      ev15[EV_LOCK_FOUND] || ev15[EV_LOCK_MISS],
+    row_wr_data_reg <= {
       ev15[EV_LOCK_FOUND] && slip,
-      (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}}
+      (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}},
+      amp_update ? amp : row_amp,
+      amp_update ? noise : row_noise
     };
-    amp_wr_data_reg <= {amp, noise};
   end
 
-  // Frame descriptor and estimates of the last unique word
+  // Rotation, slip flag and estimates of the last unique word
   ipk_ctx_pipe #(
-      .WIDTH (FRAME_DESC_W),
+      .WIDTH (ROW_W),
       .NUM_CH(NUM_CH),
       .CH_W  (CH_W)
-  ) u_desc_ctx (
+  ) u_est_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
       .rd_valid     (valid_reg[14]),
       .rd_ch        (ch_reg[14]),
-      .rd_data      (desc_rd_data),
-      .rd_fresh     (unused_desc_fresh),
-      .wr_valid     (desc_wr_reg && live16),
+      .rd_data      (row_rd_data),
+      .rd_fresh     (unused_row_fresh),
+      .wr_valid     (row_wr_reg && live16),
       .wr_ch        (post_ch_reg),
-      .wr_data      (desc_wr_data_reg),
+      .wr_data      (row_wr_data_reg),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
 
-  ipk_ctx_pipe #(
-      .WIDTH (32),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
-  ) u_amp_ctx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_valid     (valid_reg[14]),
-      .rd_ch        (ch_reg[14]),
-      .rd_data      (amp_rd_data),
-      .rd_fresh     (unused_amp_fresh),
-      .wr_valid     (amp_wr_reg && live16),
-      .wr_ch        (post_ch_reg),
-      .wr_data      (amp_wr_data_reg),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
-  );
-
-  // Release the payload that follows a unique word in LOCK
-  assign desc_uw_end  = desc_rd_data[FRAME_DESC_W-1-:SYMNUM_W];
-  assign desc_release = desc_rd_data[ROT_W+1];
-  assign desc_slip    = desc_rd_data[ROT_W];
-  assign desc_rot     = desc_rd_data[ROT_W-1:0];
-  assign frame_offset = symnum_reg[15] - desc_uw_end;
-  assign payload_len  = {3'd0, frame_len[15]} - {9'd0, uw_len[15]};
-  assign payload      = desc_release && (frame_offset != 16'd0) && (frame_offset <= payload_len);
+  assign row_slip  = row_rd_data[ROW_W-1];
+  assign row_rot   = row_rd_data[ROW_W-2-:ROT_W];
+  assign row_amp   = row_rd_data[31:16];
+  assign row_noise = row_rd_data[15:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       m_fs_valid <= 1'b0;
     end else begin
-      m_fs_valid <= live15 && payload;
+      m_fs_valid <= live15 && rel_reg[15][REL_PAYLOAD];
     end
   end
 
@@ -727,13 +745,13 @@ module ipk_frame_sync #(
     m_fs_epoch     <= epoch_reg[15];
     m_fs_i         <= sym_i_reg[15];
     m_fs_q         <= sym_q_reg[15];
-    m_fs_mod       <= cfg_reg[15][CFG_MOD+:2];
-    m_fs_llr_shift <= cfg_reg[15][CFG_LLR+:2];
-    m_fs_sof       <= (frame_offset == 16'd1);
-    m_fs_slip      <= (frame_offset == 16'd1) && desc_slip;
-    m_fs_rot       <= (frame_offset < {11'd0, STEP_MARGIN[4:0]}) ? desc_rot : {ROT_W{1'b0}};
-    m_fs_amp       <= amp_rd_data[31:16];
-    m_fs_noise     <= amp_rd_data[15:0];
+    m_fs_mod       <= rel_reg[15][REL_MOD+:2];
+    m_fs_llr_shift <= rel_reg[15][REL_LLR+:2];
+    m_fs_sof       <= rel_reg[15][REL_SOF];
+    m_fs_slip      <= rel_reg[15][REL_SOF] && row_slip;
+    m_fs_rot       <= rel_reg[15][REL_ROT] ? row_rot : {ROT_W{1'b0}};
+    m_fs_amp       <= row_amp;
+    m_fs_noise     <= row_noise;
   end
 
 endmodule

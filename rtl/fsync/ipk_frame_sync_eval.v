@@ -63,13 +63,17 @@ module ipk_frame_sync_eval (
   reg         [             17:0] power12_reg;
   reg         [              1:0] mod_reg           [ 1:8];
 
-  wire        [             15:0] amp_scale;
+  reg         [              4:0] quarter_len_reg   [ 1:9];
   wire        [             15:0] power_scale;
+  wire        [             15:0] amp_scale;
   wire        [             15:0] freq_scale;
   wire        [             15:0] phase_scale;
-  reg         [             15:0] amp_scale_reg     [ 2:8];
-  reg         [             15:0] freq_scale_reg    [2:10];
-  reg         [             15:0] phase_scale_reg   [2:10];
+  // Each table copy serves only some of its columns
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [             15:0] unused_power_copy [ 0:2];
+  wire        [             15:0] unused_amp_copy   [ 0:2];
+  wire        [             15:0] unused_freq_copy  [ 0:1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire signed [             15:0] cf_re;
   wire signed [             15:0] cf_im;
@@ -167,32 +171,42 @@ module ipk_frame_sync_eval (
     power13_reg <= power[29:13];
     power12_reg <= power[29:12];
     mod_reg[1] <= mod;
+    quarter_len_reg[1] <= uw_len[6:2];
     for (stage = 2; stage <= 8; stage = stage + 1) begin
       mod_reg[stage] <= mod_reg[stage-1];
     end
+    for (stage = 2; stage <= 9; stage = stage + 1) begin
+      quarter_len_reg[stage] <= quarter_len_reg[stage-1];
+    end
   end
 
-  ipk_frame_sync_recip u_recip (
+  // Look up each scale in the cycle before its use instead of delaying it
+  ipk_frame_sync_recip u_recip_power (
       .clk        (clk),
       .quarter_len(uw_len[6:2]),
-      .amp_scale  (amp_scale),
+      .amp_scale  (unused_power_copy[0]),
       .power_scale(power_scale),
+      .freq_scale (unused_power_copy[1]),
+      .phase_scale(unused_power_copy[2])
+  );
+
+  ipk_frame_sync_recip u_recip_amp (
+      .clk        (clk),
+      .quarter_len(quarter_len_reg[7]),
+      .amp_scale  (amp_scale),
+      .power_scale(unused_amp_copy[0]),
+      .freq_scale (unused_amp_copy[1]),
+      .phase_scale(unused_amp_copy[2])
+  );
+
+  ipk_frame_sync_recip u_recip_freq (
+      .clk        (clk),
+      .quarter_len(quarter_len_reg[9]),
+      .amp_scale  (unused_freq_copy[0]),
+      .power_scale(unused_freq_copy[1]),
       .freq_scale (freq_scale),
       .phase_scale(phase_scale)
   );
-
-  always @(posedge clk) begin
-    amp_scale_reg[2]   <= amp_scale;
-    freq_scale_reg[2]  <= freq_scale;
-    phase_scale_reg[2] <= phase_scale;
-    for (stage = 3; stage <= 8; stage = stage + 1) begin
-      amp_scale_reg[stage] <= amp_scale_reg[stage-1];
-    end
-    for (stage = 3; stage <= 10; stage = stage + 1) begin
-      freq_scale_reg[stage]  <= freq_scale_reg[stage-1];
-      phase_scale_reg[stage] <= phase_scale_reg[stage-1];
-    end
-  end
 
   // Square the correlation, scale the power and sum the products
   assign cf_re = c_re_reg[18:3];
@@ -277,7 +291,7 @@ module ipk_frame_sync_eval (
     rounded    = c_angle + half_step;
     ambiguity  = rounded[15:13] >> (2'd3 - log2m);
     step_phase = {ambiguity, 13'd0} << (2'd3 - log2m);
-    amp_prod   = c_mag[CORDIC_W:3] * amp_scale_reg[8];
+    amp_prod   = c_mag[CORDIC_W:3] * amp_scale;
   end
 
   // Scale the magnitude to the amplitude and keep the slip decision
@@ -297,8 +311,8 @@ module ipk_frame_sync_eval (
 
   // Noise is W/N - A^2, floored at A^2 / 1024, in units of 64 LSB^2
   always @(*) begin
-    freq_prod  = d_angle * $signed({1'b0, freq_scale_reg[10]});
-    phase_prod = d_angle * $signed({1'b0, phase_scale_reg[10]});
+    freq_prod  = d_angle * $signed({1'b0, freq_scale});
+    phase_prod = d_angle * $signed({1'b0, phase_scale});
   end
 
   always @(posedge clk) begin
