@@ -88,6 +88,7 @@ module ipk_matched_filter #(
   localparam integer PAIR_W = SAMP_W + 1;
   localparam integer PROD_W = PAIR_W + COEF_W;
   localparam integer SUM_W = PROD_W + 5;
+  localparam integer PART_W = PROD_W + 2;
   localparam integer PART_NUM = 5;
   localparam integer SET_W = 2;
 
@@ -337,7 +338,9 @@ module ipk_matched_filter #(
   ipk_symbol_gain #(
       .NUM_CH  (NUM_CH),
       .SUM_W   (SUM_W),
-      .PART_NUM(PART_NUM)
+      .PART_NUM(PART_NUM),
+      .PART_W  (PART_W),
+      .LAST_W  (PROD_W)
   ) u_gain (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -3,7 +3,9 @@
 module ipk_symbol_gain #(
     parameter integer NUM_CH   = 64,
     parameter integer SUM_W    = 34,
-    parameter integer PART_NUM = 5
+    parameter integer PART_NUM = 5,
+    parameter integer PART_W   = 31,
+    parameter integer LAST_W   = 29
 ) (
     clk,
     rst_n,
@@ -41,8 +43,11 @@ module ipk_symbol_gain #(
   input wire s_sg_epoch;
   input wire s_sg_ontime;
   input wire [SYMNUM_W-1:0] s_sg_symnum;
+  // The top bits of each partial sum only repeat its sign
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [PART_NUM*SUM_W-1:0] s_sg_part_i;
   input wire [PART_NUM*SUM_W-1:0] s_sg_part_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire m_sy_valid;
   output wire [CH_W-1:0] m_sy_ch;
   output wire m_sy_epoch;
@@ -123,8 +128,10 @@ module ipk_symbol_gain #(
   reg g1_epoch_reg;
   reg g1_ontime_reg;
   reg [SYMNUM_W-1:0] g1_symnum_reg;
-  reg [PART_NUM*SUM_W-1:0] g1_part_i_reg;
-  reg [PART_NUM*SUM_W-1:0] g1_part_q_reg;
+  reg signed [PART_W-1:0] g1_part_i_reg[0:PART_NUM-2];
+  reg signed [PART_W-1:0] g1_part_q_reg[0:PART_NUM-2];
+  reg signed [LAST_W-1:0] g1_last_i_reg;
+  reg signed [LAST_W-1:0] g1_last_q_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -139,8 +146,13 @@ module ipk_symbol_gain #(
     g1_epoch_reg  <= s_sg_epoch;
     g1_ontime_reg <= s_sg_ontime;
     g1_symnum_reg <= s_sg_symnum;
-    g1_part_i_reg <= s_sg_part_i;
-    g1_part_q_reg <= s_sg_part_q;
+    // Keep the bits that a sum of four products or the centre product can reach
+    for (node = 0; node < PART_NUM - 1; node = node + 1) begin
+      g1_part_i_reg[node] <= s_sg_part_i[node*SUM_W+:PART_W];
+      g1_part_q_reg[node] <= s_sg_part_q[node*SUM_W+:PART_W];
+    end
+    g1_last_i_reg <= s_sg_part_i[(PART_NUM-1)*SUM_W+:LAST_W];
+    g1_last_q_reg <= s_sg_part_q[(PART_NUM-1)*SUM_W+:LAST_W];
   end
 
   ipk_ctx_pipe #(
@@ -218,20 +230,32 @@ module ipk_symbol_gain #(
   );
 
   // Adder levels three and four, 5 partial sums to 2
+  wire signed [SUM_W-1:0] part_i_ext[0:PART_NUM-2];
+  wire signed [SUM_W-1:0] part_q_ext[0:PART_NUM-2];
   reg signed [SUM_W-1:0] level3_i[0:2];
   reg signed [SUM_W-1:0] level3_q[0:2];
   reg signed [SUM_W-1:0] g2_sum_i_reg[0:1];
   reg signed [SUM_W-1:0] g2_sum_q_reg[0:1];
 
+  genvar part;
+  generate
+    for (part = 0; part < PART_NUM - 1; part = part + 1) begin : g_part
+      assign part_i_ext[part] = {
+        {(SUM_W - PART_W) {g1_part_i_reg[part][PART_W-1]}}, g1_part_i_reg[part]
+      };
+      assign part_q_ext[part] = {
+        {(SUM_W - PART_W) {g1_part_q_reg[part][PART_W-1]}}, g1_part_q_reg[part]
+      };
+    end
+  endgenerate
+
   always @(*) begin
     for (node = 0; node < 2; node = node + 1) begin
-      level3_i[node] = $signed(g1_part_i_reg[2*node*SUM_W+:SUM_W]) +
-          $signed(g1_part_i_reg[(2*node+1)*SUM_W+:SUM_W]);
-      level3_q[node] = $signed(g1_part_q_reg[2*node*SUM_W+:SUM_W]) +
-          $signed(g1_part_q_reg[(2*node+1)*SUM_W+:SUM_W]);
+      level3_i[node] = part_i_ext[2*node] + part_i_ext[2*node+1];
+      level3_q[node] = part_q_ext[2*node] + part_q_ext[2*node+1];
     end
-    level3_i[2] = $signed(g1_part_i_reg[4*SUM_W+:SUM_W]);
-    level3_q[2] = $signed(g1_part_q_reg[4*SUM_W+:SUM_W]);
+    level3_i[2] = {{(SUM_W - LAST_W) {g1_last_i_reg[LAST_W-1]}}, g1_last_i_reg};
+    level3_q[2] = {{(SUM_W - LAST_W) {g1_last_q_reg[LAST_W-1]}}, g1_last_q_reg};
   end
 
   always @(posedge clk) begin
