@@ -93,9 +93,11 @@ What is modelled
 The model follows the processing chain of the specification stage by stage,
 with the same delays in samples and symbols.
 
-* The ingress scales the 16-bit input by ``2^G / 16``, rounds and saturates
-  to 12 bits, and updates ``G`` per block of 256 samples with a delay of two
-  blocks. ``G`` is kept at a resolution of 1/64, and the logarithm is exact.
+* The ingress scales the 16-bit input by ``2^floor(G)`` and the 16-bit
+  mantissa of the fraction of ``G``, divides by 16, rounds and saturates to
+  12 bits, and updates ``G`` per block of 256 samples with a delay of two
+  blocks. ``G`` is kept at a resolution of 1/64, and the logarithm is exact
+  (taken as 0 for a block of zero power).
 * The halfband and anti-alias filters use the specified coefficients, output
   on every second sample from the second on, and round and saturate to 12
   bits.
@@ -108,6 +110,12 @@ with the same delays in samples and symbols.
   for the step that follows that output. A mid sample ahead of it in the same
   slot still advances with the previous frequency. A posted step adds its phase
   before ``S`` is rotated and its frequency from the step after ``S``.
+* The symbol gain output is rounded half up to 12 bits and saturated, and
+  ``Gs`` is held between -8 and +8.
+* The timing back holds ``v_j`` to +-1/32 and its integrator to +-1/16, also
+  when there is no update. At roll-off 0.05 the Gardner detector often drives
+  ``v_j`` into this limit, and without it the model's timing differs from the
+  RTL's enough to move the LLRs by several steps and the lock by frames.
 * The carrier back has four modes: frequency, hold, phase acquisition and
   phase tracking. A SEARCH hit at symbol ``j`` switches it to hold at
   ``j + 24``, and a VERIFY miss switches it back to frequency mode at ``S``.
@@ -269,21 +277,21 @@ the unique word that moves the channel to LOCK.
    * - ``qpsk_sps4.txt``, seed 11
      - 10.0
      - 16,920
-     - 2.13e-3
+     - 2.30e-3
      - 1.56e-3
-     - 0.25
+     - 0.32
      - 5166
      - 0.91
-     - 2.94
+     - 2.87
    * - ``qpsk_sps37.txt``, seed 12
      - 10.0, then 14.0
-     - 17,816
+     - 16,920
      - see note
      - see note
      - see note
      - 5165
-     - 0.91
-     - 2.56
+     - 0.90
+     - 2.60
 
 ``qpsk_sps37.txt`` raises Es/N0 to 14 dB after lock, so that a fixed LLR scale
 cannot pass it, and ``ber`` compares a channel with theory at its first Es/N0
@@ -342,41 +350,41 @@ two processes.
      - 2^-10
      - 1
      - 0x80
-     - 16
-     - 835
-     - 84 trials
+     - 20
+     - 1090
+     - 80 trials
    * - 256
      - 32
      - 2^-7
      - 1
      - 0x20
-     - 94
-     - 803
-     - 4, 17, 18, 20, 52, 70
+     - 99
+     - 802
+     - 17
    * - 256
      - 32
      - 2^-7
      - 1
      - 0x40
-     - 96
-     - 803
-     - 4, 18, 20, 52
+     - 100
+     - 802
+     - none
 
-The first row is the register reset state. A coarse search over
+The first row is the register reset state. The rows were measured with the
+commands above. A coarse search over
 ``FRAME_LEN`` 128 to 512, ``UW_LEN`` 16 to 64, FLL gains 2^-12 to 2^-6,
 ``VERIFY_TH`` 0x20 to 0x80 and both boosts, with 40 trials each, found no
 setting above 39 of 40. ``UW_LEN`` 16 loses lock after false verifications,
 ``UW_LEN`` 64 needs a residual frequency that the FLL reaches too slowly at
 6 dB, and FLL gains above 2^-7 are too noisy. The carrier boost has no effect
 on the lock symbol, and the timing boost changes the result by about one
-trial in 40.
+trial in 40. That search was run before the model held the timing loop to
+its specified limits and has not been repeated since.
 
-The last row meets the target with one trial to spare, using ``FRAME``
+The last row meets the target in every trial, using ``FRAME``
 0x00200100, ``ACQ`` 0x00210A51 and ``THRESH`` 0x000040A0. The frame overhead
-stays at 12.5 %. Its misses are of three kinds. Seeds 4 and 20 never pass
-VERIFY, seed 18 makes 12 SEARCH hits before its lock at symbol 4146, and
-seed 52 locks at symbol 291 and loses lock later because its timing loop
-slips.
+stays at 12.5 %. With ``VERIFY_TH`` 0x20, seed 17 locks at symbol 622 and
+loses lock later.
 
 Known limits
 ============
@@ -385,5 +393,4 @@ At Es/N0 6 dB the frequency discriminator is dominated by rare large values,
 because it grows with the eighth power of the symbol amplitude. While the
 symbol gain settles (the first 150 symbols) the amplitude can overshoot
 ``A_ref`` by 40 %, and single symbols then move the integrator by several
-hundredths of a cycle per symbol. Seed 4 of the trial set is pushed to +0.13
-cycles per symbol this way and never recovers.
+hundredths of a cycle per symbol.

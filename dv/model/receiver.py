@@ -15,6 +15,9 @@ MF_DELAY = 8
 POST_DELAY = 24
 AGC_BLOCK = 256
 GAIN_BLOCK = 32
+SYMBOL_GAIN_LIMIT = 8.0
+TIMING_STEP_LIMIT = 1.0 / 32
+TIMING_INTEGRATOR_LIMIT = 1.0 / 16
 
 SEARCH, VERIFY, LOCK = 0, 1, 2
 FREQUENCY, HOLD, PHASE_ACQ, PHASE_TRACK = 0, 1, 2, 3
@@ -52,6 +55,17 @@ def quantize_log(value):
     return math.floor(value * 64 + 0.5) / 64
 
 
+def limit(value, bound):
+    return min(max(value, -bound), bound)
+
+
+def gain_factor(gain):
+    # shift by the integer part and a 16-bit mantissa for the fraction
+    whole = math.floor(gain)
+    mantissa = math.floor(2.0 ** (15 + gain - whole) + 0.5)
+    return 2.0 ** whole * mantissa / 32768.0
+
+
 # ingress and AGC
 def ingress(samples, cfg):
     target = math.log2(2048.0 ** 2) - cfg.agc_target / 16.0
@@ -60,12 +74,13 @@ def ingress(samples, cfg):
     gains = [0.0, 0.0]
     for block, start in enumerate(range(0, len(samples), AGC_BLOCK)):
         gain = gains[block]
-        chunk = round12(samples[start:start + AGC_BLOCK] * (2.0 ** gain / 16.0))
+        chunk = round12(samples[start:start + AGC_BLOCK] * (gain_factor(gain) / 16.0))
         out[start:start + AGC_BLOCK] = chunk
         if len(chunk) < AGC_BLOCK:
             break
-        power = max(float(np.mean(chunk.real ** 2 + chunk.imag ** 2)), 2.0 ** -8)
-        update = gains[block + 1] + (target - math.log2(power)) / 2 * step
+        power = float(np.mean(chunk.real ** 2 + chunk.imag ** 2))
+        level = math.log2(power) if power > 0 else 0.0
+        update = gains[block + 1] + (target - level) / 2 * step
         gains.append(min(max(quantize_log(update), -8.0), 16.0))
     return out, np.array(gains)
 
@@ -317,7 +332,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
             target = visit[0]
         is_on, label, index = target
         mf = complex(np.dot(taps, zbuf[index - 32:index + 1]))
-        yg = mf * gain
+        yg = complex(round12(np.array([mf * gain]))[0])
         j = label - MF_DELAY
 
         if not is_on:
@@ -332,7 +347,8 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
         if count % GAIN_BLOCK == 0:
             block = q // GAIN_BLOCK
             mean_power = max(power_acc / GAIN_BLOCK, 1e-12)
-            gs.append(quantize_log(gs[block + 1] + (math.log2(a_ref2) - math.log2(mean_power)) / 4))
+            update = gs[block + 1] + (math.log2(a_ref2) - math.log2(mean_power)) / 4
+            gs.append(limit(quantize_log(update), SYMBOL_GAIN_LIMIT))
             power_acc = 0.0
             gain = 2.0 ** gs[block + 1]
         if q >= nmax:
@@ -364,11 +380,11 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
         # timing back
         if prev_on is not None and mid_label == j - 1:
             e_t = gardner_error(mid_value, prev_on, yg)
-            v = kp_t * e_t + timing_int
-            timing_int += ki_t * e_t
+            v = limit(kp_t * e_t + timing_int, TIMING_STEP_LIMIT)
+            timing_int = limit(timing_int + ki_t * e_t, TIMING_INTEGRATOR_LIMIT)
             err_t[q] = e_t
         else:
-            v = timing_int
+            v = limit(timing_int, TIMING_STEP_LIMIT)
         if j >= 0:
             ring_t[j] = t_nom * (1 + v)
 

@@ -115,7 +115,7 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="roll-off 0.05 channels and late locks differ from the model",
+        known_issue="ch 43 locks four frames after the model, whose VERIFY at symbol 2098 passes by 3 %",
     ),
     dict(
         name="full64",
