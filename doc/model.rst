@@ -87,6 +87,16 @@ when a frame that the model released is missing from the RTL output between
 the first and last RTL frame. Pass ``--allow-drops`` for tests that overflow
 an output FIFO on purpose.
 
+For a test that holds ``m_axis_tready`` low, pass the stalled cycles with
+``--stall FIRST-END`` and the channels that must overflow with ``--overflow``.
+Every delivered frame must then match the start of the model's frame symbol
+by symbol, every frame more than 2,000 cycles away from the stall must arrive
+in full, and only the listed channels may lose frames near it (a restart may
+also cut its session's last frame). Each listed channel must lose at least
+one frame, so the check fails when the FIFOs do not overflow. ``gen
+--out-count`` adds a read of ``OUT_SYMBOLS`` after the output has drained,
+which the testbench compares with the number of beats it saw.
+
 What is modelled
 ================
 

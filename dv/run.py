@@ -280,6 +280,8 @@ def simulate(binary, test, test_dir, init, log_name):
                f"+quiet={test.get('quiet', quiet)}", f"+first_output={first_output}"] + list(init[1:])
     if "reset_at" in test:
         command.append(f"+reset_at={test['reset_at']}")
+    if "stall" in test:
+        command += [f"+stall_from={test['stall'][0]}", f"+stall_until={test['stall'][1]}"]
     log_path = os.path.join(ROOT, test_dir, log_name)
     say(f"  tb: {stimulus_cycles} stimulus cycles, budget {budget}, {init[0]} initial state")
     start = time.time()

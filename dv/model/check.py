@@ -17,6 +17,9 @@ AGREEMENT_ESN0 = 10.0
 LLR_DIFF_MAX = 3.0
 FIRST_FRAME_SLACK = 2
 THEORY_MARGIN_DB = 0.5
+STALL_MARGIN = 2000
+PREFIX_SLACK = 2
+PREFIX_FRACTION = 0.01
 
 
 class CheckError(Exception):
@@ -87,7 +90,67 @@ def rtl_frames(truth, beats, llrs, mods, sofs, cycles):
     return result, lead
 
 
-def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False):
+def flushed_frames_of(model_by_frame, sessions, m_session):
+    """Last frame of each session that a restart or commit ended."""
+    flushed = set()
+    for index, session in enumerate(sessions):
+        # A restart flushes what is still in the pipeline and the output FIFO,
+        # so the frame in flight may end early or be missing.
+        if session.get("ended_by") in ("restart", "commit"):
+            frames_of_session = [f for f, (start, _) in model_by_frame.items()
+                                 if m_session[start] == index]
+            if frames_of_session:
+                flushed.add(max(frames_of_session))
+    return flushed
+
+
+def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first, flushed, stall,
+                overflow):
+    """Frames delivered around a stalled output: each one a clean start of the model's
+    frame, every frame away from the stall in full, and losses only on overflowing channels."""
+    reasons = []
+    for item in rframes:
+        frame = item["frame"]
+        if frame < 0 or frame not in model_by_frame:
+            continue
+        m_start, m_stop = model_by_frame[frame]
+        length = item["stop"] - item["start"]
+        if length > m_stop - m_start:
+            reasons.append(f"frame {frame}: {length} symbols delivered, the model released {m_stop - m_start}")
+            continue
+        width = used_fields(truth.frame_mod[frame])
+        differ = np.flatnonzero(np.any((llrs[item["start"]:item["stop"], :width] < 0)
+                                       != (m_llr[m_start:m_start + length, :width] < 0), axis=1))
+        if len(differ) > PREFIX_SLACK + PREFIX_FRACTION * length:
+            reasons.append(f"frame {frame}: {len(differ)} of {length} delivered symbols differ from "
+                           f"the start of the model's frame, first at symbol {differ[0]}")
+
+    low, high = stall[0] - STALL_MARGIN, stall[1] + STALL_MARGIN
+    got = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
+    lost_near = 0
+    short = []
+    for frame, (start, stop) in sorted(model_by_frame.items()):
+        if rtl_first is None or frame < rtl_first or frame in flushed:
+            continue
+        if got.get(frame, 0) == stop - start:
+            continue
+        near = m_cycle[start] <= high and m_cycle[stop - 1] >= low
+        if near and overflow:
+            lost_near += 1
+        else:
+            short.append((frame, stop - start, got.get(frame, 0), near))
+    if short:
+        frame, want, have, near = short[0]
+        where = "at the stall on a channel that must not overflow" if near else "away from the stall"
+        reasons.append(f"{len(short)} frames not delivered in full {where}, first frame {frame} "
+                       f"with {have} of {want} symbols")
+    if overflow and lost_near == 0:
+        reasons.append("no frame lost at the stall, so the output FIFO never overflowed")
+    return reasons, lost_near
+
+
+def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
+                  stall=None, overflow=False):
     reasons = []
     info = {}
 
@@ -170,19 +233,18 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
     elif model_first is not None and abs(rtl_first - model_first) > FIRST_FRAME_SLACK:
         reasons.append(f"first frame {rtl_first}, model {model_first}")
 
+    flushed_frames = flushed_frames_of(model_by_frame, meta["sessions"], model["session"][select])
+
+    # frames around a stalled output
+    if stall is not None:
+        stall_reasons, lost = check_stall(rframes, llrs, m_llr, model["cycle"][select], model_by_frame,
+                                          truth, rtl_first, flushed_frames, stall, overflow)
+        reasons += stall_reasons
+        info["lost_at_stall"] = lost
+
     # every symbol the model released from the RTL's first frame on
     if delivery:
         rtl_count = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
-        m_session = model["session"][select]
-        flushed_frames = set()
-        for index, session in enumerate(meta["sessions"]):
-            # A restart flushes what is still in the pipeline and the output FIFO,
-            # so the frame in flight may end early or be missing.
-            if session.get("ended_by") in ("restart", "commit"):
-                frames_of_session = [f for f, (start, _) in model_by_frame.items()
-                                     if m_session[start] == index]
-                if frames_of_session:
-                    flushed_frames.add(max(frames_of_session))
         expected = delivered = flushed = 0
         short = []
         for frame, (start, stop) in sorted(model_by_frame.items()):
@@ -238,6 +300,14 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
     return info, reasons
 
 
+def channel_set(text):
+    channels = set()
+    for part in filter(None, text.split(",")):
+        low, _, high = part.partition("-")
+        channels.update(range(int(low), int(high or low) + 1))
+    return channels
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check RTL output against the model")
     parser.add_argument("--dir", required=True)
@@ -245,14 +315,21 @@ def main(argv=None):
                         help="accept whole frames missing, for runs that overflow an output FIFO")
     parser.add_argument("--delivery", action="store_true",
                         help="require every symbol the model released from the RTL's first frame on")
+    parser.add_argument("--stall", default="",
+                        help="cycles FIRST-END of a stalled output: frames near it may be cut short "
+                             "on overflowing channels, every other frame must arrive in full")
+    parser.add_argument("--overflow", default="",
+                        help="channels (such as 0-5) whose output FIFO must overflow at the stall")
     parser.add_argument("--allow-silent", default="",
                         help="channels (such as 1-63) that may release no frame in this run")
     args = parser.parse_args(argv)
     directory = args.dir
-    silent = set()
-    for part in filter(None, args.allow_silent.split(",")):
-        low, _, high = part.partition("-")
-        silent.update(range(int(low), int(high or low) + 1))
+    silent = channel_set(args.allow_silent)
+    overflow = channel_set(args.overflow)
+    stall = None
+    if args.stall:
+        first, _, end = args.stall.partition("-")
+        stall = (int(first), int(end))
 
     try:
         with open(os.path.join(directory, "meta.json")) as handle:
@@ -280,7 +357,8 @@ def main(argv=None):
         try:
             truth, beats = load_truth(directory, number)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta,
-                                          args.allow_drops, args.delivery)
+                                          args.allow_drops or stall is not None, args.delivery,
+                                          stall, number in overflow)
         except (KeyError, ValueError, IndexError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
         order = MOD_ORDER[info_meta["mod"]]
@@ -297,6 +375,9 @@ def main(argv=None):
         if not info.get("frames") and not info.get("model_frames") and number not in silent:
             reasons.append("neither the RTL nor the model released a frame")
         failures += [f"ch {number}: {reason}" for reason in reasons]
+        if stall is not None:
+            print(f"    stall: ch {number} lost {info.get('lost_at_stall', 0)} frames at the stall, "
+                  f"overflow {'expected' if number in overflow else 'not allowed'}", flush=True)
         if args.delivery:
             delivered[number] = (info.get("expected", 0), info.get("delivered", 0), info.get("flushed", 0))
 

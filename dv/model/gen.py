@@ -13,6 +13,7 @@ from .receiver import decimated_time, run_session
 
 APPLY_DELAY = 17
 COUNT_READ_DELAY = 64
+OUT_COUNT_DELAY = 4000
 
 
 def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3):
@@ -112,6 +113,9 @@ def main(argv=None):
     parser.add_argument("--cycles", type=int)
     parser.add_argument("--port-counts", action="store_true",
                         help="read IN_ACCEPTED and IN_DISCARDED at the end and expect the model's counts")
+    parser.add_argument("--out-count", action="store_true",
+                        help="read OUT_SYMBOLS once the output has drained and expect the beats "
+                             "that the testbench saw")
     args = parser.parse_args(argv)
     began = time.time()
 
@@ -216,6 +220,12 @@ def main(argv=None):
                      f"{(sent - accepted) & 0xFFFFFFFF:08x} ok")
         log(f"port counts: {sent} beats sent, {accepted} accepted, {sent - accepted} discarded, "
             f"read at cycle {cycle}")
+    if args.out_count:
+        # the output drains long before this read, so no beat races it
+        last = max(int(line.split()[0]) for line in lines)
+        cycle = max(last, scen.cycles) + OUT_COUNT_DELAY
+        lines.append(f"{cycle} R {registers.ADDR_OUT_SYMBOLS:04x} beats ok")
+        log(f"OUT_SYMBOLS read at cycle {cycle}, expected equal to the output beats seen")
     with open(os.path.join(args.out, "apb.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     log("wrote slots.txt and apb.txt")

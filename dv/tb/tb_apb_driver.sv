@@ -16,6 +16,7 @@ module tb_apb_driver #(
     input  logic        pready,
     input  logic [31:0] prdata,
     input  logic        pslverr,
+    input  longint      beats_out,
     output logic        done,
     output int          transfers,
     output int          refused
@@ -40,6 +41,7 @@ module tb_apb_driver #(
   logic [15:0] next_addr;
   logic [31:0] next_data;
   logic       next_check_data;
+  logic       next_check_beats;
   logic       next_error;
   logic [ 3:0] next_strobe;
   int         next_line;
@@ -75,7 +77,8 @@ module tb_apb_driver #(
         $fatal(1, "apb: %s line %0d is malformed: %s", path, line_number, line);
       next_write      = words[1] == "W";
       next_error      = words[4] == "err";
-      next_check_data = words[3] != "-";
+      next_check_beats = !next_write && words[3] == "beats";
+      next_check_data  = words[3] != "-" && !next_check_beats;
       next_line       = line_number;
       if ($sscanf(words[2], "%h", next_addr) != 1)
         $fatal(1, "apb: %s line %0d has a bad address", path, line_number);
@@ -125,6 +128,15 @@ module tb_apb_driver #(
         if (!next_write && next_check_data && prdata !== next_data)
           $fatal(1, "apb: line %0d cycle %0d read %h: got %h, expected %h", next_line, cycle,
                  next_addr, prdata, next_data);
+
+        // Compare with the output beats seen so far, for OUT_SYMBOLS after the drain
+        if (!next_write && next_check_beats) begin
+          if (prdata !== beats_out[31:0])
+            $fatal(1, "apb: line %0d cycle %0d read %h: got %0d, monitor saw %0d output beats",
+                   next_line, cycle, next_addr, prdata, beats_out);
+          $display("apb: line %0d read %h: %0d, equal to the output beats seen", next_line,
+                   next_addr, prdata);
+        end
         transfers++;
         if (pslverr) refused++;
         state = IDLE;

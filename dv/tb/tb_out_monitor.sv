@@ -15,7 +15,8 @@ module tb_out_monitor (
   typedef enum {
     READY_ALWAYS,
     READY_RANDOM,
-    READY_STALL
+    READY_STALL,
+    READY_WINDOW
   } ready_mode_t;
 
   string       path;
@@ -26,6 +27,8 @@ module tb_out_monitor (
   int          seed;
   int          run_left;
   logic        run_ready;
+  int          stall_from;
+  int          stall_until;
 
   function automatic int unsigned next_random();
     rng = rng ^ (rng << 13);
@@ -47,8 +50,15 @@ module tb_out_monitor (
       "always": mode = READY_ALWAYS;
       "random": mode = READY_RANDOM;
       "stall":  mode = READY_STALL;
+      "window": mode = READY_WINDOW;
       default:  $fatal(1, "monitor: unknown +tready=%s", mode_name);
     endcase
+    if (mode == READY_WINDOW) begin
+      if (!$value$plusargs("stall_from=%d", stall_from) ||
+          !$value$plusargs("stall_until=%d", stall_until) || stall_until <= stall_from)
+        $fatal(1, "monitor: +tready=window needs +stall_from= below +stall_until=");
+      $display("monitor: TREADY low from cycle %0d to %0d", stall_from, stall_until - 1);
+    end
     rng = 32'h9E37_79B9 ^ seed;
     if (rng == 0) rng = 1;
     path = {path, "/out.txt"};
@@ -72,6 +82,7 @@ module tb_out_monitor (
           run_left--;
           m_axis_tready = run_ready;
         end
+        READY_WINDOW: m_axis_tready = cycle < stall_from || cycle >= stall_until;
         default: begin
           // Stall for at least 1100 cycles, so a 16-entry FIFO overflows whenever its
           // channel emits a symbol every 64 cycles or faster

@@ -124,6 +124,7 @@ module tb_top #(
       .pready   (s_apb_pready),
       .prdata   (s_apb_prdata),
       .pslverr  (s_apb_pslverr),
+      .beats_out(beats_out),
       .done     (apb_done),
       .transfers(apb_transfers),
       .refused  (apb_refused)

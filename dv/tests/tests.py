@@ -7,7 +7,8 @@
 #   case         hand-written case directory with slots.txt and apb.txt
 #   build        default build
 #   seed         default seed
-#   tready       output TREADY pattern: always, random or stall
+#   tready       output TREADY pattern: always, random, stall or window
+#   stall        (first, end) cycles of TREADY low for the window pattern
 #   reset_at     cycle at which a reset in mid-traffic starts, 16 cycles long
 #   xcheck       rerun from all-zero and all-one initial state and require the same outputs
 #   ci           part of make test
@@ -121,6 +122,19 @@ TESTS = [
         tready="always",
         gen_args=["--port-counts"],
         check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="stall_restart",
+        scen="scen/stall8.txt",
+        build="small",
+        seed=81,
+        tready="window",
+        # TREADY low for 1,500 cycles while channels 1 and 4 restart. Their losses
+        # fall in the frame that the restart flushes, so only 0, 2, 3 and 5 must show an overflow.
+        stall=(240000, 241500),
+        gen_args=["--port-counts", "--out-count"],
+        check_args=["--stall", "240000-241500", "--overflow", "0,2,3,5"],
         ci=True,
     ),
     dict(
