@@ -7,7 +7,8 @@
 #   case         hand-written case directory with slots.txt and apb.txt
 #   build        default build
 #   seed         default seed
-#   tready       output TREADY pattern: always, random or stall
+#   tready       output TREADY pattern: always, random, stall or window
+#   stall        (first, end) cycles of TREADY low for the window pattern
 #   reset_at     cycle at which a reset in mid-traffic starts, 16 cycles long
 #   xcheck       rerun from all-zero and all-one initial state and require the same outputs
 #   ci           part of make test
@@ -76,6 +77,69 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="qpsk_hb1",
+        scen="scen/qpsk_hb1.txt",
+        build="large",
+        seed=61,
+        tready="random",
+        ci=True,
+    ),
+    dict(
+        name="qpsk_hb2",
+        scen="scen/qpsk_hb2.txt",
+        build="large",
+        seed=62,
+        tready="always",
+        ci=True,
+    ),
+    dict(
+        name="qpsk_hb3",
+        scen="scen/qpsk_hb3.txt",
+        build="large",
+        seed=63,
+        tready="always",
+        ci=True,
+    ),
+    dict(
+        name="qpsk_hb1_small",
+        scen="scen/qpsk_hb1.txt",
+        build="small",
+        seed=65,
+        tready="always",
+        ci=True,
+    ),
+    dict(
+        name="qpsk_hb2_small",
+        scen="scen/qpsk_hb2.txt",
+        build="small",
+        seed=66,
+        tready="random",
+        ci=True,
+    ),
+    dict(
+        name="mix_ratios",
+        scen="scen/mix_ratios.txt",
+        build="large",
+        seed=70,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="stall_restart",
+        scen="scen/stall8.txt",
+        build="small",
+        seed=81,
+        tready="window",
+        # TREADY low for 1,500 cycles while channels 1 and 4 restart. Their losses
+        # fall in the frame that the restart flushes, so only 0, 2, 3 and 5 must show an overflow.
+        stall=(240000, 241500),
+        gen_args=["--port-counts", "--out-count"],
+        check_args=["--stall", "240000-241500", "--overflow", "0,2,3,5"],
+        ci=True,
+    ),
+    dict(
         name="mix8",
         scen="scen/mix8.txt",
         build="small",
@@ -117,7 +181,7 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="roll-off 0.05 channels and late locks differ from the model",
+        known_issue="ch 43 locks four frames after the model, whose VERIFY at symbol 2098 passes by 3 %",
     ),
     dict(
         name="full64",
