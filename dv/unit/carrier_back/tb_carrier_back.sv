@@ -88,6 +88,7 @@ module tb_carrier_back;
   real freq_step_sq[NUM_CH];
   int freq_steps[NUM_CH];
   string out_dir;
+  int beats_fd = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -101,6 +102,8 @@ module tb_carrier_back;
     int   got;
     int   diff;
     int   ch = int'(cring_wr_ch);
+    if (beats_fd != 0)
+      $fwrite(beats_fd, "%0t %0d %0d %h\n", $time, cring_wr_ch, cring_wr_idx, cring_wr_data);
     if (expect_q[ch].size() == 0) begin
       fail($sformatf("ch %0d: unexpected ring write", ch));
       return;
@@ -202,6 +205,8 @@ module tb_carrier_back;
 
     fd = $fopen({out_dir, "/slots.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open slots.txt");
+    beats_fd = $fopen({out_dir, "/beats.txt"}, "w");
+    if (beats_fd == 0) $fatal(1, "cannot open beats.txt");
     epoch_vec = '0;
     session = '{default: 0};
     {sy_valid, sy_ch, sy_epoch, sy_ontime, sy_i, sy_q, sy_symnum} = '0;
@@ -278,6 +283,8 @@ module tb_carrier_back;
       if (cring_wr_valid) check_write();
     end
 
+    $fclose(beats_fd);
+    beats_fd = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       if (expect_q[c].size() != 0)
         fail($sformatf("ch %0d: %0d ring writes missing", c, expect_q[c].size()));

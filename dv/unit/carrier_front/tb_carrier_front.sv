@@ -97,6 +97,15 @@ module tb_carrier_front;
   int checked_lanes = 0;
   int checked_pairs = 0;
   int worst_error = 0;
+  int beats_fd = 0;
+
+  // Log every output beat for comparison across RTL revisions
+  always @(negedge clk) begin
+    if (beats_fd != 0 && rst_n && m_ip_valid === 1'b1) begin
+      $fwrite(beats_fd, "%0d %0d %0d %0d %0d %h %h %h %h\n", m_ip_ch, m_ip_epoch, m_ip_count,
+              m_ip_ontime, m_ip_symnum, m_ip_i0, m_ip_q0, m_ip_i1, m_ip_q1);
+    end
+  end
 
   // Read whitespace-separated hex rows
   task automatic load(input string path, input int fields, ref row_t rows[$]);
@@ -237,6 +246,8 @@ module tb_carrier_front;
     if (stim.size() == 0 || stim.size() != expect_rows.size())
       $fatal(1, "vector files are empty or differ in length");
     $display("tb_carrier_front: %0d cycles of stimulus", stim.size());
+    beats_fd = $fopen({out_dir, "/beats.txt"}, "w");
+    if (beats_fd == 0) $fatal(1, "cannot open beats.txt");
 
     // Leave reset and run the whole stimulus
     repeat (4) @(negedge clk);
@@ -281,6 +292,8 @@ module tb_carrier_front;
     end
     @(negedge clk);
     drive_idle();
+    $fclose(beats_fd);
+    beats_fd = 0;
 
     $display(
         "tb_carrier_front: %0d slots, %0d lanes, %0d replayed slots checked, worst lane error %0d LSB",
