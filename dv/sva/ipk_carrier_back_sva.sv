@@ -3,6 +3,9 @@
 module ipk_carrier_back_sva (
     input logic        clk,
     input logic        rst_n,
+    input logic        cfg_valid,
+    input logic [ 5:0] cfg_ch,
+    input logic [ 4:0] cfg_word,
     input logic        s_sy_valid,
     input logic        s_sy_ontime,
     input logic [ 5:0] s_sy_ch,
@@ -14,6 +17,35 @@ module ipk_carrier_back_sva (
 );
 
   localparam int RING_LATENCY = 10;
+  `include "ipk_params.vh"
+
+  // Track the MODE and CLOOP words held for the configuration row
+  logic       mode_held_reg;
+  logic       cloop_held_reg;
+  logic [5:0] mode_ch_reg;
+  logic [5:0] cloop_ch_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_held_reg  <= 1'b0;
+      cloop_held_reg <= 1'b0;
+      mode_ch_reg    <= '0;
+      cloop_ch_reg   <= '0;
+    end else if (cfg_valid) begin
+      if (cfg_word == CFGW_MODE) begin
+        mode_held_reg <= 1'b1;
+        mode_ch_reg   <= cfg_ch;
+      end
+      if (cfg_word == CFGW_CLOOP) begin
+        cloop_held_reg <= 1'b1;
+        cloop_ch_reg   <= cfg_ch;
+      end
+      if (cfg_word == CFGW_ACQ) begin
+        mode_held_reg  <= 1'b0;
+        cloop_held_reg <= 1'b0;
+      end
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -29,6 +61,12 @@ module ipk_carrier_back_sva (
       s_sy_symnum[3:0], RING_LATENCY
   ));
 
+  // The row is written whole with ACQ, so MODE and CLOOP of the same channel
+  // must come before it in the same apply
+  a_cfg_row_complete :
+  assert property (cfg_valid && cfg_word == CFGW_ACQ |->
+                   mode_held_reg && cloop_held_reg && mode_ch_reg == cfg_ch && cloop_ch_reg == cfg_ch);
+
   a_ring_known :
   assert property (cring_wr_valid |-> !$isunknown({cring_wr_ch, cring_wr_idx, cring_wr_data}));
 
@@ -40,6 +78,9 @@ endmodule
 bind ipk_carrier_back ipk_carrier_back_sva u_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .cfg_valid     (cfg_valid),
+    .cfg_ch        (cfg_ch),
+    .cfg_word      (cfg_word),
     .s_sy_valid    (s_sy_valid),
     .s_sy_ontime   (s_sy_ontime),
     .s_sy_ch       (s_sy_ch),
@@ -48,4 +89,89 @@ bind ipk_carrier_back ipk_carrier_back_sva u_sva (
     .cring_wr_ch   (cring_wr_ch),
     .cring_wr_idx  (cring_wr_idx),
     .cring_wr_data (cring_wr_data)
+);
+
+// Carrier mailbox checker
+
+module ipk_carrier_back_mailbox_sva #(
+    parameter integer CMD_W  = 19,
+    parameter integer HOLD_W = 16,
+    parameter integer NUM_CH = 64,
+    parameter integer CH_W   = 6
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              post_valid,
+    input logic [  CH_W-1:0] post_ch,
+    input logic              post_hold,
+    input logic [ CMD_W-1:0] post_cmd,
+    input logic [HOLD_W-1:0] post_symnum,
+    input logic              look_valid,
+    input logic [  CH_W-1:0] look_ch,
+    input logic              look_cmd_full,
+    input logic [ CMD_W-1:0] look_cmd,
+    input logic              look_hold_full,
+    input logic [HOLD_W-1:0] look_symnum,
+    input logic              wr_valid,
+    input logic [  CH_W-1:0] wr_ch
+);
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  // Keep the last post of each field per channel
+  logic [ CMD_W-1:0] last_cmd     [NUM_CH];
+  logic [HOLD_W-1:0] last_symnum  [NUM_CH];
+  logic              look_reg;
+  logic [ IDX_W-1:0] look_idx_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_reg     <= 1'b0;
+      look_idx_reg <= '0;
+    end else begin
+      look_reg     <= look_valid;
+      look_idx_reg <= look_ch[IDX_W-1:0];
+      if (post_valid && post_hold) last_symnum[post_ch[IDX_W-1:0]] <= post_symnum;
+      if (post_valid && !post_hold) last_cmd[post_ch[IDX_W-1:0]] <= post_cmd;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The row being read is never written in the same cycle
+  a_no_read_write_collision :
+  assert property (look_valid && wr_valid |-> look_ch[IDX_W-1:0] != wr_ch[IDX_W-1:0]);
+
+  // A full field reads exactly the last post to it, same-cycle posts included
+  a_cmd_exact :
+  assert property (look_reg && look_cmd_full |-> look_cmd == last_cmd[look_idx_reg]);
+
+  a_hold_exact :
+  assert property (look_reg && look_hold_full |-> look_symnum == last_symnum[look_idx_reg]);
+
+endmodule
+
+bind ipk_carrier_back_mailbox ipk_carrier_back_mailbox_sva #(
+    .CMD_W (CMD_W),
+    .HOLD_W(HOLD_W),
+    .NUM_CH(NUM_CH),
+    .CH_W  (CH_W)
+) u_mailbox_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .post_valid    (post_valid),
+    .post_ch       (post_ch),
+    .post_hold     (post_hold),
+    .post_cmd      (post_cmd),
+    .post_symnum   (post_symnum),
+    .look_valid    (look_valid),
+    .look_ch       (look_ch),
+    .look_cmd_full (look_cmd_full),
+    .look_cmd      (look_cmd),
+    .look_hold_full(look_hold_full),
+    .look_symnum   (look_symnum),
+    .wr_valid      (wr_valid),
+    .wr_ch         (wr_ch)
 );

@@ -45,6 +45,16 @@ module ipk_carrier_back #(
   localparam integer MODE_CTX_W = 2 + 2 * POW_W;
   localparam integer CMD_W = SYMNUM_W + 3;
   localparam integer DEPTH = 11;
+  localparam integer WIDE_DEPTH = 4;
+
+  // Configuration row fields, low to high
+  localparam integer CFG_MOD = 0;
+  localparam integer CFG_CLOOP = CFG_MOD + 2;
+  localparam integer CFG_ACQ = CFG_CLOOP + 2 * GAIN_W;
+  localparam integer CFG_ROW_W = CFG_ACQ + GAIN_W + 3;
+  localparam [CFG_ROW_W-1:0] CFG_ROW_RESET = {
+    RST_ACQ[22:20], RST_ACQ[12:0], RST_CLOOP[28:16], RST_CLOOP[12:0], RST_MODE[1:0]
+  };
   localparam integer EFREQ_W = 2 * POW_W + 1;
   localparam integer EFREQ_SHIFT = 2 * POW_FRAC - ERR_FRAC - 1;
   localparam integer EFREQ_SCALED_W = EFREQ_W - EFREQ_SHIFT;
@@ -60,13 +70,14 @@ module ipk_carrier_back #(
   integer                          stage;
 
   // Slot pipeline, index k holds the slot in cycle k after the port
-  reg                              valid_reg         [1:DEPTH-1];
-  reg         [          CH_W-1:0] ch_reg            [1:DEPTH-1];
-  reg                              epoch_reg         [1:DEPTH-1];
-  reg         [      SYMNUM_W-1:0] symnum_reg        [1:DEPTH-1];
-  reg         [               1:0] mod_reg           [      2:4];
-  reg         [      2*GAIN_W-1:0] cloop_reg         [      2:5];
-  reg         [        GAIN_W+2:0] acq_reg           [      2:5];
+  reg                              valid_reg          [           1:DEPTH-1];
+  reg         [          CH_W-1:0] ch_reg             [           1:DEPTH-1];
+  reg                              epoch_reg          [           1:DEPTH-1];
+  reg         [      SYMNUM_W-1:0] symnum_reg         [        1:WIDE_DEPTH];
+  reg         [    RING_IDX_W-1:0] ring_idx_reg       [WIDE_DEPTH+1:DEPTH-1];
+  reg         [               1:0] mod_reg            [                 2:4];
+  reg         [      2*GAIN_W-1:0] cloop_reg          [                 2:5];
+  reg         [        GAIN_W+2:0] acq_reg            [                 2:5];
   reg signed  [         SYM_W-1:0] sym_i_reg;
   reg signed  [         SYM_W-1:0] sym_q_reg;
 
@@ -75,6 +86,12 @@ module ipk_carrier_back #(
   wire        [      2*GAIN_W-1:0] cfg_cloop;
   wire        [        GAIN_W+2:0] cfg_acq;
   wire                             unused_cfg_bits;
+  reg         [               1:0] cfg_mod_hold_reg;
+  reg         [      2*GAIN_W-1:0] cfg_cloop_hold_reg;
+  wire                             cfg_row_wr_valid;
+  wire        [     CFG_ROW_W-1:0] cfg_row_wr_data;
+  wire        [     CFG_ROW_W-1:0] cfg_row_rd_data;
+  wire                             unused_cfg_fresh;
 
   // Power chain
   wire signed [         POW_W-1:0] sym_re_wide;
@@ -134,7 +151,7 @@ module ipk_carrier_back #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [EFREQ_SCALED_W-1:0] efreq_scaled;
   reg signed  [         ERR_W-1:0] efreq_reg;
-  reg signed  [         ERR_W-1:0] ephase_reg        [      5:7];
+  reg signed  [         ERR_W-1:0] ephase_reg         [                 5:7];
 
   // Gain selection
   wire        [               2:0] c_boost;
@@ -144,12 +161,12 @@ module ipk_carrier_back #(
   reg         [               7:0] int_mantissa;
   reg         [               4:0] int_exponent;
   reg         [               3:0] int_boost;
-  reg         [               1:0] mode_d_reg        [      6:7];
-  reg         [               7:0] prop_mantissa_reg [      6:7];
-  reg         [               7:0] int_mantissa_reg  [      6:7];
-  reg         [               5:0] prop_shift_reg    [      6:7];
-  reg         [               5:0] int_shift_reg     [      6:7];
-  reg                              clear_d_reg       [      6:9];
+  reg         [               1:0] mode_d_reg         [                 6:7];
+  reg         [               7:0] prop_mantissa_reg  [                 6:7];
+  reg         [               7:0] int_mantissa_reg   [                 6:7];
+  reg         [               5:0] prop_shift_reg     [                 6:7];
+  reg         [               5:0] int_shift_reg      [                 6:7];
+  reg                              clear_d_reg        [                 6:9];
   wire signed [         ERR_W-1:0] err_sel;
 
   // Integrator window
@@ -182,62 +199,60 @@ module ipk_carrier_back #(
     ch_reg[1]     <= s_sy_ch;
     epoch_reg[1]  <= s_sy_epoch;
     symnum_reg[1] <= s_sy_symnum;
-    sym_i_reg     <= s_sy_i;
-    sym_q_reg     <= s_sy_q;
-    for (stage = 2; stage < DEPTH; stage = stage + 1) begin
-      ch_reg[stage]     <= ch_reg[stage-1];
-      epoch_reg[stage]  <= epoch_reg[stage-1];
+    for (stage = 2; stage <= WIDE_DEPTH; stage = stage + 1) begin
       symnum_reg[stage] <= symnum_reg[stage-1];
+    end
+    ring_idx_reg[WIDE_DEPTH+1] <= symnum_reg[WIDE_DEPTH][RING_IDX_W-1:0];
+    for (stage = WIDE_DEPTH + 2; stage < DEPTH; stage = stage + 1) begin
+      ring_idx_reg[stage] <= ring_idx_reg[stage-1];
+    end
+    sym_i_reg <= s_sy_i;
+    sym_q_reg <= s_sy_q;
+    for (stage = 2; stage < DEPTH; stage = stage + 1) begin
+      ch_reg[stage]    <= ch_reg[stage-1];
+      epoch_reg[stage] <= epoch_reg[stage-1];
     end
   end
 
-  // Keep MODE.MOD, CLOOP and ACQ per channel
-  assign unused_cfg_bits = &{1'b0, cfg_data[31:29], cfg_data[15:13]};
+  // Keep MODE.MOD, CLOOP and ACQ per channel in one configuration row. The
+  // apply sends a channel's words in ascending order, so MODE and CLOOP are
+  // held here and the whole row is written with ACQ, its last word. A whole
+  // row write keeps the exact forwarding of the context pipe.
+  assign unused_cfg_bits  = &{1'b0, cfg_data[31:29], cfg_data[15:13]};
+  assign cfg_row_wr_valid = cfg_valid && (cfg_word == CFGW_ACQ);
+  assign cfg_row_wr_data  = {cfg_data[22:20], cfg_data[12:0], cfg_cloop_hold_reg, cfg_mod_hold_reg};
 
-  ipk_ram_1r1w #(
-      .WIDTH (2),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_mode (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_mod),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_MODE)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(2) {1'b1}}),
-      .wr_data(cfg_data[1:0])
+  always @(posedge clk) begin
+    if (cfg_valid && (cfg_word == CFGW_MODE)) begin
+      cfg_mod_hold_reg <= cfg_data[1:0];
+    end
+    if (cfg_valid && (cfg_word == CFGW_CLOOP)) begin
+      cfg_cloop_hold_reg <= {cfg_data[28:16], cfg_data[12:0]};
+    end
+  end
+
+  ipk_ctx_pipe #(
+      .WIDTH      (CFG_ROW_W),
+      .NUM_CH     (NUM_CH),
+      .CH_W       (CH_W),
+      .RESET_VALUE(CFG_ROW_RESET)
+  ) u_cfg_row (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_valid     (s_sy_valid),
+      .rd_ch        (s_sy_ch),
+      .rd_data      (cfg_row_rd_data),
+      .rd_fresh     (unused_cfg_fresh),
+      .wr_valid     (cfg_row_wr_valid),
+      .wr_ch        (cfg_ch),
+      .wr_data      (cfg_row_wr_data),
+      .restart_valid(1'b0),
+      .restart_ch   ({CH_W{1'b0}})
   );
 
-  ipk_ram_1r1w #(
-      .WIDTH (2 * GAIN_W),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_cloop (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_cloop),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_CLOOP)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(2 * GAIN_W) {1'b1}}),
-      .wr_data({cfg_data[28:16], cfg_data[12:0]})
-  );
-
-  ipk_ram_1r1w #(
-      .WIDTH (GAIN_W + 3),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_acq (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_acq),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_ACQ)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(GAIN_W + 3) {1'b1}}),
-      .wr_data({cfg_data[22:20], cfg_data[12:0]})
-  );
+  assign cfg_mod   = cfg_row_rd_data[CFG_MOD+:2];
+  assign cfg_cloop = cfg_row_rd_data[CFG_CLOOP+:2*GAIN_W];
+  assign cfg_acq   = cfg_row_rd_data[CFG_ACQ+:GAIN_W+3];
 
   always @(posedge clk) begin
     mod_reg[2]   <= cfg_mod;
@@ -346,48 +361,35 @@ module ipk_carrier_back #(
       .restart_ch   (restart_ch)
   );
 
-  // Hold posts get a mailbox of their own. A hit can follow a loss of lock
-  // before the loss post has taken effect, and one mailbox would lose it.
+  // Hold posts keep a field of their own beside the mode command. A hit can
+  // follow a loss of lock before the loss post has taken effect, and one
+  // field would lose it.
   assign post_hold = (cmode_mode == CMODE_HOLD);
 
-  ipk_mailbox #(
-      .WIDTH (CMD_W),
+  ipk_carrier_back_mailbox #(
+      .CMD_W (CMD_W),
+      .HOLD_W(SYMNUM_W),
       .NUM_CH(NUM_CH),
       .CH_W  (CH_W)
-  ) u_mode_mailbox (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .post_valid   (cmode_valid && !post_hold),
-      .post_ch      (cmode_ch),
-      .post_data    ({cmode_symnum, cmode_mode, cmode_clear}),
-      .look_valid   (valid_reg[3]),
-      .look_ch      (ch_reg[3]),
-      .look_full    (cmd_full),
-      .look_data    (cmd_data),
-      .take_valid   (live5 && take_cmd_reg),
-      .take_ch      (ch_reg[5]),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
-  );
-
-  ipk_mailbox #(
-      .WIDTH (SYMNUM_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
-  ) u_hold_mailbox (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .post_valid   (cmode_valid && post_hold),
-      .post_ch      (cmode_ch),
-      .post_data    (cmode_symnum),
-      .look_valid   (valid_reg[3]),
-      .look_ch      (ch_reg[3]),
-      .look_full    (hold_full),
-      .look_data    (hold_data),
-      .take_valid   (live5 && take_hold_reg),
-      .take_ch      (ch_reg[5]),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
+  ) u_mailbox (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .post_valid    (cmode_valid),
+      .post_ch       (cmode_ch),
+      .post_hold     (post_hold),
+      .post_cmd      ({cmode_symnum, cmode_mode, cmode_clear}),
+      .post_symnum   (cmode_symnum),
+      .look_valid    (valid_reg[3]),
+      .look_ch       (ch_reg[3]),
+      .look_cmd_full (cmd_full),
+      .look_cmd      (cmd_data),
+      .look_hold_full(hold_full),
+      .look_symnum   (hold_data),
+      .take_cmd      (live5 && take_cmd_reg),
+      .take_hold     (live5 && take_hold_reg),
+      .take_ch       (ch_reg[5]),
+      .restart_valid (restart_valid),
+      .restart_ch    (restart_ch)
   );
 
   assign mode_old     = mode_rd_data[MODE_CTX_W-1-:2];
@@ -591,7 +593,7 @@ module ipk_carrier_back #(
   always @(*) begin
     cring_wr_valid = live10;
     cring_wr_ch    = ch_reg[10];
-    cring_wr_idx   = symnum_reg[10][RING_IDX_W-1:0];
+    cring_wr_idx   = ring_idx_reg[10];
     cring_wr_data  = freq_reg;
   end
 
