@@ -17,6 +17,12 @@ module ipk_cordic #(
   localparam integer XY_W = SAMP_W + 1 + XY_FRAC;
   localparam integer Z_W = ANGLE_W - 1;
 
+  // Residual bounds after stages 2, 3 and 4 are 2476042, 664100 and 166832,
+  // so those registers keep only the bits below the sign copies
+  localparam integer Z2_W = Z_W - 1;
+  localparam integer Z3_W = Z_W - 3;
+  localparam integer Z4_W = Z_W - 5;
+
   // Inverse of the gain of eight iterations, 2^16 / 1.6467435
   localparam integer GAIN_W = 17;
   localparam signed [GAIN_W-1:0] INV_GAIN = 17'sd39797;
@@ -74,27 +80,29 @@ module ipk_cordic #(
     end
   endfunction
 
-  // Stage 0: remove the CORDIC gain up front
+  // Stage 0: hold the sample while the angle is computed
+  reg [SAMP_W-1:0] i0_reg;
+  reg [SAMP_W-1:0] q0_reg;
+
+  always @(posedge clk) begin
+    i0_reg <= s_i;
+    q0_reg <= s_q;
+  end
+
+  // Stage 1: remove the CORDIC gain up front. The sample waits at its input
+  // width, so the gain multiply sits in this stage.
   /* verilator lint_off UNUSEDSIGNAL */
   // Product fraction bits below the datapath are dropped
-  wire signed [PROD_W-1:0] scaled_i = $signed(s_i) * INV_GAIN;
-  wire signed [PROD_W-1:0] scaled_q = $signed(s_q) * INV_GAIN;
+  wire signed [PROD_W-1:0] scaled_i = $signed(i0_reg) * INV_GAIN;
+  wire signed [PROD_W-1:0] scaled_q = $signed(q0_reg) * INV_GAIN;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed  [  XY_W-1:0] x0_reg;
-  reg signed  [  XY_W-1:0] y0_reg;
   reg signed  [  XY_W-1:0] x1_reg;
   reg signed  [  XY_W-1:0] y1_reg;
 
   always @(posedge clk) begin
-    x0_reg <= scaled_i[GAIN_SHIFT+:XY_W];
-    y0_reg <= scaled_q[GAIN_SHIFT+:XY_W];
-  end
-
-  // Stage 1: wait for the angle
-  always @(posedge clk) begin
-    x1_reg <= x0_reg;
-    y1_reg <= y0_reg;
+    x1_reg <= scaled_i[GAIN_SHIFT+:XY_W];
+    y1_reg <= scaled_q[GAIN_SHIFT+:XY_W];
   end
 
   // Stage 2: rotate by the nearest quarter cycle, then iterations 0 and 1
@@ -135,56 +143,74 @@ module ipk_cordic #(
 
   reg signed [XY_W-1:0] x2_reg;
   reg signed [XY_W-1:0] y2_reg;
-  reg signed [Z_W-1:0] z2_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Sign copies above the bound
+  wire signed [Z_W-1:0] z2_next = step_angle(z_iter0, ATAN_1);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [Z2_W-1:0] z2_reg;
 
   always @(posedge clk) begin
     x2_reg <= iter1[XY_W-1:0];
     y2_reg <= iter1[2*XY_W-1:XY_W];
-    z2_reg <= step_angle(z_iter0, ATAN_1);
+    z2_reg <= z2_next[Z2_W-1:0];
   end
 
+  wire signed [Z_W-1:0] z2 = {{(Z_W - Z2_W) {z2_reg[Z2_W-1]}}, z2_reg};
+
   // Stage 3: iterations 2 and 3
-  wire [2*XY_W-1:0] iter2 = rotate(x2_reg, y2_reg, !z2_reg[Z_W-1], 2);
-  wire signed [Z_W-1:0] z_iter2 = step_angle(z2_reg, ATAN_2);
+  wire [2*XY_W-1:0] iter2 = rotate(x2_reg, y2_reg, !z2[Z_W-1], 2);
+  wire signed [Z_W-1:0] z_iter2 = step_angle(z2, ATAN_2);
   wire [2*XY_W-1:0] iter3 = rotate(iter2[XY_W-1:0], iter2[2*XY_W-1:XY_W], !z_iter2[Z_W-1], 3);
 
   reg signed [XY_W-1:0] x3_reg;
   reg signed [XY_W-1:0] y3_reg;
-  reg signed [Z_W-1:0] z3_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Sign copies above the bound
+  wire signed [Z_W-1:0] z3_next = step_angle(z_iter2, ATAN_3);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [Z3_W-1:0] z3_reg;
 
   always @(posedge clk) begin
     x3_reg <= iter3[XY_W-1:0];
     y3_reg <= iter3[2*XY_W-1:XY_W];
-    z3_reg <= step_angle(z_iter2, ATAN_3);
+    z3_reg <= z3_next[Z3_W-1:0];
   end
 
+  wire signed [Z_W-1:0] z3 = {{(Z_W - Z3_W) {z3_reg[Z3_W-1]}}, z3_reg};
+
   // Stage 4: iterations 4 and 5
-  wire [2*XY_W-1:0] iter4 = rotate(x3_reg, y3_reg, !z3_reg[Z_W-1], 4);
-  wire signed [Z_W-1:0] z_iter4 = step_angle(z3_reg, ATAN_4);
+  wire [2*XY_W-1:0] iter4 = rotate(x3_reg, y3_reg, !z3[Z_W-1], 4);
+  wire signed [Z_W-1:0] z_iter4 = step_angle(z3, ATAN_4);
   wire [2*XY_W-1:0] iter5 = rotate(iter4[XY_W-1:0], iter4[2*XY_W-1:XY_W], !z_iter4[Z_W-1], 5);
 
   reg signed [XY_W-1:0] x4_reg;
   reg signed [XY_W-1:0] y4_reg;
-  reg signed [Z_W-1:0] z4_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Sign copies above the bound
+  wire signed [Z_W-1:0] z4_next = step_angle(z_iter4, ATAN_5);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [Z4_W-1:0] z4_reg;
 
   always @(posedge clk) begin
     x4_reg <= iter5[XY_W-1:0];
     y4_reg <= iter5[2*XY_W-1:XY_W];
-    z4_reg <= step_angle(z_iter4, ATAN_5);
+    z4_reg <= z4_next[Z4_W-1:0];
   end
+
+  wire signed [Z_W-1:0] z4 = {{(Z_W - Z4_W) {z4_reg[Z4_W-1]}}, z4_reg};
 
   // Stage 5: iterations 6 and 7, residual converted to radians on the side.
   // The conversion starts from the stage input and subtracts the two radian
   // arc tangents, so no multiply waits for the angle adds.
-  wire positive6 = !z4_reg[Z_W-1];
+  wire positive6 = !z4[Z_W-1];
   wire [2*XY_W-1:0] iter6 = rotate(x4_reg, y4_reg, positive6, 6);
-  wire signed [Z_W-1:0] z_iter6 = step_angle(z4_reg, ATAN_6);
+  wire signed [Z_W-1:0] z_iter6 = step_angle(z4, ATAN_6);
   wire positive7 = !z_iter6[Z_W-1];
   wire [2*XY_W-1:0] iter7 = rotate(iter6[XY_W-1:0], iter6[2*XY_W-1:XY_W], positive7, 7);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The residual is bounded by atan(2^-5), so the top bits are sign copies
-  wire signed [Z_W+18-1:0] z_scaled = z4_reg * CYCLE_TO_RAD;
+  wire signed [Z_W+18-1:0] z_scaled = z4 * CYCLE_TO_RAD;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [RAD_W-1:0] z_rad_base = z_scaled[RAD_SHIFT+:RAD_W];
   wire signed [RAD_W-1:0] z_rad_6 = positive6 ? -ATAN_RAD_6 : ATAN_RAD_6;
