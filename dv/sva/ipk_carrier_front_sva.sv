@@ -6,6 +6,8 @@ module ipk_carrier_front_sva #(
     input logic              clk,
     input logic              rst_n,
     input logic [NUM_CH-1:0] epoch_vec,
+    input logic              restart_valid,
+    input logic [       5:0] restart_ch,
     input logic              s_ip_valid,
     input logic [       5:0] s_ip_ch,
     input logic [       1:0] s_ip_count,
@@ -18,11 +20,11 @@ module ipk_carrier_front_sva #(
     input logic              cring_wr_valid,
     input logic [       5:0] cring_wr_ch,
     input logic [       3:0] cring_wr_idx,
-    input logic              s1_valid_reg,
     input logic [       5:0] s1_ch_reg,
     input logic              s1_has_ontime,
-    input logic              use_ring,
-    input logic [      15:0] ontime_num,
+    input logic              ring_rd_valid,
+    input logic [       3:0] ring_rd_idx,
+    input logic              s2_use_ring_reg,
     input logic              step_take,
     input logic              step_full,
     input logic              ctx_wr_valid,
@@ -32,6 +34,39 @@ module ipk_carrier_front_sva #(
 
   localparam integer LATENCY = 8;
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam integer ENTRIES = NUM_CH * 16;
+
+  // Track, per ring entry, a write in this session and a write not yet used
+  logic [ENTRIES-1:0] written_reg;
+  logic [ENTRIES-1:0] unused_reg;
+  logic               rd_ok_reg;
+  logic [  IDX_W+3:0] rd_entry_reg;
+
+  wire  [  IDX_W+3:0] wr_entry = {cring_wr_ch[IDX_W-1:0], cring_wr_idx};
+  wire  [  IDX_W+3:0] rd_entry = {s1_ch_reg[IDX_W-1:0], ring_rd_idx};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg  <= '0;
+      unused_reg   <= '0;
+      rd_ok_reg    <= 1'b0;
+      rd_entry_reg <= '0;
+    end else begin
+      rd_ok_reg    <= written_reg[rd_entry] && unused_reg[rd_entry];
+      rd_entry_reg <= rd_entry;
+      if (ctx_wr_valid && s2_use_ring_reg) unused_reg[rd_entry_reg] <= 1'b0;
+      if (cring_wr_valid) begin
+        written_reg[wr_entry] <= 1'b1;
+        unused_reg[wr_entry]  <= 1'b1;
+      end
+      if (restart_valid) begin
+        for (int e = 0; e < 16; e++) begin
+          written_reg[{restart_ch[IDX_W-1:0], 4'(e)}] <= 1'b0;
+          unused_reg[{restart_ch[IDX_W-1:0], 4'(e)}]  <= 1'b0;
+        end
+      end
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -70,8 +105,18 @@ module ipk_carrier_front_sva #(
 
   // Check that the ring entry read is never written in the same cycle
   a_ring_no_collision :
-  assert property (s1_valid_reg && use_ring && cring_wr_valid |->
-                   !(cring_wr_ch == s1_ch_reg && cring_wr_idx == ontime_num[3:0]));
+  assert property (ring_rd_valid && cring_wr_valid |-> rd_entry != wr_entry);
+
+  // Check that a ring entry used by the loop was written in this session and
+  // not used before
+  a_ring_read_after_write :
+  assert property (ctx_wr_valid && s2_use_ring_reg |-> rd_ok_reg)
+  else
+    $error(
+        "carrier front: ring entry %0d of channel %0d used before it was written",
+        rd_entry_reg[3:0],
+        s2_ch_reg
+    );
 
   // Check that the output is idle right after reset and never unknown
   a_idle_after_reset :

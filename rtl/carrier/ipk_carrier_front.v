@@ -253,6 +253,8 @@ module ipk_carrier_front #(
   wire live_next = loop_live || (s1_has_ontime && (ontime_num == LOOP_LIVE_SYMBOL[SYMNUM_W-1:0]));
 
   // Read the loop frequency for this on-time number, (n - 16) mod 16 = n mod 16
+  wire ring_rd_valid = s1_valid_reg && use_ring;
+  wire [RING_IDX_W-1:0] ring_rd_idx = ontime_num[RING_IDX_W-1:0];
   wire [FREQ_W-1:0] ring_rd_data;
 
   ipk_loop_ring #(
@@ -266,9 +268,9 @@ module ipk_carrier_front #(
       .wr_ch   (cring_wr_ch),
       .wr_idx  (cring_wr_idx),
       .wr_data (cring_wr_data),
-      .rd_valid(s1_valid_reg && use_ring),
+      .rd_valid(ring_rd_valid),
       .rd_ch   (s1_ch_reg),
-      .rd_idx  (ontime_num[RING_IDX_W-1:0]),
+      .rd_idx  (ring_rd_idx),
       .rd_data (ring_rd_data)
   );
 
