@@ -100,12 +100,12 @@ module ipk_carrier_back #(
   wire signed [         POW_W-1:0] pow2_im;
   wire signed [         POW_W-1:0] pow4_re;
   wire signed [         POW_W-1:0] pow4_im;
-  reg signed  [         POW_W-1:0] sym_d2_re_reg;
-  reg signed  [         POW_W-1:0] sym_d2_im_reg;
-  reg signed  [         POW_W-1:0] sym_d3_re_reg;
-  reg signed  [         POW_W-1:0] sym_d3_im_reg;
-  reg signed  [         POW_W-1:0] sym_d4_re_reg;
-  reg signed  [         POW_W-1:0] sym_d4_im_reg;
+  reg signed  [         SYM_W-1:0] sym_d2_re_reg;
+  reg signed  [         SYM_W-1:0] sym_d2_im_reg;
+  reg signed  [         SYM_W-1:0] sym_d3_re_reg;
+  reg signed  [         SYM_W-1:0] sym_d3_im_reg;
+  reg signed  [         SYM_W-1:0] sym_d4_re_reg;
+  reg signed  [         SYM_W-1:0] sym_d4_im_reg;
   reg signed  [         POW_W-1:0] pow2_d3_re_reg;
   reg signed  [         POW_W-1:0] pow2_d3_im_reg;
   reg signed  [         POW_W-1:0] pow2_d4_re_reg;
@@ -296,12 +296,9 @@ module ipk_carrier_back #(
   );
 
   // Align the symbol and its square with the 4th power
-  assign sym_re_wide = {{(POW_W - SYM_W - 1) {sym_i_reg[SYM_W-1]}}, sym_i_reg, 1'b0};
-  assign sym_im_wide = {{(POW_W - SYM_W - 1) {sym_q_reg[SYM_W-1]}}, sym_q_reg, 1'b0};
-
   always @(posedge clk) begin
-    sym_d2_re_reg  <= sym_re_wide;
-    sym_d2_im_reg  <= sym_im_wide;
+    sym_d2_re_reg  <= sym_i_reg;
+    sym_d2_im_reg  <= sym_q_reg;
     sym_d3_re_reg  <= sym_d2_re_reg;
     sym_d3_im_reg  <= sym_d2_im_reg;
     sym_d4_re_reg  <= sym_d3_re_reg;
@@ -312,13 +309,17 @@ module ipk_carrier_back #(
     pow2_d4_im_reg <= pow2_d3_im_reg;
   end
 
+  // Widen the delayed symbol to the power format
+  assign sym_re_wide = {{(POW_W - SYM_W - 1) {sym_d4_re_reg[SYM_W-1]}}, sym_d4_re_reg, 1'b0};
+  assign sym_im_wide = {{(POW_W - SYM_W - 1) {sym_d4_im_reg[SYM_W-1]}}, sym_d4_im_reg, 1'b0};
+
   // Select the (M/2)-th power; its cross square with the previous one is the
   // M-th power of y_j conj(y_j-1)
   always @(*) begin
     case (mod_reg[4])
       MOD_BPSK: begin
-        half_re = sym_d4_re_reg;
-        half_im = sym_d4_im_reg;
+        half_re = sym_re_wide;
+        half_im = sym_im_wide;
       end
       MOD_8PSK: begin
         half_re = pow4_re;

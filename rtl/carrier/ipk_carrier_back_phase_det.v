@@ -38,9 +38,9 @@ module ipk_carrier_back_phase_det #(
   reg signed  [      NUM_W-1:0] diag_num_reg;
 
   reg                           diag_mod_d2_reg;
-  reg         [     MAG_W+15:0] min_scaled_reg;
+  reg         [      MAG_W-1:0] mag_min_d2_reg;
   reg         [     MAG_W+15:0] max_tan_reg;
-  reg signed  [      ERR_W-1:0] axis_err_reg;
+  reg signed  [      NUM_W-1:0] axis_num_d2_reg;
   reg signed  [      ERR_W-1:0] diag_err_reg;
 
   // Rounding drops the low bits of the full product
@@ -78,18 +78,23 @@ module ipk_carrier_back_phase_det #(
 
   always @(posedge clk) begin
     diag_mod_d2_reg <= diag_mod_reg;
-    min_scaled_reg  <= {1'b0, mag_min_reg, 15'd0};
+    mag_min_d2_reg  <= mag_min_reg;
     max_tan_reg     <= mag_max_reg * TAN_PI_8;
-    axis_err_reg    <= {{(ERR_W - NUM_W - 1) {axis_num_reg[NUM_W-1]}}, axis_num_reg, 1'b0};
+    axis_num_d2_reg <= axis_num_reg;
     diag_err_reg    <= diag_prod[ERR_W+13:14];
   end
 
   // Pick the diagonal when the symbol lies in a diagonal sector
+  wire [MAG_W+15:0] min_scaled = {1'b0, mag_min_d2_reg, 15'd0};
+  wire signed [ERR_W-1:0] axis_err = {
+    {(ERR_W - NUM_W - 1) {axis_num_d2_reg[NUM_W-1]}}, axis_num_d2_reg, 1'b0
+  };
+
   always @(posedge clk) begin
-    if (diag_mod_d2_reg && (min_scaled_reg > max_tan_reg)) begin
+    if (diag_mod_d2_reg && (min_scaled > max_tan_reg)) begin
       err <= diag_err_reg;
     end else begin
-      err <= axis_err_reg;
+      err <= axis_err;
     end
   end
 
