@@ -13,9 +13,9 @@ module ipk_timing_front_sva #(
     input wire        ring_rd_valid,
     input wire [ 5:0] ring_rd_ch,
     input wire [ 3:0] ring_rd_idx,
+    input wire        load_early,
     input wire        commit_valid,
     input wire [ 5:0] commit_ch,
-    input wire        commit_load,
     input wire [15:0] commit_symnum
 );
 
@@ -29,6 +29,7 @@ module ipk_timing_front_sva #(
   reg                rd_valid_reg;
   reg                rd_ok_reg;
   reg  [        3:0] rd_idx_reg;
+  reg                commit_load;
 
   wire [  IDX_W+3:0] wr_entry = {tring_wr_ch[IDX_W-1:0], tring_wr_idx};
   wire [  IDX_W+3:0] rd_entry = {ring_rd_ch[IDX_W-1:0], ring_rd_idx};
@@ -44,7 +45,9 @@ module ipk_timing_front_sva #(
       rd_valid_reg <= 1'b0;
       rd_ok_reg    <= 1'b0;
       rd_idx_reg   <= '0;
+      commit_load  <= 1'b0;
     end else begin
+      commit_load  <= load_early;
       rd_valid_reg <= ring_rd_valid;
       rd_ok_reg    <= written_reg[rd_entry] && unused_reg[rd_entry];
       rd_idx_reg   <= ring_rd_idx;
@@ -86,17 +89,25 @@ module ipk_timing_front_sva #(
 
 endmodule
 
-module ipk_timing_back_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        s_sy_valid,
-    input wire        s_sy_ontime,
-    input wire [15:0] s_sy_symnum,
-    input wire        tring_valid,
-    input wire [ 3:0] tring_idx,
-    input wire        take_valid,
-    input wire        post_full
+module ipk_timing_back_sva #(
+    parameter integer NUM_CH = 64
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire [NUM_CH-1:0] epoch_vec,
+    input wire              s_sy_valid,
+    input wire              s_sy_ontime,
+    input wire [      15:0] s_sy_symnum,
+    input wire              tring_valid,
+    input wire [       3:0] tring_idx,
+    input wire              cfg_rd_valid,
+    input wire [       5:0] cfg_rd_ch,
+    input wire              cfg_rd_epoch,
+    input wire              cfg_wr_valid,
+    input wire [       5:0] cfg_wr_ch
 );
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
   // A ring write comes exactly six cycles after its on-time output
   ring_write_latency :
@@ -106,9 +117,12 @@ module ipk_timing_back_sva (
       s_sy_symnum[3:0], 6
   )));
 
-  // A gear post is taken only from a full mailbox
-  gear_take_full :
-  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> post_full);
+  // A configuration row is never written while a slot of the current epoch reads it
+  config_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cfg_rd_valid && cfg_wr_valid && (cfg_rd_ch == cfg_wr_ch) &&
+        (cfg_rd_epoch == epoch_vec[cfg_rd_ch[IDX_W-1:0]])))
+  else $error("timing back: configuration of channel %0d written while in use", cfg_wr_ch);
 
 endmodule
 
@@ -125,20 +139,26 @@ bind ipk_timing_front ipk_timing_front_sva #(
     .ring_rd_valid (ring_rd_valid),
     .ring_rd_ch    (f1_ch_reg),
     .ring_rd_idx   (ring_rd_idx),
+    .load_early    (on_emit && ctx_live),
     .commit_valid  (ctx_wr_valid),
     .commit_ch     (f2_ch_reg),
-    .commit_load   (f2_load_reg),
-    .commit_symnum (f2_nnext_reg)
+    .commit_symnum (symnum)
 );
 
-bind ipk_timing_back ipk_timing_back_sva u_timing_back_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s_sy_valid (s_sy_valid),
-    .s_sy_ontime(s_sy_ontime),
-    .s_sy_symnum(s_sy_symnum),
-    .tring_valid(tring_valid_reg),
-    .tring_idx  (tring_idx_reg),
-    .take_valid (take_valid),
-    .post_full  (post_full)
+bind ipk_timing_back ipk_timing_back_sva #(
+    .NUM_CH(NUM_CH)
+) u_timing_back_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .epoch_vec   (epoch_vec),
+    .s_sy_valid  (s_sy_valid),
+    .s_sy_ontime (s_sy_ontime),
+    .s_sy_symnum (s_sy_symnum),
+    .tring_valid (tring_valid_reg),
+    .tring_idx   (tring_idx_reg),
+    .cfg_rd_valid(b1_valid_reg),
+    .cfg_rd_ch   (b1_ch_reg),
+    .cfg_rd_epoch(b1_epoch_reg),
+    .cfg_wr_valid(cfg_wr_en),
+    .cfg_wr_ch   (cfg_ch)
 );

@@ -61,14 +61,20 @@ module ipk_timing_back #(
   localparam [T_FULL_W-1:0] T_ROUND = 1 << (T_EXT_W - 1);
 
   // History context fields
-  localparam integer HIS_P = 0;
-  localparam integer HIS_M = HIS_P + 2 * SYM_W;
-  localparam integer HIS_K = HIS_M + 2 * SYM_W;
+  localparam integer HIS_Y = 0;
+  localparam integer HIS_K = HIS_Y + 2 * SYM_W;
   localparam integer HIS_PREV_VALID = HIS_K + K_W;
   localparam integer HIS_MID_VALID = HIS_PREV_VALID + 1;
   localparam integer HIS_TRACKING = HIS_MID_VALID + 1;
   localparam integer HIS_W = HIS_TRACKING + 1;
   localparam integer POST_W = SYMNUM_W + 1;
+
+  // Configuration row fields
+  localparam integer CFG_TNOM = 0;
+  localparam integer CFG_KP = CFG_TNOM + TNCO_W;
+  localparam integer CFG_KI = CFG_KP + GAIN_W;
+  localparam integer CFG_BOOST = CFG_KI + GAIN_W;
+  localparam integer CFG_W = CFG_BOOST + BOOST_W;
 
   input wire clk;
   input wire rst_n;
@@ -95,7 +101,7 @@ module ipk_timing_back #(
   output wire [RING_IDX_W-1:0] tring_wr_idx;
   output wire [TNCO_W-1:0] tring_wr_data;
 
-  // Stage 0: issue the history context, config and gear mailbox
+  // Stage 0: issue the history context and gear mailbox
   wire [HIS_W-1:0] his_rd_data;
   // A fresh history already reads as its all-zero reset value
   /* verilator lint_off UNUSEDSIGNAL */
@@ -104,13 +110,8 @@ module ipk_timing_back #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire his_wr_valid;
   wire [HIS_W-1:0] his_wr_data;
-  wire [TNCO_W-1:0] cfg_tnom;
-  wire [TNCO_W-1:0] cfg_tnom_in;
-  wire [2*GAIN_W-1:0] cfg_gains;
-  wire [BOOST_W-1:0] cfg_boost;
-  wire post_full;
+  wire post_fresh;
   wire [POST_W-1:0] post_data;
-  wire take_valid;
   wire [J_W-1:0] j_rd_data;
   wire j_wr_valid;
   wire [J_W-1:0] j_wr_data;
@@ -123,74 +124,22 @@ module ipk_timing_back #(
   reg signed [SYM_W-1:0] b1_i_reg;
   reg signed [SYM_W-1:0] b1_q_reg;
 
-  ipk_timing_tnom #(
-      .NUM_HB(NUM_HB)
-  ) u_cfg_tnom (
-      .sps (cfg_data),
-      .tnom(cfg_tnom_in)
-  );
-
-  ipk_ram_1r1w #(
-      .WIDTH (TNCO_W),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_tnom_store (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_tnom),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_SPS)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(TNCO_W) {1'b1}}),
-      .wr_data(cfg_tnom_in)
-  );
-
-  ipk_ram_1r1w #(
-      .WIDTH (2 * GAIN_W),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_gain_store (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_gains),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_TLOOP)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(2 * GAIN_W) {1'b1}}),
-      .wr_data({cfg_data[16+:GAIN_W], cfg_data[0+:GAIN_W]})
-  );
-
-  ipk_ram_1r1w #(
-      .WIDTH (BOOST_W),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_cfg_boost_store (
-      .clk    (clk),
-      .rd_en  (s_sy_valid),
-      .rd_addr(s_sy_ch[IDX_W-1:0]),
-      .rd_data(cfg_boost),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_ACQ)),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(BOOST_W) {1'b1}}),
-      .wr_data(cfg_data[16+:BOOST_W])
-  );
-
-  ipk_mailbox #(
+  // A post stays in its row until the next post or restart. Reapplying it at
+  // later on-time outputs rewrites the gear that it already set.
+  ipk_ctx_pipe #(
       .WIDTH (POST_W),
       .NUM_CH(NUM_CH),
       .CH_W  (CH_W)
   ) u_gear (
       .clk          (clk),
       .rst_n        (rst_n),
-      .post_valid   (tgear_valid),
-      .post_ch      (tgear_ch),
-      .post_data    ({tgear_symnum, tgear_acq}),
-      .look_valid   (s_sy_valid),
-      .look_ch      (s_sy_ch),
-      .look_full    (post_full),
-      .look_data    (post_data),
-      .take_valid   (take_valid),
-      .take_ch      (b1_ch_reg),
+      .rd_valid     (s_sy_valid),
+      .rd_ch        (s_sy_ch),
+      .rd_data      (post_data),
+      .rd_fresh     (post_fresh),
+      .wr_valid     (tgear_valid),
+      .wr_ch        (tgear_ch),
+      .wr_data      ({tgear_symnum, tgear_acq}),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
@@ -216,37 +165,74 @@ module ipk_timing_back #(
     b1_q_reg <= s_sy_q;
   end
 
-  // Stage 1: detector products, gain scaling and gear change
-  wire signed [SYM_W-1:0] his_p_i = his_rd_data[HIS_P+:SYM_W];
-  wire signed [SYM_W-1:0] his_p_q = his_rd_data[HIS_P+SYM_W+:SYM_W];
-  wire signed [SYM_W-1:0] his_m_i = his_rd_data[HIS_M+:SYM_W];
-  wire signed [SYM_W-1:0] his_m_q = his_rd_data[HIS_M+SYM_W+:SYM_W];
+  // Stage 1: detector products, gear change and config issue
+  wire signed [SYM_W-1:0] his_y_i = his_rd_data[HIS_Y+:SYM_W];
+  wire signed [SYM_W-1:0] his_y_q = his_rd_data[HIS_Y+SYM_W+:SYM_W];
   wire his_prev_valid = his_rd_data[HIS_PREV_VALID];
   wire his_mid_valid = his_rd_data[HIS_MID_VALID];
   wire his_tracking = his_rd_data[HIS_TRACKING];
 
-  // An on-time output meets the stored mid, a mid output the stored on-time
-  wire signed [SYM_W-1:0] other_i = b1_ontime_reg ? his_m_i : his_p_i;
-  wire signed [SYM_W-1:0] other_q = b1_ontime_reg ? his_m_q : his_p_q;
-  wire signed [PROD_W-1:0] prod_i = b1_i_reg * other_i;
-  wire signed [PROD_W-1:0] prod_q = b1_q_reg * other_q;
-
-  wire [MANT_W-1:0] kp_mant = cfg_gains[0+:MANT_W];
-  wire [EXP_W-1:0] kp_exp = cfg_gains[MANT_W+:EXP_W];
-  wire [MANT_W-1:0] ki_mant = cfg_gains[GAIN_W+:MANT_W];
-  wire [EXP_W-1:0] ki_exp = cfg_gains[GAIN_W+MANT_W+:EXP_W];
-  wire [G_W-1:0] kp_scaled = cfg_tnom * kp_mant;
-  wire [G_W-1:0] ki_scaled = cfg_tnom * ki_mant;
+  // Outputs alternate, so the stored sample is the mid for an on-time output
+  // and the on-time for a mid. A product with an on-time sample that follows
+  // another on-time sample is computed but never used.
+  wire signed [PROD_W-1:0] prod_i = b1_i_reg * his_y_i;
+  wire signed [PROD_W-1:0] prod_q = b1_q_reg * his_y_q;
 
   // Apply a gear post once its symbol is reached
   wire [SYMNUM_W-1:0] post_symnum = post_data[1+:SYMNUM_W];
   wire post_acq = post_data[0];
   wire [SYMNUM_W-1:0] post_age = b1_symnum_reg - post_symnum;
-  wire b1_current = (b1_epoch_reg == epoch_vec[b1_ch_reg[IDX_W-1:0]]);
-  wire post_due = b1_ontime_reg && post_full && !post_age[SYMNUM_W-1];
+  wire post_due = b1_ontime_reg && !post_fresh && !post_age[SYMNUM_W-1];
   wire tracking = post_due ? !post_acq : his_tracking;
 
-  assign take_valid = b1_valid_reg && b1_current && post_due;
+  wire [CFG_W-1:0] cfg_rd_data;
+  reg [CFG_W-1:0] cfg_wr_mask;
+  reg [CFG_W-1:0] cfg_wr_data;
+  wire cfg_wr_en = cfg_valid && ((cfg_word == CFGW_SPS) || (cfg_word == CFGW_TLOOP) ||
+      (cfg_word == CFGW_ACQ));
+  wire [TNCO_W-1:0] cfg_tnom_in;
+
+  ipk_timing_tnom #(
+      .NUM_HB(NUM_HB)
+  ) u_cfg_tnom (
+      .sps (cfg_data),
+      .tnom(cfg_tnom_in)
+  );
+
+  // Place each configuration word in its field of the row
+  always @(*) begin
+    cfg_wr_mask = {CFG_W{1'b0}};
+    cfg_wr_data = {CFG_W{1'b0}};
+    if (cfg_word == CFGW_SPS) begin
+      cfg_wr_mask[CFG_TNOM+:TNCO_W] = {TNCO_W{1'b1}};
+      cfg_wr_data[CFG_TNOM+:TNCO_W] = cfg_tnom_in;
+    end
+    if (cfg_word == CFGW_TLOOP) begin
+      cfg_wr_mask[CFG_KP+:2*GAIN_W] = {(2 * GAIN_W) {1'b1}};
+      cfg_wr_data[CFG_KP+:2*GAIN_W] = {cfg_data[16+:GAIN_W], cfg_data[0+:GAIN_W]};
+    end
+    if (cfg_word == CFGW_ACQ) begin
+      cfg_wr_mask[CFG_BOOST+:BOOST_W] = {BOOST_W{1'b1}};
+      cfg_wr_data[CFG_BOOST+:BOOST_W] = cfg_data[16+:BOOST_W];
+    end
+  end
+
+  // The control unit writes a channel's row only during its apply, when every
+  // slot of the channel in the pipeline is of the old epoch
+  ipk_ram_1r1w #(
+      .WIDTH (CFG_W),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_cfg (
+      .clk    (clk),
+      .rd_en  (b1_valid_reg),
+      .rd_addr(b1_ch_reg[IDX_W-1:0]),
+      .rd_data(cfg_rd_data),
+      .wr_en  (cfg_wr_en),
+      .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_mask(cfg_wr_mask),
+      .wr_data(cfg_wr_data)
+  );
 
   reg b2_valid_reg;
   reg [CH_W-1:0] b2_ch_reg;
@@ -256,21 +242,11 @@ module ipk_timing_back #(
   reg b2_update_reg;
   reg b2_prev_valid_reg;
   reg b2_tracking_reg;
-  reg [SHIFT_W-1:0] b2_kp_shift_reg;
-  reg [SHIFT_W-1:0] b2_ki_shift_reg;
   reg signed [SYM_W-1:0] b2_i_reg;
   reg signed [SYM_W-1:0] b2_q_reg;
-  reg [4*SYM_W+K_W-1:0] b2_history_reg;
+  reg signed [K_W-1:0] b2_k_reg;
   reg signed [PROD_W-1:0] b2_prod_i_reg;
   reg signed [PROD_W-1:0] b2_prod_q_reg;
-  reg [G_W-1:0] b2_kp_scaled_reg;
-  reg [G_W-1:0] b2_ki_scaled_reg;
-  reg [TNCO_W-1:0] b2_tnom_reg;
-
-  // Shift from the product scale to the integrator scale
-  wire [SHIFT_W-1:0] boost = {{(SHIFT_W - BOOST_W) {1'b0}}, cfg_boost};
-  wire [SHIFT_W-1:0] kp_shift = SHIFT_BASE + {1'b0, kp_exp} - (tracking ? {SHIFT_W{1'b0}} : boost);
-  wire [SHIFT_W-1:0] ki_shift = SHIFT_BASE + {1'b0, ki_exp} - (tracking ? {SHIFT_W{1'b0}} : (boost << 1));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -282,8 +258,6 @@ module ipk_timing_back #(
       b2_update_reg     <= 1'b0;
       b2_prev_valid_reg <= 1'b0;
       b2_tracking_reg   <= 1'b0;
-      b2_kp_shift_reg   <= {SHIFT_W{1'b0}};
-      b2_ki_shift_reg   <= {SHIFT_W{1'b0}};
     end else begin
       b2_valid_reg      <= b1_valid_reg;
       b2_ch_reg         <= b1_ch_reg;
@@ -293,27 +267,21 @@ module ipk_timing_back #(
       b2_update_reg     <= b1_ontime_reg && his_prev_valid && his_mid_valid;
       b2_prev_valid_reg <= his_prev_valid;
       b2_tracking_reg   <= tracking;
-      b2_kp_shift_reg   <= kp_shift;
-      b2_ki_shift_reg   <= ki_shift;
     end
   end
 
   always @(posedge clk) begin
-    b2_i_reg         <= b1_i_reg;
-    b2_q_reg         <= b1_q_reg;
-    b2_history_reg   <= his_rd_data[HIS_P+:4*SYM_W+K_W];
-    b2_prod_i_reg    <= prod_i;
-    b2_prod_q_reg    <= prod_q;
-    b2_kp_scaled_reg <= kp_scaled;
-    b2_ki_scaled_reg <= ki_scaled;
-    b2_tnom_reg      <= cfg_tnom;
+    b2_i_reg      <= b1_i_reg;
+    b2_q_reg      <= b1_q_reg;
+    b2_k_reg      <= his_rd_data[HIS_K+:K_W];
+    b2_prod_i_reg <= prod_i;
+    b2_prod_q_reg <= prod_q;
   end
 
-  // Stage 2: detector sum and history write-back
+  // Stage 2: detector sum, history write-back, gain scaling
   wire signed [ERR_W-1:0] prod_sum = {{(ERR_W - PROD_W) {b2_prod_i_reg[PROD_W-1]}}, b2_prod_i_reg}
       + {{(ERR_W - PROD_W) {b2_prod_q_reg[PROD_W-1]}}, b2_prod_q_reg};
-  wire signed [K_W-1:0] b2_k = b2_history_reg[HIS_K+:K_W];
-  wire signed [ERR_W-1:0] error = {b2_k[K_W-1], b2_k} - prod_sum;
+  wire signed [ERR_W-1:0] error = {b2_k_reg[K_W-1], b2_k_reg} - prod_sum;
   wire b2_current = (b2_epoch_reg == epoch_vec[b2_ch_reg[IDX_W-1:0]]);
 
   ipk_ctx_pipe #(
@@ -337,9 +305,24 @@ module ipk_timing_back #(
   // An on-time output becomes the previous symbol; a mid stores its product
   assign his_wr_valid = b2_valid_reg && b2_current;
   assign his_wr_data = b2_ontime_reg ?
-      {b2_tracking_reg, 1'b0, 1'b1, b2_history_reg[HIS_M+:2*SYM_W+K_W], b2_q_reg, b2_i_reg} :
-      {b2_tracking_reg, 1'b1, b2_prev_valid_reg, prod_sum[K_W-1:0], b2_q_reg, b2_i_reg,
-       b2_history_reg[HIS_P+:2*SYM_W]};
+      {b2_tracking_reg, 1'b0, 1'b1, b2_k_reg, b2_q_reg, b2_i_reg} :
+      {b2_tracking_reg, 1'b1, b2_prev_valid_reg, prod_sum[K_W-1:0], b2_q_reg, b2_i_reg};
+
+  wire [TNCO_W-1:0] cfg_tnom = cfg_rd_data[CFG_TNOM+:TNCO_W];
+  wire [MANT_W-1:0] kp_mant = cfg_rd_data[CFG_KP+:MANT_W];
+  wire [EXP_W-1:0] kp_exp = cfg_rd_data[CFG_KP+MANT_W+:EXP_W];
+  wire [MANT_W-1:0] ki_mant = cfg_rd_data[CFG_KI+:MANT_W];
+  wire [EXP_W-1:0] ki_exp = cfg_rd_data[CFG_KI+MANT_W+:EXP_W];
+  wire [BOOST_W-1:0] cfg_boost = cfg_rd_data[CFG_BOOST+:BOOST_W];
+  wire [G_W-1:0] kp_scaled = cfg_tnom * kp_mant;
+  wire [G_W-1:0] ki_scaled = cfg_tnom * ki_mant;
+
+  // Shift from the product scale to the integrator scale
+  wire [SHIFT_W-1:0] boost = {{(SHIFT_W - BOOST_W) {1'b0}}, cfg_boost};
+  wire [SHIFT_W-1:0] kp_shift = SHIFT_BASE + {1'b0, kp_exp} -
+      (b2_tracking_reg ? {SHIFT_W{1'b0}} : boost);
+  wire [SHIFT_W-1:0] ki_shift = SHIFT_BASE + {1'b0, ki_exp} -
+      (b2_tracking_reg ? {SHIFT_W{1'b0}} : (boost << 1));
 
   reg b3_valid_reg;
   reg [CH_W-1:0] b3_ch_reg;
@@ -368,16 +351,16 @@ module ipk_timing_back #(
       b3_epoch_reg    <= b2_epoch_reg;
       b3_idx_reg      <= b2_idx_reg;
       b3_update_reg   <= b2_update_reg;
-      b3_kp_shift_reg <= b2_kp_shift_reg;
-      b3_ki_shift_reg <= b2_ki_shift_reg;
+      b3_kp_shift_reg <= kp_shift;
+      b3_ki_shift_reg <= ki_shift;
     end
   end
 
   always @(posedge clk) begin
     b3_error_reg     <= error;
-    b3_kp_scaled_reg <= b2_kp_scaled_reg;
-    b3_ki_scaled_reg <= b2_ki_scaled_reg;
-    b3_tnom_reg      <= b2_tnom_reg;
+    b3_kp_scaled_reg <= kp_scaled;
+    b3_ki_scaled_reg <= ki_scaled;
+    b3_tnom_reg      <= cfg_tnom;
   end
 
   // Stage 3: gain products, split in two halves of the error

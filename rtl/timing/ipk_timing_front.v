@@ -48,7 +48,7 @@ module ipk_timing_front #(
   localparam signed [PRE_W-1:0] TAP_ROUND = 16;
   localparam integer MU_W = 16;
   localparam integer TAU_W = TNCO_W + 1;
-  localparam [TAU_W-1:0] ONE = 33'h0_4000_0000;
+  localparam [TNCO_W-1:0] ONE = 32'h4000_0000;
   localparam [SYMNUM_W-1:0] LIVE_SYMBOL = LOOP_DELAY[SYMNUM_W-1:0];
 
   // Context fields
@@ -201,7 +201,7 @@ module ipk_timing_front #(
     f1_q6_reg <= sixth(s_smp_q);
   end
 
-  // Stage 1: context data, first half of the NCO step, prefilter
+  // Stage 1: context data, NCO step, prefilter
 
   wire [TNCO_W-1:0] ctx_tau = ctx_rd_data[CTX_TAU+:TNCO_W];
   wire [TNCO_W-1:0] ctx_tcur = ctx_rd_data[CTX_TCUR+:TNCO_W];
@@ -230,6 +230,12 @@ module ipk_timing_front #(
   wire [TAU_W-1:0] tau1 = {1'b0, ctx_tau} + {1'b0, t_a};
   wire b_emit = a_emit && (tau1[TAU_W-1:TNCO_FRAC_W] == 3'd0);
   wire on_emit = a_emit && (a_ontime || b_emit);
+
+  // Step past the last output
+  wire [TNCO_W-1:0] tau2 = ctx_tau + t_a + t_b;
+  wire [TNCO_W-1:0] tau_last = b_emit ? tau2 : (a_emit ? tau1[TNCO_W-1:0] : ctx_tau);
+  wire [TNCO_W-1:0] tau_next = tau_last - ONE;
+  wire [TNCO_W-1:0] tcur_next = (on_emit && ctx_live) ? ctx_tpend : ctx_tcur;
 
   // Prefetch the correction for the next on-time output
   wire [SYMNUM_W-1:0] nnext_after = ctx_nnext + {{(SYMNUM_W - 1) {1'b0}}, on_emit};
@@ -265,17 +271,11 @@ module ipk_timing_front #(
   reg f2_a_emit_reg;
   reg f2_b_emit_reg;
   reg f2_a_ontime_reg;
-  reg f2_on_emit_reg;
-  reg f2_load_reg;
   reg f2_live_reg;
   reg f2_loaded_reg;
-  reg [SYMNUM_W-1:0] f2_nnext_reg;
   reg [SYMNUM_W-1:0] f2_nnext_after_reg;
-  reg [TNCO_W-1:0] f2_tau0_reg;
-  reg [TAU_W-1:0] f2_tau1_reg;
-  reg [TNCO_W-1:0] f2_t_b_reg;
-  reg [TNCO_W-1:0] f2_tcur_reg;
-  reg [TNCO_W-1:0] f2_tpend_reg;
+  reg [TNCO_W-1:0] f2_tau_next_reg;
+  reg [TNCO_W-1:0] f2_tcur_next_reg;
   reg [6*SAMP_W-1:0] f2_history_reg;
   reg [2*X6_W-1:0] f2_x3_sixth_reg;
   reg [MU_W-1:0] f2_mu0_reg;
@@ -286,8 +286,6 @@ module ipk_timing_front #(
   reg signed [TAP_W-1:0] f2_sq_q_reg;
   reg signed [TAP_W-1:0] f2_cube_i_reg;
   reg signed [TAP_W-1:0] f2_cube_q_reg;
-  reg signed [SAMP_W-1:0] f2_x2_i_reg;
-  reg signed [SAMP_W-1:0] f2_x2_q_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -297,11 +295,8 @@ module ipk_timing_front #(
       f2_a_emit_reg      <= 1'b0;
       f2_b_emit_reg      <= 1'b0;
       f2_a_ontime_reg    <= 1'b0;
-      f2_on_emit_reg     <= 1'b0;
-      f2_load_reg        <= 1'b0;
       f2_live_reg        <= 1'b0;
       f2_loaded_reg      <= 1'b0;
-      f2_nnext_reg       <= {SYMNUM_W{1'b0}};
       f2_nnext_after_reg <= {SYMNUM_W{1'b0}};
     end else begin
       f2_valid_reg       <= f1_valid_reg;
@@ -310,36 +305,28 @@ module ipk_timing_front #(
       f2_a_emit_reg      <= a_emit;
       f2_b_emit_reg      <= b_emit;
       f2_a_ontime_reg    <= a_ontime;
-      f2_on_emit_reg     <= on_emit;
-      f2_load_reg        <= on_emit && ctx_live;
       f2_live_reg        <= live_after;
       f2_loaded_reg      <= loaded_after;
-      f2_nnext_reg       <= ctx_nnext;
       f2_nnext_after_reg <= nnext_after;
     end
   end
 
   always @(posedge clk) begin
-    f2_tau0_reg     <= ctx_tau;
-    f2_tau1_reg     <= tau1;
-    f2_t_b_reg      <= t_b;
-    f2_tcur_reg     <= ctx_tcur;
-    f2_tpend_reg    <= ctx_tpend;
-    f2_history_reg  <= {x2_q, x2_i, x1_q, x1_i, f1_q_reg, f1_i_reg};
-    f2_x3_sixth_reg <= {sixth(x2_q), sixth(x2_i)};
-    f2_mu0_reg      <= ctx_tau[TNCO_FRAC_W-1-:MU_W];
-    f2_mu1_reg      <= tau1[TNCO_FRAC_W-1-:MU_W];
-    f2_lin_i_reg    <= lin_i_full[TAP_SHIFT+:TAP_W];
-    f2_lin_q_reg    <= lin_q_full[TAP_SHIFT+:TAP_W];
-    f2_sq_i_reg     <= sq_i_full[TAP_W-1:0];
-    f2_sq_q_reg     <= sq_q_full[TAP_W-1:0];
-    f2_cube_i_reg   <= cube_i_full[TAP_SHIFT+:TAP_W];
-    f2_cube_q_reg   <= cube_q_full[TAP_SHIFT+:TAP_W];
-    f2_x2_i_reg     <= x2_i;
-    f2_x2_q_reg     <= x2_q;
+    f2_tau_next_reg  <= tau_next;
+    f2_tcur_next_reg <= tcur_next;
+    f2_history_reg   <= {x2_q, x2_i, x1_q, x1_i, f1_q_reg, f1_i_reg};
+    f2_x3_sixth_reg  <= {sixth(x2_q), sixth(x2_i)};
+    f2_mu0_reg       <= ctx_tau[TNCO_FRAC_W-1-:MU_W];
+    f2_mu1_reg       <= tau1[TNCO_FRAC_W-1-:MU_W];
+    f2_lin_i_reg     <= lin_i_full[TAP_SHIFT+:TAP_W];
+    f2_lin_q_reg     <= lin_q_full[TAP_SHIFT+:TAP_W];
+    f2_sq_i_reg      <= sq_i_full[TAP_W-1:0];
+    f2_sq_q_reg      <= sq_q_full[TAP_W-1:0];
+    f2_cube_i_reg    <= cube_i_full[TAP_SHIFT+:TAP_W];
+    f2_cube_q_reg    <= cube_q_full[TAP_SHIFT+:TAP_W];
   end
 
-  // Stage 2: second half of the NCO step and context write-back
+  // Stage 2: context write-back
 
   ipk_ctx_pipe #(
       .WIDTH (CTX_W),
@@ -360,13 +347,6 @@ module ipk_timing_front #(
   );
 
   wire f2_current = (f2_epoch_reg == epoch_vec[f2_ch_reg[IDX_W-1:0]]);
-  wire [TAU_W-1:0] tau2 = f2_tau1_reg + {1'b0, f2_t_b_reg};
-  wire [TAU_W-1:0] tau_last = f2_b_emit_reg ? tau2 : (f2_a_emit_reg ? f2_tau1_reg : {1'b0, f2_tau0_reg});
-  // The last tau is at least one, so the result fits TNCO_W
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TAU_W-1:0] tau_next = tau_last - ONE;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [TNCO_W-1:0] tcur_next = f2_load_reg ? f2_tpend_reg : f2_tcur_reg;
   wire next_mid_next = f2_a_ontime_reg ^ (f2_a_emit_reg ^ f2_b_emit_reg) ^ 1'b1;
 
   assign ctx_wr_valid = f2_valid_reg && f2_current;
@@ -378,14 +358,15 @@ module ipk_timing_front #(
     next_mid_next,
     f2_nnext_after_reg,
     ring_rd_data,
-    tcur_next,
-    tau_next[TNCO_W-1:0]
+    f2_tcur_next_reg,
+    f2_tau_next_reg
   };
 
   // Place the outputs on the lanes
   wire [1:0] count = {1'b0, f2_a_emit_reg} + {1'b0, f2_b_emit_reg};
   wire [1:0] ontime = {f2_b_emit_reg && !f2_a_ontime_reg, f2_a_emit_reg && f2_a_ontime_reg};
-  wire [SYMNUM_W-1:0] symnum = f2_on_emit_reg ? f2_nnext_reg : f2_nnext_reg - 1'b1;
+  // Number the slot with its latest on-time output
+  wire [SYMNUM_W-1:0] symnum = f2_nnext_after_reg - 1'b1;
 
   reg f3_valid_reg;
   reg [CH_W-1:0] f3_ch_reg;
@@ -450,35 +431,22 @@ module ipk_timing_front #(
   end
 
   // Stages 2 to 4: interpolator lanes
-
-  ipk_farrow u_lane0 (
+  ipk_farrow u_farrow (
       .clk (clk),
-      .mu  (f2_mu0_reg),
+      .mu0 (f2_mu0_reg),
+      .mu1 (f2_mu1_reg),
       .w1_i(f2_lin_i_reg),
       .w1_q(f2_lin_q_reg),
       .w2_i(f2_sq_i_reg),
       .w2_q(f2_sq_q_reg),
       .w3_i(f2_cube_i_reg),
       .w3_q(f2_cube_q_reg),
-      .x2_i(f2_x2_i_reg),
-      .x2_q(f2_x2_q_reg),
-      .y_i (m_ip_i0),
-      .y_q (m_ip_q0)
-  );
-
-  ipk_farrow u_lane1 (
-      .clk (clk),
-      .mu  (f2_mu1_reg),
-      .w1_i(f2_lin_i_reg),
-      .w1_q(f2_lin_q_reg),
-      .w2_i(f2_sq_i_reg),
-      .w2_q(f2_sq_q_reg),
-      .w3_i(f2_cube_i_reg),
-      .w3_q(f2_cube_q_reg),
-      .x2_i(f2_x2_i_reg),
-      .x2_q(f2_x2_q_reg),
-      .y_i (m_ip_i1),
-      .y_q (m_ip_q1)
+      .x2_i(f2_history_reg[4*SAMP_W+:SAMP_W]),
+      .x2_q(f2_history_reg[5*SAMP_W+:SAMP_W]),
+      .y0_i(m_ip_i0),
+      .y0_q(m_ip_q0),
+      .y1_i(m_ip_i1),
+      .y1_q(m_ip_q1)
   );
 
   assign m_ip_valid  = out_valid_reg;

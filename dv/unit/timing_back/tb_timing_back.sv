@@ -80,6 +80,7 @@ module tb_timing_back;
   int errors = 0;
   int checked = 0;
   real max_error = 0.0;
+  int beats_fd;
 
   task automatic fail(string what);
     errors++;
@@ -129,6 +130,7 @@ module tb_timing_back;
     real diff;
     real tolerance;
     ch = int'(tring_wr_ch);
+    $fdisplay(beats_fd, "%0d %0d %0d %0d", cycle, ch, tring_wr_idx, tring_wr_data);
     if (expected[ch].size() == 0) begin
       fail($sformatf("cycle %0d: unexpected ring write on channel %0d", cycle, ch));
       return;
@@ -162,6 +164,8 @@ module tb_timing_back;
     string dir;
     if (!$value$plusargs("out=%s", dir)) dir = ".";
     load_files(dir);
+    // Record every output beat, so two RTL versions can be compared
+    beats_fd = $fopen({dir, "/beats.txt"}, "w");
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -216,6 +220,7 @@ module tb_timing_back;
       fail($sformatf("channel %0d: %0d expected writes never came", ch, expected[ch].size()));
     $display("tb_timing_back: %0d ring writes checked, worst difference %.2f LSB", checked,
              max_error);
+    $fclose(beats_fd);
     if (errors != 0) $fatal(1, "tb_timing_back: FAIL with %0d errors", errors);
     $display("PASS tb_timing_back");
     $finish;

@@ -128,6 +128,7 @@ module tb_timing_front;
   int ring_extra = 0;
   longint lane_sum = 0;
   int lanes = 0;
+  int beats_fd;
 
   function automatic longint ring_value(int ch, int symbol);
     longint unsigned hash;
@@ -209,6 +210,8 @@ module tb_timing_front;
     int ch;
     int err;
     ch = int'(m_ip_ch);
+    $fdisplay(beats_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, ch, m_ip_epoch,
+              m_ip_count, m_ip_ontime, m_ip_symnum, m_ip_i0, m_ip_q0, m_ip_i1, m_ip_q1);
     if (expected[ch].size() == 0) begin
       fail($sformatf("cycle %0d: unexpected slot on channel %0d", cycle, ch));
       return;
@@ -288,6 +291,8 @@ module tb_timing_front;
     if ($value$plusargs("ring_extra=%d", ring_extra))
       $display("tb_timing_front: ring writes %0d cycles late", ring_extra);
     load_files(dir);
+    // Record every output beat, so two RTL versions can be compared
+    beats_fd = $fopen({dir, "/beats.txt"}, "w");
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -359,11 +364,13 @@ module tb_timing_front;
 
     // Hold the mean error within 1/16 LSB, so an output that truncates or
     // rounds the wrong way fails even where every sample stays inside Y_TOL
-    $display("tb_timing_front: mean sample error %.4f/256 over %0d lanes",
-             real'(lane_sum) / lanes, lanes);
+    $display("tb_timing_front: mean sample error %.4f/256 over %0d lanes", real'(lane_sum) / lanes,
+             lanes);
     if (real'(lane_sum) / lanes > BIAS_TOL || real'(lane_sum) / lanes < -BIAS_TOL)
-      fail($sformatf("mean sample error %.4f/256, bound %.2f/256", real'(lane_sum) / lanes, BIAS_TOL));
+      fail($sformatf("mean sample error %.4f/256, bound %.2f/256", real'(lane_sum) / lanes, BIAS_TOL
+           ));
 
+    $fclose(beats_fd);
     if (errors != 0) $fatal(1, "tb_timing_front: FAIL with %0d errors", errors);
     $display("PASS tb_timing_front");
     $finish;
