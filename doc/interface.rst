@@ -323,6 +323,25 @@ session. From then on, when the front emits on-time output ``n``, it loads
 filter output of symbol ``n - 16``, and uses it for the interval that follows
 output ``n``, also within the same input sample.
 
+The interpolator works in integers, and the reference model of the unit test
+reproduces it bit for bit. ``mu`` is truncated to ``m = floor(mu 2^16)``, the
+top 16 fraction bits of ``tau``. With ``floor`` rounding toward minus infinity
+and ``x`` the 12-bit input samples, each of I and Q is computed as::
+
+   s(x) = floor((43691 x + 512) / 2^10)
+   w1   = floor((256 x[n-1] - 128 x[n-2] - 2 s(x[n-3]) - s(x[n]) + 16) / 32)
+   w2   = 4 (x[n-3] + x[n-1] - 2 x[n-2])
+   w3   = floor((128 x[n-2] - 128 x[n-1] - s(x[n-3]) + s(x[n]) + 16) / 32)
+   m2   = floor(m^2 / 2^16)
+   u    = floor(w3 m / 2^14)
+   y    = floor((2^19 x[n-2] + 2^18 + w1 m + w2 m2 + floor(u m2 / 4)) / 2^19)
+
+``s(x)`` is ``x / 6`` in units of 1/256, and ``w1``, ``w2`` and ``w3`` are the
+linear, square and cubic coefficients of the polynomial in ``mu``, in units of
+1/8. No intermediate value overflows. ``y`` is then saturated to -2048 to 2047.
+Over the unit test vectors (``make unit UNIT=timing_front``) the result stays
+within 0.55 LSB of the Lagrange formula above.
+
 Carrier front
 -------------
 

@@ -11,7 +11,8 @@ LOOP_DELAY = 16
 SYMNUM_MOD = 1 << 16
 RING_LATENCY = 21
 FRONT_WRITE_STAGE = 2
-Y_SCALE = 256
+MU_SHIFT = 14
+SAMPLE_MIN, SAMPLE_MAX = -2048, 2047
 
 CFGW_SPS = 2
 CFG_WORDS = 11
@@ -41,11 +42,40 @@ def ring_value(base, amp, seed, symbol):
 
 
 def lagrange(x3, x2, x1, x0, mu):
+    """Ideal cubic Lagrange interpolation, only used to bound the integer model."""
     c0 = -mu * (mu - 1) * (mu - 2) / 6
     c1 = (mu + 1) * (mu - 1) * (mu - 2) / 2
     c2 = -(mu + 1) * mu * (mu - 2) / 2
     c3 = (mu + 1) * mu * (mu - 1) / 6
     return c0 * x3 + c1 * x2 + c2 * x1 + c3 * x0
+
+
+def fits(value, bits):
+    return -(1 << (bits - 1)) <= value < (1 << (bits - 1))
+
+
+def sixth(x):
+    """x / 6 in units of 1/256, rounded: floor((43691 x + 512) / 2^10)."""
+    return (43691 * x + 512) >> 10
+
+
+def taps(x3, x2, x1, x0):
+    """Linear, square and cubic taps in units of 1/8."""
+    s3, s0 = sixth(x3), sixth(x0)
+    w1 = (256 * x1 - 128 * x2 - 2 * s3 - s0 + 16) >> 5
+    w2 = 4 * (x3 + x1 - 2 * x2)
+    w3 = (128 * x2 - 128 * x1 - s3 + s0 + 16) >> 5
+    assert fits(w1, 16) and fits(w2, 16) and fits(w3, 16)
+    return w1, w2, w3
+
+
+def interpolate(x3, x2, x1, x0, m):
+    """Integer interpolator output for a 16-bit fraction m = mu * 2^16."""
+    w1, w2, w3 = taps(x3, x2, x1, x0)
+    m2 = (m * m) >> 16
+    cube = (w3 * m) >> 14
+    total = (x2 << 19) + (1 << 18) + w1 * m + w2 * m2 + ((cube * m2) >> 2)
+    return min(max(total >> 19, SAMPLE_MIN), SAMPLE_MAX)
 
 
 def run_session(samples, tnom, ring):
@@ -62,7 +92,9 @@ def run_session(samples, tnom, ring):
         ontime_bits = 0
         symnum = None
         while tau < ONE:
-            y = (tau / ONE, x3, x2, x1, x0)
+            m = tau >> MU_SHIFT
+            y = tuple(interpolate(x3[k], x2[k], x1[k], x0[k], m) for k in range(2))
+            ideal = tuple(lagrange(x3[k], x2[k], x1[k], x0[k], tau / ONE) for k in range(2))
             if not next_mid:
                 number = ontime_total % SYMNUM_MOD
                 ontime_bits |= 1 << len(lanes)
@@ -70,7 +102,7 @@ def run_session(samples, tnom, ring):
                 if ontime_total >= LOOP_DELAY:
                     interval = ring((number - LOOP_DELAY) % SYMNUM_MOD)
                 ontime_total += 1
-            lanes.append(y)
+            lanes.append((y, ideal))
             next_mid = not next_mid
             tau += interval
         tau -= ONE
@@ -220,7 +252,7 @@ def build(out):
 
     # Reference outputs for every session, with the in-flight cut at a restart
     expected = {}
-    totals = {"slots": 0, "double": 0, "empty": 0}
+    totals = {"slots": 0, "double": 0, "empty": 0, "deviation": 0.0}
     for ch, sessions in sc.sessions.items():
         lines = []
         for s in sessions:
@@ -232,20 +264,17 @@ def build(out):
                 return ring_value(s["base"], s["amp"], s["seed"], symbol)
 
             slots = run_session([smp for (_, smp) in live], tnom, ring)
-            points = [lane for (_, _, _, lanes) in slots for lane in lanes if lane is not None]
-            mu = np.array([p[0] for p in points])
-            xs = np.array([[p[1], p[2], p[3], p[4]] for p in points], dtype=float)
-            ys = lagrange(xs[:, 0], xs[:, 1], xs[:, 2], xs[:, 3], mu[:, None])
-            ys = np.round(np.clip(ys, -2048, 2047) * Y_SCALE).astype(int).tolist()
-            pos = 0
             for (cycle, _), (count, ontime, symnum, lanes) in zip(live, slots):
                 vals = []
                 for lane in lanes:
                     if lane is None:
                         vals += [0, 0]
-                    else:
-                        vals += ys[pos]
-                        pos += 1
+                        continue
+                    y, ideal = lane
+                    vals += list(y)
+                    for got, want in zip(y, ideal):
+                        deviation = abs(got - min(max(want, SAMPLE_MIN), SAMPLE_MAX))
+                        totals["deviation"] = max(totals["deviation"], deviation)
                 lines.append((cycle, count, ontime, symnum, vals))
                 totals["slots"] += 1
                 totals["double"] += count == 2
@@ -266,6 +295,9 @@ def build(out):
                 f.write(f"{ch} {cycle} {count} {ontime} {symnum} " + " ".join(map(str, vals)) + "\n")
     print(f"gen: {len(sc.events)} events over {last_cycle} cycles, {totals['slots']} expected slots, "
           f"{totals['double']} with two outputs, {totals['empty']} with none")
+    print(f"gen: integer interpolator within {totals['deviation']:.3f} LSB of the ideal Lagrange output")
+    assert totals["deviation"] < 1.0, "integer interpolator more than one LSB from the ideal output"
+
     for ch, sessions in sorted(sc.sessions.items()):
         print(f"gen: channel {ch}: {len(sessions)} session(s), {len(expected[ch])} slots")
 

@@ -8,8 +8,6 @@ module tb_timing_front;
   localparam integer NUM_CH = 64;
   localparam integer SLOT_LATENCY = 5;
   localparam integer RING_LATENCY = 21;
-  localparam integer Y_TOL = 256;
-  localparam real BIAS_TOL = 16.0;
   localparam integer ALONE_CH = 2;
   localparam integer MIXED_CH = 5;
   localparam integer PENDING = 64;
@@ -124,10 +122,9 @@ module tb_timing_front;
   int empties = 0;
   int ring_writes = 0;
   int compared_alone = 0;
-  int max_error = 0;
   int ring_extra = 0;
-  longint lane_sum = 0;
   int lanes = 0;
+  int lanes_wrong = 0;
   int beats_fd;
 
   function automatic longint ring_value(int ch, int symbol);
@@ -192,23 +189,21 @@ module tb_timing_front;
     $display("tb_timing_front: loaded %0d events up to cycle %0d", ev_cycle.size(), last_cycle);
   endtask
 
-  function automatic int lane_error(logic [SAMP_W-1:0] got, logic signed [31:0] want);
-    int diff;
-    diff = int'($signed(got)) * 256 - int'(want);
-    return (diff < 0) ? -diff : diff;
-  endfunction
-
-  // Sum the signed lane errors for the bias check
-  task automatic add_bias(logic [SAMP_W-1:0] got, logic signed [31:0] want);
-    lane_sum += longint'(int'($signed(got)) * 256 - int'(want));
+  // Compare one output sample with the integer model
+  task automatic check_lane(int cycle, int ch, string name, logic [SAMP_W-1:0] got,
+                            logic signed [31:0] want);
     lanes++;
+    if (int'($signed(got)) != int'(want)) begin
+      lanes_wrong++;
+      fail($sformatf(
+           "cycle %0d: channel %0d %s is %0d, expected %0d", cycle, ch, name, $signed(got), want));
+    end
   endtask
 
   task automatic check_slot(int cycle);
     slot_t want;
     seen_t seen;
     int ch;
-    int err;
     ch = int'(m_ip_ch);
     $fdisplay(beats_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, ch, m_ip_epoch,
               m_ip_count, m_ip_ontime, m_ip_symnum, m_ip_i0, m_ip_q0, m_ip_i1, m_ip_q1);
@@ -234,21 +229,12 @@ module tb_timing_front;
            want.symnum
            ));
     if (want.count >= 1) begin
-      err = lane_error(m_ip_i0, want.y0i);
-      if (lane_error(m_ip_q0, want.y0q) > err) err = lane_error(m_ip_q0, want.y0q);
-      if (want.count == 2) begin
-        if (lane_error(m_ip_i1, want.y1i) > err) err = lane_error(m_ip_i1, want.y1i);
-        if (lane_error(m_ip_q1, want.y1q) > err) err = lane_error(m_ip_q1, want.y1q);
-      end
-      add_bias(m_ip_i0, want.y0i);
-      add_bias(m_ip_q0, want.y0q);
-      if (want.count == 2) begin
-        add_bias(m_ip_i1, want.y1i);
-        add_bias(m_ip_q1, want.y1q);
-      end
-      if (err > max_error) max_error = err;
-      if (err > Y_TOL)
-        fail($sformatf("cycle %0d: channel %0d sample off by %0d/256", cycle, ch, err));
+      check_lane(cycle, ch, "lane 0 I", m_ip_i0, want.y0i);
+      check_lane(cycle, ch, "lane 0 Q", m_ip_q0, want.y0q);
+    end
+    if (want.count == 2) begin
+      check_lane(cycle, ch, "lane 1 I", m_ip_i1, want.y1i);
+      check_lane(cycle, ch, "lane 1 Q", m_ip_q1, want.y1q);
     end
     doubles += (m_ip_count == 2);
     empties += (m_ip_count == 0);
@@ -359,16 +345,10 @@ module tb_timing_front;
     if (doubles < 24) fail($sformatf("only %0d two-output slots", doubles));
     $display("tb_timing_front: %0d slots, %0d with two outputs, %0d with none, %0d ring writes",
              checked, doubles, empties, ring_writes);
-    $display("tb_timing_front: worst sample error %0d/256, %0d mixed slots equal to the run alone",
-             max_error, compared_alone);
-
-    // Hold the mean error within 1/16 LSB, so an output that truncates or
-    // rounds the wrong way fails even where every sample stays inside Y_TOL
-    $display("tb_timing_front: mean sample error %.4f/256 over %0d lanes", real'(lane_sum) / lanes,
-             lanes);
-    if (real'(lane_sum) / lanes > BIAS_TOL || real'(lane_sum) / lanes < -BIAS_TOL)
-      fail($sformatf("mean sample error %.4f/256, bound %.2f/256", real'(lane_sum) / lanes, BIAS_TOL
-           ));
+    $display("tb_timing_front: %0d of %0d output samples differ from the integer model",
+             lanes_wrong, lanes);
+    $display("tb_timing_front: %0d mixed slots equal to the run alone", compared_alone);
+    if (lanes < 100000) fail($sformatf("only %0d output samples compared", lanes));
 
     $fclose(beats_fd);
     if (errors != 0) $fatal(1, "tb_timing_front: FAIL with %0d errors", errors);
