@@ -3,20 +3,26 @@
 module ipk_timing_front_sva #(
     parameter integer NUM_CH = 64
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        restart_valid,
-    input wire [ 5:0] restart_ch,
-    input wire        tring_wr_valid,
-    input wire [ 5:0] tring_wr_ch,
-    input wire [ 3:0] tring_wr_idx,
-    input wire        ring_rd_valid,
-    input wire [ 5:0] ring_rd_ch,
-    input wire [ 3:0] ring_rd_idx,
-    input wire        load_early,
-    input wire        commit_valid,
-    input wire [ 5:0] commit_ch,
-    input wire [15:0] commit_symnum
+    input wire              clk,
+    input wire              rst_n,
+    input wire [NUM_CH-1:0] epoch_vec,
+    input wire              cfg_rd_valid,
+    input wire [       5:0] cfg_rd_ch,
+    input wire              cfg_rd_epoch,
+    input wire              cfg_wr_valid,
+    input wire [       5:0] cfg_wr_ch,
+    input wire              restart_valid,
+    input wire [       5:0] restart_ch,
+    input wire              tring_wr_valid,
+    input wire [       5:0] tring_wr_ch,
+    input wire [       3:0] tring_wr_idx,
+    input wire              ring_rd_valid,
+    input wire [       5:0] ring_rd_ch,
+    input wire [       3:0] ring_rd_idx,
+    input wire              load_early,
+    input wire              commit_valid,
+    input wire [       5:0] commit_ch,
+    input wire [      15:0] commit_symnum
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -87,6 +93,13 @@ module ipk_timing_front_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ring_rd_valid && tring_wr_valid && (rd_entry == wr_entry)));
 
+  // A configuration row is never written while a slot of the current epoch reads it
+  config_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cfg_rd_valid && cfg_wr_valid && (cfg_rd_ch == cfg_wr_ch) &&
+        (cfg_rd_epoch == epoch_vec[cfg_rd_ch[IDX_W-1:0]])))
+  else $error("timing front: configuration of channel %0d written while in use", cfg_wr_ch);
+
 endmodule
 
 module ipk_timing_back_sva #(
@@ -131,6 +144,12 @@ bind ipk_timing_front ipk_timing_front_sva #(
 ) u_timing_front_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .epoch_vec     (epoch_vec),
+    .cfg_rd_valid  (s_smp_valid),
+    .cfg_rd_ch     (s_smp_ch),
+    .cfg_rd_epoch  (s_smp_epoch),
+    .cfg_wr_valid  (cfg_valid && (cfg_word == CFGW_SPS)),
+    .cfg_wr_ch     (cfg_ch),
     .restart_valid (restart_valid),
     .restart_ch    (restart_ch),
     .tring_wr_valid(tring_wr_valid),
