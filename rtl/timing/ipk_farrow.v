@@ -63,10 +63,10 @@ module ipk_farrow (
     end
   endfunction
 
-  // First stage: mu^2, linear term with the sample and rounding half, mu times the cubic tap
+  // First stage: mu^2, linear term plus sample, mu times the cubic tap
   // The rounding half sits below the shifted sample, so it is merged by
-  // concatenation. The products with mu fit 32 bits, so the top product bit
-  // and the low bits of the cubic part are dropped.
+  // concatenation. The cubic product fits 32 bits, so only its bits 31 to 14
+  // are kept.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MU_W:0] mu0_signed = {1'b0, mu0};
   wire signed [MU_W:0] mu1_signed = {1'b0, mu1};
