@@ -113,14 +113,23 @@ module ipk_timing_back_sva #(
     input wire [      15:0] s_sy_symnum,
     input wire              tring_valid,
     input wire [       3:0] tring_idx,
-    input wire              cfg_rd_valid,
-    input wire [       5:0] cfg_rd_ch,
-    input wire              cfg_rd_epoch,
+    input wire              slot_valid,
+    input wire [       5:0] slot_ch,
+    input wire              slot_epoch,
+    input wire              slot_ontime,
+    input wire              stored_mid,
     input wire              cfg_wr_valid,
     input wire [       5:0] cfg_wr_ch
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  wire slot_current = slot_valid && (slot_epoch == epoch_vec[slot_ch[IDX_W-1:0]]);
+
+  // The history keeps one sample, so a mid output must follow an on-time output
+  mid_follows_ontime :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_current && !slot_ontime && stored_mid))
+  else $error("timing back: two mid outputs of channel %0d in a row", slot_ch);
 
   // A ring write comes exactly six cycles after its on-time output
   ring_write_latency :
@@ -133,8 +142,7 @@ module ipk_timing_back_sva #(
   // A configuration row is never written while a slot of the current epoch reads it
   config_read_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(cfg_rd_valid && cfg_wr_valid && (cfg_rd_ch == cfg_wr_ch) &&
-        (cfg_rd_epoch == epoch_vec[cfg_rd_ch[IDX_W-1:0]])))
+      !(slot_current && cfg_wr_valid && (slot_ch == cfg_wr_ch)))
   else $error("timing back: configuration of channel %0d written while in use", cfg_wr_ch);
 
 endmodule
@@ -175,9 +183,11 @@ bind ipk_timing_back ipk_timing_back_sva #(
     .s_sy_symnum (s_sy_symnum),
     .tring_valid (tring_valid_reg),
     .tring_idx   (tring_idx_reg),
-    .cfg_rd_valid(b1_valid_reg),
-    .cfg_rd_ch   (b1_ch_reg),
-    .cfg_rd_epoch(b1_epoch_reg),
+    .slot_valid  (b1_valid_reg),
+    .slot_ch     (b1_ch_reg),
+    .slot_epoch  (b1_epoch_reg),
+    .slot_ontime (b1_ontime_reg),
+    .stored_mid  (his_mid_valid),
     .cfg_wr_valid(cfg_wr_en),
     .cfg_wr_ch   (cfg_ch)
 );
