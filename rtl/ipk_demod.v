@@ -53,6 +53,9 @@ module ipk_demod #(
   wire [      CH_W-1:0] drop_symbol_ch;
   wire                  drop_frame_valid;
   wire [      CH_W-1:0] drop_frame_ch;
+  wire                  drop_flush_valid;
+  wire [      CH_W-1:0] drop_flush_ch;
+  wire [           4:0] drop_flush_count;
   wire [  2*NUM_CH-1:0] fs_state_vec;
 
   // Ingress to decimator
@@ -190,6 +193,9 @@ module ipk_demod #(
       .drop_symbol_ch   (drop_symbol_ch),
       .drop_frame_valid (drop_frame_valid),
       .drop_frame_ch    (drop_frame_ch),
+      .drop_flush_valid (drop_flush_valid),
+      .drop_flush_ch    (drop_flush_ch),
+      .drop_flush_count (drop_flush_count),
       .fs_state_vec     (fs_state_vec)
   );
 
@@ -512,7 +518,10 @@ module ipk_demod #(
       .drop_symbol_valid(drop_symbol_valid),
       .drop_symbol_ch   (drop_symbol_ch),
       .drop_frame_valid (drop_frame_valid),
-      .drop_frame_ch    (drop_frame_ch)
+      .drop_frame_ch    (drop_frame_ch),
+      .drop_flush_valid (drop_flush_valid),
+      .drop_flush_ch    (drop_flush_ch),
+      .drop_flush_count (drop_flush_count)
   );
 
 endmodule

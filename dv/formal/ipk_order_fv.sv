@@ -35,6 +35,9 @@ module ipk_order_fv #(
   wire [       5:0] drop_symbol_ch;
   wire              drop_frame_valid;
   wire [       5:0] drop_frame_ch;
+  wire              drop_flush_valid;
+  wire [       5:0] drop_flush_ch;
+  wire [       4:0] drop_flush_count;
 
   ipk_output #(
       .NUM_CH(NUM_CH)
@@ -59,7 +62,10 @@ module ipk_order_fv #(
       .drop_symbol_valid(drop_symbol_valid),
       .drop_symbol_ch   (drop_symbol_ch),
       .drop_frame_valid (drop_frame_valid),
-      .drop_frame_ch    (drop_frame_ch)
+      .drop_frame_ch    (drop_frame_ch),
+      .drop_flush_valid (drop_flush_valid),
+      .drop_flush_ch    (drop_flush_ch),
+      .drop_flush_count (drop_flush_count)
   );
 
   // Start in reset
@@ -110,12 +116,6 @@ module ipk_order_fv #(
     if (s_dm_valid && apply_valid && (apply_ch == s_dm_ch)) begin
       assume (s_dm_epoch == epoch_vec[s_dm_ch[IDX_W-1:0]]);
     end
-  end
-
-  // Keep room for the flush job of every restart. Symbol drops in every cycle starve
-  // the job queue, so this is a precondition of the unit and not a consequence.
-  always @(*) begin
-    if (started && rst_n && u_dut.u_drops.job_push) assume (u_dut.u_drops.job_fill_reg < 3'd4);
   end
 
   // Pick one arbitrary channel to watch
@@ -171,6 +171,7 @@ module ipk_order_fv #(
   wire [1:0] beat_tag = m_axis_tdata[1:0];
   wire beat_watch = beat && (m_axis_tuser[5:0] == watch_ch);
   wire watch_drop = drop_symbol_valid && (drop_symbol_ch == watch_ch);
+  wire watch_flush = drop_flush_valid && (drop_flush_ch == watch_ch);
 
   // Follow each tagged symbol through the FIFO, the read in flight and the queue
   localparam [1:0] AT_NONE = 2'd0;
@@ -260,7 +261,7 @@ module ipk_order_fv #(
   end
 `endif
 
-  // Hold the FIFO, queue and job pointers consistent
+  // Hold the FIFO and queue pointers consistent
   integer index;
 
   always @(*) begin
@@ -272,14 +273,8 @@ module ipk_order_fv #(
       assert (u_dut.queue_fill_reg <= 3'd4);
       assert (({1'b0, u_dut.queue_fill_reg} + {3'b000, u_dut.rd_valid_reg}) <= 4'd4);
       assert (2'(u_dut.queue_tail_reg - head) == u_dut.queue_fill_reg[1:0]);
-      assert (u_dut.u_drops.job_fill_reg <= 3'd4);
-      assert (2'(u_dut.u_drops.job_tail_reg - u_dut.u_drops.job_head_reg) ==
-              u_dut.u_drops.job_fill_reg[1:0]);
+      if (drop_flush_valid) assert (drop_flush_count <= 5'd20);
       for (index = 0; index < 4; index = index + 1) begin
-        if ({1'b0, 2'(index[1:0] - u_dut.u_drops.job_head_reg)} < u_dut.u_drops.job_fill_reg) begin
-          assert (u_dut.u_drops.job_count_reg[index] != 5'd0);
-          assert (u_dut.u_drops.job_count_reg[index] <= 5'd21);
-        end
         if ({1'b0, 2'(index[1:0] - head)} < u_dut.queue_fill_reg) begin
           assert (u_dut.queue_ch_reg[index] < NUM_CH);
         end
@@ -305,10 +300,24 @@ module ipk_order_fv #(
 
 `ifdef CHECK_ORDER
   // Place each tagged symbol exactly where the ghost says
-  wire [1:0] flight_tag = u_dut.u_fifo_ram.g_flops.rd_data_reg[1:0];
+  wire [1:0] flight_tag = u_dut.rd_entry[1:0];
   wire       flight_watch = u_dut.rd_valid_reg && !u_dut.rd_kill_reg && (u_dut.rd_ch_reg == watch_ch);
   reg  [1:0] word_tag;
   reg        word_live;
+  wire [1:0] fifo_tag  [0:15];
+
+  // Read the watched channel's FIFO words from the flop array or the single tile
+  genvar word;
+  generate
+    for (word = 0; word < 16; word = word + 1) begin : g_word
+      if (NUM_CH * 16 * 22 <= 1024) begin : g_flops
+        assign fifo_tag[word] = u_dut.u_fifo_ram.g_flops.mem[{watch_index, word[3:0]}][1:0];
+      end else begin : g_macros
+        assign fifo_tag[word] =
+            u_dut.u_fifo_ram.g_macros.g_row[0].g_col[0].g_tile64.u_tile.mem[{watch_index, word[3:0]}][1:0];
+      end
+    end
+  endgenerate
   reg        slot_live;
 
   always @(*) begin
@@ -325,7 +334,7 @@ module ipk_order_fv #(
       if (first_at == AT_FIFO) assert ({1'b0, 4'(first_ptr - watch_rd_ptr)} < watch_count);
       if (second_at == AT_FIFO) assert ({1'b0, 4'(second_ptr - watch_rd_ptr)} < watch_count);
       for (index = 0; index < 16; index = index + 1) begin
-        word_tag  = u_dut.u_fifo_ram.g_flops.mem[{watch_index, index[3:0]}][1:0];
+        word_tag  = fifo_tag[index];
         word_live = {1'b0, 4'(index[3:0] - watch_rd_ptr)} < watch_count;
         if ((first_at == AT_FIFO) && (first_ptr == index[3:0])) assert (word_tag == TAG_FIRST);
         else if ((second_at == AT_FIFO) && (second_ptr == index[3:0])) assert (word_tag == TAG_SECOND);
@@ -374,7 +383,8 @@ module ipk_order_fv #(
       balance <= {BALANCE_W{1'b0}};
     end else begin
       balance <= balance + {{(BALANCE_W - 1) {1'b0}}, watch_accept} -
-          {{(BALANCE_W - 1) {1'b0}}, beat_watch} - {{(BALANCE_W - 1) {1'b0}}, watch_drop};
+          {{(BALANCE_W - 1) {1'b0}}, beat_watch} - {{(BALANCE_W - 1) {1'b0}}, watch_drop} -
+          (watch_flush ? {3'b000, drop_flush_count} : {BALANCE_W{1'b0}});
     end
   end
 
@@ -388,12 +398,9 @@ module ipk_order_fv #(
           !u_dut.queue_kill_reg[slot] && (u_dut.queue_ch_reg[slot] == watch_ch)) begin
         held = held + 1'b1;
       end
-      if (({1'b0, 2'(slot[1:0] - u_dut.u_drops.job_head_reg)} < u_dut.u_drops.job_fill_reg) &&
-          (u_dut.u_drops.job_ch_reg[slot] == watch_ch)) begin
-        held = held + {3'b000, u_dut.u_drops.job_count_reg[slot]};
-      end
     end
     if (watch_drop) held = held + 1'b1;
+    if (watch_flush) held = held + {3'b000, drop_flush_count};
   end
 
   // Check that every accepted symbol is delivered, counted as dropped or still held

@@ -5,8 +5,8 @@ count
 [options]
 order: mode prove
 order: depth 2
-count: mode bmc
-count: depth 15
+count: mode prove
+count: depth 4
 timeout 300
 
 [engines]

@@ -174,12 +174,11 @@ module ipk_output_order_sva #(
     input logic [5:0] queue_ch [4],
     input logic       restart_valid,
     input logic [5:0] restart_ch,
-    input logic [4:0] job_count [4],
-    input logic [5:0] job_ch   [4],
-    input logic [1:0] job_head,
-    input logic [2:0] job_fill,
     input logic       drop_symbol_valid,
-    input logic [5:0] drop_symbol_ch
+    input logic [5:0] drop_symbol_ch,
+    input logic       drop_flush_valid,
+    input logic [5:0] drop_flush_ch,
+    input logic [4:0] drop_flush_count
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -245,7 +244,8 @@ module ipk_output_order_sva #(
       end
       for (int ch = 0; ch < NUM_CH; ch++) begin
         balance[ch] <= balance[ch] + int'(in_current && in_ch == ch) - int'(beat && out_ch == ch) -
-            int'(drop_symbol_valid && drop_symbol_ch == ch);
+            int'(drop_symbol_valid && drop_symbol_ch == ch) -
+            ((drop_flush_valid && drop_flush_ch == ch) ? int'(drop_flush_count) : 0);
       end
     end
   end
@@ -259,17 +259,16 @@ module ipk_output_order_sva #(
     end
   end
 
-  // Count what each channel still holds in the FIFO, read, queue and flush jobs
+  // Count what each channel still holds in the FIFO, read, queue and drop events
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       held[ch] = int'(count[ch]);
       if (rd_valid && !rd_kill && rd_ch == ch) held[ch]++;
       if (drop_symbol_valid && drop_symbol_ch == ch) held[ch]++;
+      if (drop_flush_valid && drop_flush_ch == ch) held[ch] += int'(drop_flush_count);
       for (int slot = 0; slot < 4; slot++) begin
         if (3'(2'(slot - queue_head)) < queue_fill && !queue_kill[slot] && queue_ch[slot] == ch)
           held[ch]++;
-        if (3'(2'(slot - job_head)) < job_fill && job_ch[slot] == ch)
-          held[ch] += int'(job_count[slot]);
       end
     end
   end
@@ -330,10 +329,9 @@ bind ipk_output ipk_output_order_sva #(
     .queue_ch         (queue_ch_reg),
     .restart_valid    (restart_valid),
     .restart_ch       (restart_ch),
-    .job_count        (u_drops.job_count_reg),
-    .job_ch           (u_drops.job_ch_reg),
-    .job_head         (u_drops.job_head_reg),
-    .job_fill         (u_drops.job_fill_reg),
     .drop_symbol_valid(drop_symbol_valid),
-    .drop_symbol_ch   (drop_symbol_ch)
+    .drop_symbol_ch   (drop_symbol_ch),
+    .drop_flush_valid (drop_flush_valid),
+    .drop_flush_ch    (drop_flush_ch),
+    .drop_flush_count (drop_flush_count)
 );

@@ -22,12 +22,12 @@ module ipk_output_sva #(
     input logic [2:0] queue_fill,
     input logic queue_push,
     input logic queue_pop,
-    input logic [2:0] job_fill,
-    input logic job_push,
     input logic drop_symbol_valid,
     input logic [5:0] drop_symbol_ch,
     input logic drop_frame_valid,
-    input logic [5:0] drop_frame_ch
+    input logic [5:0] drop_frame_ch,
+    input logic drop_flush_valid,
+    input logic [4:0] drop_flush_count
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -69,7 +69,7 @@ module ipk_output_sva #(
     assert property (4'(wr_ptr[ch] - rd_ptr[ch]) == count[ch][3:0]);
   end
 
-  // Staging queue and flush jobs stay in range
+  // Staging queue stays in range
   a_queue_range :
   assert property (queue_fill <= 3'd4);
 
@@ -79,8 +79,9 @@ module ipk_output_sva #(
   a_queue_no_underflow :
   assert property (queue_pop |-> queue_fill != 3'd0);
 
-  a_job_no_overflow :
-  assert property (job_push |-> job_fill < 3'd4);
+  // A flush holds at most the FIFO, the read in flight and three queued beats
+  a_flush_range :
+  assert property (drop_flush_valid |-> drop_flush_count != 5'd0 && drop_flush_count <= 5'd20);
 
   // A dropped frame is also a dropped symbol
   a_frame_with_symbol :
@@ -110,10 +111,10 @@ bind ipk_output ipk_output_sva #(
     .queue_fill       (queue_fill_reg),
     .queue_push       (queue_push),
     .queue_pop        (queue_pop),
-    .job_fill         (u_drops.job_fill_reg),
-    .job_push         (u_drops.job_push),
     .drop_symbol_valid(drop_symbol_valid),
     .drop_symbol_ch   (drop_symbol_ch),
     .drop_frame_valid (drop_frame_valid),
-    .drop_frame_ch    (drop_frame_ch)
+    .drop_frame_ch    (drop_frame_ch),
+    .drop_flush_valid (drop_flush_valid),
+    .drop_flush_count (drop_flush_count)
 );

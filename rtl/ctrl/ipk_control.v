@@ -38,6 +38,9 @@ module ipk_control #(
     drop_symbol_ch,
     drop_frame_valid,
     drop_frame_ch,
+    drop_flush_valid,
+    drop_flush_ch,
+    drop_flush_count,
     fs_state_vec
 );
 
@@ -138,6 +141,9 @@ module ipk_control #(
   input wire [CH_W-1:0] drop_symbol_ch;
   input wire drop_frame_valid;
   input wire [CH_W-1:0] drop_frame_ch;
+  input wire drop_flush_valid;
+  input wire [CH_W-1:0] drop_flush_ch;
+  input wire [4:0] drop_flush_count;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [2*NUM_CH-1:0] fs_state_vec;
 

@@ -23,7 +23,10 @@ module ipk_output #(
     drop_symbol_valid,
     drop_symbol_ch,
     drop_frame_valid,
-    drop_frame_ch
+    drop_frame_ch,
+    drop_flush_valid,
+    drop_flush_ch,
+    drop_flush_count
 );
 
   // Each module uses only some of the shared constants
@@ -66,6 +69,9 @@ module ipk_output #(
   output wire [CH_W-1:0] drop_symbol_ch;
   output wire drop_frame_valid;
   output wire [CH_W-1:0] drop_frame_ch;
+  output wire drop_flush_valid;
+  output wire [CH_W-1:0] drop_flush_ch;
+  output wire [FLUSH_W-1:0] drop_flush_count;
 
   // Per-channel FIFO state
   reg [PTR_W-1:0] wr_ptr_reg[0:NUM_CH-1];
@@ -294,20 +300,25 @@ module ipk_output #(
     end
   end
 
-  ipk_output_drops u_drops (
+  ipk_output_drops #(
+      .FLUSH_W(FLUSH_W)
+  ) u_drops (
       .clk              (clk),
       .rst_n            (rst_n),
       .symbol_valid     (ovf_symbol),
       .symbol_ch        (in_ch_reg),
       .frame_valid      (ovf_frame),
       .frame_ch         (in_ch_reg),
-      .job_valid        (restart_valid),
-      .job_ch           (restart_ch),
-      .job_count        (flush_count),
+      .flush_valid      (restart_valid),
+      .flush_ch         (restart_ch),
+      .flush_count      (flush_count),
       .drop_symbol_valid(drop_symbol_valid),
       .drop_symbol_ch   (drop_symbol_ch),
       .drop_frame_valid (drop_frame_valid),
-      .drop_frame_ch    (drop_frame_ch)
+      .drop_frame_ch    (drop_frame_ch),
+      .drop_flush_valid (drop_flush_valid),
+      .drop_flush_ch    (drop_flush_ch),
+      .drop_flush_count (drop_flush_count)
   );
 
   assign m_axis_tvalid = rst_n && head_live;

@@ -105,6 +105,9 @@ module control_env #(
       .drop_symbol_ch   (6'd0),
       .drop_frame_valid (1'b0),
       .drop_frame_ch    (6'd0),
+      .drop_flush_valid (1'b0),
+      .drop_flush_ch    (6'd0),
+      .drop_flush_count (5'd0),
       .fs_state_vec     (fs_state_vec)
   );
 

@@ -11,6 +11,8 @@ module output_env #(
 );
 
   localparam integer FIFO_DEPTH = 16;
+  localparam integer RESTART_SPACING = 18;
+  localparam integer PILE_RESTARTS = 6;
 
   typedef struct {
     logic [21:0] entry;
@@ -37,6 +39,9 @@ module output_env #(
   wire [5:0] drop_symbol_ch;
   wire drop_frame_valid;
   wire [5:0] drop_frame_ch;
+  wire drop_flush_valid;
+  wire [5:0] drop_flush_ch;
+  wire [4:0] drop_flush_count;
 
   ipk_output #(
       .NUM_CH(NUM_CH)
@@ -61,7 +66,10 @@ module output_env #(
       .drop_symbol_valid(drop_symbol_valid),
       .drop_symbol_ch   (drop_symbol_ch),
       .drop_frame_valid (drop_frame_valid),
-      .drop_frame_ch    (drop_frame_ch)
+      .drop_frame_ch    (drop_frame_ch),
+      .drop_flush_valid (drop_flush_valid),
+      .drop_flush_ch    (drop_flush_ch),
+      .drop_flush_count (drop_flush_count)
   );
 
   // Stimulus state
@@ -193,6 +201,7 @@ module output_env #(
       end
 
       if (drop_symbol_valid) seen_drops[drop_symbol_ch]++;
+      if (drop_flush_valid) seen_drops[drop_flush_ch] += int'(drop_flush_count);
       if (drop_frame_valid) begin
         seen_frames[drop_frame_ch]++;
         if (!restarted[drop_frame_ch] && pending[drop_frame_ch].size() < FIFO_DEPTH) begin
@@ -255,6 +264,16 @@ module output_env #(
     end else begin
       restart_valid <= 1'b0;
     end
+  endtask
+
+  // Restart one channel in the next cycle
+  task automatic restart_channel(int ch);
+    @(posedge clk);
+    drive_cycle();
+    restart_valid <= 1'b1;
+    restart_ch <= 6'(ch);
+    epoch_vec[ch] <= ~epoch_vec[ch];
+    frame_pos[ch] = 0;
   endtask
 
   task automatic run(int cycles);
@@ -382,6 +401,31 @@ module output_env #(
     check_totals("restart");
     if (flushed == 0) begin
       $error("%s: no restart flushed anything", NAME);
+      errors++;
+    end
+
+    // Restarts pile up while an offered symbol is dropped in every cycle; a restarted
+    // channel stays quiet, so its refill never leaves a cycle free of drops
+    clear_model();
+    beats = 0;
+    out_pulses = 0;
+    flushed = 0;
+    $display("tb %s: restarts while every FIFO overflows", NAME);
+    for (int ch = 0; ch < NUM_CH; ch++) frame_pos[ch] = 0;
+    set_rates(-1, 0, 1000 / (NUM_CH - 1) + 1);
+    ready_percent = 0;
+    run(2 * FIFO_DEPTH * NUM_CH);
+    for (int k = 0; k < PILE_RESTARTS; k++) begin
+      restart_channel(k);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        rate[ch] = (ch <= k) ? 0 : 1000 / (NUM_CH - k - 2) + 1;
+      end
+      run(RESTART_SPACING - 1);
+    end
+    drain();
+    check_totals("restart pile-up");
+    if (flushed < PILE_RESTARTS * FIFO_DEPTH) begin
+      $error("%s: restarts flushed only %0d symbols", NAME, flushed);
       errors++;
     end
 

@@ -27,7 +27,7 @@ timeout or missing tool. Work directories and logs are placed in
 | `ipk_forward_fv` | `macros` | `ipk_ctx_pipe`, 1025 bits | Same, on 17 `fakeregfile_64x64` tiles | smtbmc yices | proved, k-induction depth 3 |
 | `ipk_isolation_fv` | `flops`, `macros` | `ipk_ctx_pipe`, `ipk_mailbox` | Traffic on other channels never changes the watched channel's fresh flag, full flag or stored word | smtbmc yices | proved, k-induction depth 2 |
 | `ipk_order_fv` | `order` | `ipk_output` | Beats of the watched channel leave in write order, each once, and flushed symbols never leave | smtbmc bitwuzla | proved, k-induction depth 2 |
-| `ipk_order_fv` | `count` | `ipk_output` | Accepted symbols equal delivered beats plus drop pulses plus symbols still held | smtbmc yices | bounded, depth 15 |
+| `ipk_order_fv` | `count` | `ipk_output` | Accepted symbols equal delivered beats plus drop pulses plus flush counts plus symbols still held | smtbmc yices | proved, k-induction depth 4 |
 | `ipk_progress_fv` | none | `ipk_output` | With `m_axis_tready` high, a symbol written to its FIFO is taken on `m_axis` within 66 cycles | smtbmc bitwuzla | proved, k-induction depth 2 |
 
 The forwarding proof allows any pattern of reads, writes and restarts, which
@@ -35,7 +35,8 @@ contains the write-back 1 or 2 cycles after the read that the units use. Its
 `cover_flops` task reaches a same-cycle forward and write-backs at distance 1
 and 2. The ordering proof tags two symbols of the watched channel in the LLR
 bits and follows them through the FIFO, the read in flight and the staging
-queue. The progress bound is `16 * NUM_CH + 2` cycles from the write to the
+queue. At 4 channels the FIFO array holds 1,408 bits and is mapped to one
+`fakeregfile_64x64` tile, so the harness reads the tags from the tile model. The progress bound is `16 * NUM_CH + 2` cycles from the write to the
 handshake, because every channel with waiting symbols is granted within
 `NUM_CH` cycles and a symbol has at most 15 symbols ahead of it.
 
@@ -50,9 +51,9 @@ both mappings.
 On `ipk_output` the harness advances a channel's epoch one cycle before its
 restart, as `ipk_control` does, and restarts are at least 17 cycles apart.
 A symbol presented in the cycle of its channel's epoch change carries the old
-epoch. The harness also assumes that the drop job queue has room for every
-flush job. Symbol drops in every cycle starve that queue, so this is a
-precondition of the unit that the proofs do not discharge.
+epoch. Nothing is assumed about the drop events. A restart reports its whole
+flush as one event with a count, next to the symbol drop pulses, so a flush
+never waits for a cycle without a symbol drop.
 
 ## Concurrent SVA
 
