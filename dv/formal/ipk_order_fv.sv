@@ -24,9 +24,12 @@ module ipk_order_fv #(
   localparam [1:0] TAG_SECOND = 2'b10;
   localparam integer BALANCE_W = 8;
 
-  reg  [NUM_CH-1:0] epoch_vec;
-  reg               restart_valid;
-  reg  [       5:0] restart_ch;
+  wire              started;
+  wire [NUM_CH-1:0] epoch_vec;
+  wire              restart_valid;
+  wire [       5:0] restart_ch;
+  wire [       4:0] apply_gap;
+  wire [       5:0] watch_ch;
   wire              m_axis_tvalid;
   wire [      23:0] m_axis_tdata;
   wire [       9:0] m_axis_tuser;
@@ -38,15 +41,16 @@ module ipk_order_fv #(
   wire              drop_flush_valid;
   wire [       5:0] drop_flush_ch;
   wire [       4:0] drop_flush_count;
+  wire [IDX_W-1:0] watch_index = watch_ch[IDX_W-1:0];
 
-  ipk_output #(
-      .NUM_CH(NUM_CH)
-  ) u_dut (
+  ipk_output_env_fv #(
+      .NUM_CH     (NUM_CH),
+      .RESTART_GAP(RESTART_GAP)
+  ) u_env (
       .clk              (clk),
       .rst_n            (rst_n),
-      .epoch_vec        (epoch_vec),
-      .restart_valid    (restart_valid),
-      .restart_ch       (restart_ch),
+      .apply_valid      (apply_valid),
+      .apply_ch         (apply_ch),
       .s_dm_valid       (s_dm_valid),
       .s_dm_ch          (s_dm_ch),
       .s_dm_epoch       (s_dm_epoch),
@@ -54,8 +58,14 @@ module ipk_order_fv #(
       .s_dm_mod         (s_dm_mod),
       .s_dm_sof         (s_dm_sof),
       .s_dm_slip        (s_dm_slip),
-      .m_axis_tvalid    (m_axis_tvalid),
       .m_axis_tready    (m_axis_tready),
+      .started          (started),
+      .epoch_vec        (epoch_vec),
+      .restart_valid    (restart_valid),
+      .restart_ch       (restart_ch),
+      .apply_gap        (apply_gap),
+      .watch_ch         (watch_ch),
+      .m_axis_tvalid    (m_axis_tvalid),
       .m_axis_tdata     (m_axis_tdata),
       .m_axis_tuser     (m_axis_tuser),
       .out_symbol       (out_symbol),
@@ -67,68 +77,6 @@ module ipk_order_fv #(
       .drop_flush_ch    (drop_flush_ch),
       .drop_flush_count (drop_flush_count)
   );
-
-  // Start in reset
-  reg started = 1'b0;
-
-  always @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  always @(*) begin
-    if (!started) assume (!rst_n);
-  end
-
-  // Advance the epoch and restart the channel a cycle later, as the control does
-  reg [4:0] apply_gap;
-  integer   ch;
-
-  always @(*) begin
-    if (apply_valid) assume (apply_ch < NUM_CH);
-    if (apply_valid) assume (apply_gap == 5'd0);
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      epoch_vec     <= {NUM_CH{1'b0}};
-      restart_valid <= 1'b0;
-      restart_ch    <= 6'd0;
-      apply_gap     <= 5'd0;
-    end else begin
-      restart_valid <= apply_valid;
-      if (apply_valid) begin
-        restart_ch <= apply_ch;
-        apply_gap  <= RESTART_GAP[4:0] - 5'd1;
-      end else if (apply_gap != 5'd0) begin
-        apply_gap <= apply_gap - 5'd1;
-      end
-      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        if (apply_valid && (apply_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
-          epoch_vec[ch] <= ~epoch_vec[ch];
-        end
-      end
-    end
-  end
-
-  // Stamp symbols with an epoch older than any restart in flight
-  always @(*) begin
-    if (s_dm_valid) assume (s_dm_ch < NUM_CH);
-    if (s_dm_valid && apply_valid && (apply_ch == s_dm_ch)) begin
-      assume (s_dm_epoch == epoch_vec[s_dm_ch[IDX_W-1:0]]);
-    end
-  end
-
-  // Pick one arbitrary channel to watch
-  reg  [      5:0] watch_ch;
-  wire [IDX_W-1:0] watch_index = watch_ch[IDX_W-1:0];
-
-  always @(posedge clk) begin
-    watch_ch <= watch_ch;
-  end
-
-  always @(*) begin
-    assume (watch_ch < NUM_CH);
-  end
 
   // Tag two symbols of the watched channel, the first ahead of the second
   wire [1:0] s_dm_tag = s_dm_llr[1:0];
@@ -179,11 +127,11 @@ module ipk_order_fv #(
   localparam [1:0] AT_FLIGHT = 2'd2;
   localparam [1:0] AT_QUEUE = 2'd3;
 
-  wire [3:0] watch_rd_ptr = u_dut.rd_ptr_reg[watch_index];
-  wire [3:0] watch_wr_ptr = u_dut.wr_ptr_reg[watch_index];
-  wire [4:0] watch_count = u_dut.count_reg[watch_index];
-  wire       watch_issue = u_dut.issue && (u_dut.grant == watch_index);
-  wire [1:0] head = u_dut.queue_head_reg;
+  wire [3:0] watch_rd_ptr = u_env.u_dut.rd_ptr_reg[watch_index];
+  wire [3:0] watch_wr_ptr = u_env.u_dut.wr_ptr_reg[watch_index];
+  wire [4:0] watch_count = u_env.u_dut.count_reg[watch_index];
+  wire       watch_issue = u_env.u_dut.issue && (u_env.u_dut.grant == watch_index);
+  wire [1:0] head = u_env.u_dut.queue_head_reg;
 
   reg  [1:0] first_at;
   reg  [3:0] first_ptr;
@@ -199,7 +147,7 @@ module ipk_order_fv #(
     end else begin
       case (first_at)
         AT_NONE: begin
-          if (u_dut.wr_en && (in_tag == TAG_FIRST)) begin
+          if (u_env.u_dut.wr_en && (in_tag == TAG_FIRST)) begin
             first_at  <= AT_FIFO;
             first_ptr <= watch_wr_ptr;
           end
@@ -213,7 +161,7 @@ module ipk_order_fv #(
             first_at <= AT_NONE;
           end else begin
             first_at   <= AT_QUEUE;
-            first_slot <= u_dut.queue_tail_reg;
+            first_slot <= u_env.u_dut.queue_tail_reg;
           end
         end
         default: begin
@@ -223,7 +171,7 @@ module ipk_order_fv #(
       endcase
       case (second_at)
         AT_NONE: begin
-          if (u_dut.wr_en && (in_tag == TAG_SECOND)) begin
+          if (u_env.u_dut.wr_en && (in_tag == TAG_SECOND)) begin
             second_at  <= AT_FIFO;
             second_ptr <= watch_wr_ptr;
           end
@@ -237,7 +185,7 @@ module ipk_order_fv #(
             second_at <= AT_NONE;
           end else begin
             second_at   <= AT_QUEUE;
-            second_slot <= u_dut.queue_tail_reg;
+            second_slot <= u_env.u_dut.queue_tail_reg;
           end
         end
         default: begin
@@ -267,24 +215,24 @@ module ipk_order_fv #(
   always @(*) begin
     if (started && rst_n) begin
       for (index = 0; index < NUM_CH; index = index + 1) begin
-        assert (u_dut.count_reg[index] <= 5'd16);
-        assert (4'(u_dut.wr_ptr_reg[index] - u_dut.rd_ptr_reg[index]) == u_dut.count_reg[index][3:0]);
+        assert (u_env.u_dut.count_reg[index] <= 5'd16);
+        assert (4'(u_env.u_dut.wr_ptr_reg[index] - u_env.u_dut.rd_ptr_reg[index]) == u_env.u_dut.count_reg[index][3:0]);
       end
-      assert (u_dut.queue_fill_reg <= 3'd4);
-      assert (({1'b0, u_dut.queue_fill_reg} + {3'b000, u_dut.rd_valid_reg}) <= 4'd4);
-      assert (2'(u_dut.queue_tail_reg - head) == u_dut.queue_fill_reg[1:0]);
+      assert (u_env.u_dut.queue_fill_reg <= 3'd4);
+      assert (({1'b0, u_env.u_dut.queue_fill_reg} + {3'b000, u_env.u_dut.rd_valid_reg}) <= 4'd4);
+      assert (2'(u_env.u_dut.queue_tail_reg - head) == u_env.u_dut.queue_fill_reg[1:0]);
       if (drop_flush_valid) assert (drop_flush_count <= 5'd20);
       for (index = 0; index < 4; index = index + 1) begin
-        if ({1'b0, 2'(index[1:0] - head)} < u_dut.queue_fill_reg) begin
-          assert (u_dut.queue_ch_reg[index] < NUM_CH);
+        if ({1'b0, 2'(index[1:0] - head)} < u_env.u_dut.queue_fill_reg) begin
+          assert (u_env.u_dut.queue_ch_reg[index] < NUM_CH);
         end
       end
-      assert (u_dut.in_valid_reg == in_valid);
-      assert (u_dut.in_ch_reg == in_ch);
-      assert (u_dut.in_epoch_reg == in_epoch);
-      assert (u_dut.in_entry_reg[1:0] == in_tag);
+      assert (u_env.u_dut.in_valid_reg == in_valid);
+      assert (u_env.u_dut.in_ch_reg == in_ch);
+      assert (u_env.u_dut.in_epoch_reg == in_epoch);
+      assert (u_env.u_dut.in_entry_reg[1:0] == in_tag);
       if (in_valid) assert (in_ch < NUM_CH);
-      if (u_dut.rd_valid_reg) assert (u_dut.rd_ch_reg < NUM_CH);
+      if (u_env.u_dut.rd_valid_reg) assert (u_env.u_dut.rd_ch_reg < NUM_CH);
       if (restart_valid) begin
         assert (apply_gap == RESTART_GAP[4:0] - 5'd1);
         assert (restart_ch < NUM_CH);
@@ -300,8 +248,8 @@ module ipk_order_fv #(
 
 `ifdef CHECK_ORDER
   // Place each tagged symbol exactly where the ghost says
-  wire [1:0] flight_tag = u_dut.rd_entry[1:0];
-  wire       flight_watch = u_dut.rd_valid_reg && !u_dut.rd_kill_reg && (u_dut.rd_ch_reg == watch_ch);
+  wire [1:0] flight_tag = u_env.u_dut.rd_entry[1:0];
+  wire       flight_watch = u_env.u_dut.rd_valid_reg && !u_env.u_dut.rd_kill_reg && (u_env.u_dut.rd_ch_reg == watch_ch);
   reg  [1:0] word_tag;
   reg        word_live;
   wire [1:0] fifo_tag  [0:15];
@@ -311,10 +259,10 @@ module ipk_order_fv #(
   generate
     for (word = 0; word < 16; word = word + 1) begin : g_word
       if (NUM_CH * 16 * 22 <= 1024) begin : g_flops
-        assign fifo_tag[word] = u_dut.u_fifo_ram.g_flops.mem[{watch_index, word[3:0]}][1:0];
+        assign fifo_tag[word] = u_env.u_dut.u_fifo_ram.g_flops.mem[{watch_index, word[3:0]}][1:0];
       end else begin : g_macros
         assign fifo_tag[word] =
-            u_dut.u_fifo_ram.g_macros.g_row[0].g_col[0].g_tile64.u_tile.mem[{watch_index, word[3:0]}][1:0];
+            u_env.u_dut.u_fifo_ram.g_macros.g_row[0].g_col[0].g_tile64.u_tile.mem[{watch_index, word[3:0]}][1:0];
       end
     end
   endgenerate
@@ -346,9 +294,9 @@ module ipk_order_fv #(
       else if (flight_watch) assert (flight_tag == TAG_NONE);
 
       for (index = 0; index < 4; index = index + 1) begin
-        word_tag  = u_dut.queue_entry_reg[index][1:0];
-        slot_live = ({1'b0, 2'(index[1:0] - head)} < u_dut.queue_fill_reg) &&
-            !u_dut.queue_kill_reg[index] && (u_dut.queue_ch_reg[index] == watch_ch);
+        word_tag  = u_env.u_dut.queue_entry_reg[index][1:0];
+        slot_live = ({1'b0, 2'(index[1:0] - head)} < u_env.u_dut.queue_fill_reg) &&
+            !u_env.u_dut.queue_kill_reg[index] && (u_env.u_dut.queue_ch_reg[index] == watch_ch);
         if ((first_at == AT_QUEUE) && (first_slot == index[1:0])) begin
           assert (slot_live && (word_tag == TAG_FIRST));
         end else if ((second_at == AT_QUEUE) && (second_slot == index[1:0])) begin
@@ -389,13 +337,13 @@ module ipk_order_fv #(
   end
 
   always @(*) begin
-    held = {3'b000, u_dut.count_reg[watch_index]};
-    if (u_dut.rd_valid_reg && !u_dut.rd_kill_reg && (u_dut.rd_ch_reg == watch_ch)) begin
+    held = {3'b000, u_env.u_dut.count_reg[watch_index]};
+    if (u_env.u_dut.rd_valid_reg && !u_env.u_dut.rd_kill_reg && (u_env.u_dut.rd_ch_reg == watch_ch)) begin
       held = held + 1'b1;
     end
     for (slot = 0; slot < 4; slot = slot + 1) begin
-      if (({1'b0, 2'(slot[1:0] - u_dut.queue_head_reg)} < u_dut.queue_fill_reg) &&
-          !u_dut.queue_kill_reg[slot] && (u_dut.queue_ch_reg[slot] == watch_ch)) begin
+      if (({1'b0, 2'(slot[1:0] - u_env.u_dut.queue_head_reg)} < u_env.u_dut.queue_fill_reg) &&
+          !u_env.u_dut.queue_kill_reg[slot] && (u_env.u_dut.queue_ch_reg[slot] == watch_ch)) begin
         held = held + 1'b1;
       end
     end

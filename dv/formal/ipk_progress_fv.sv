@@ -24,9 +24,12 @@ module ipk_progress_fv #(
   localparam integer AGE_W = 8;
 
   wire              m_axis_tready = 1'b1;
-  reg  [NUM_CH-1:0] epoch_vec;
-  reg               restart_valid;
-  reg  [       5:0] restart_ch;
+  wire              started;
+  wire [NUM_CH-1:0] epoch_vec;
+  wire              restart_valid;
+  wire [       5:0] restart_ch;
+  wire [       4:0] apply_gap;
+  wire [       5:0] watch_ch;
   wire              m_axis_tvalid;
   wire [      23:0] m_axis_tdata;
   wire [       9:0] m_axis_tuser;
@@ -35,15 +38,19 @@ module ipk_progress_fv #(
   wire [       5:0] drop_symbol_ch;
   wire              drop_frame_valid;
   wire [       5:0] drop_frame_ch;
+  wire              drop_flush_valid;
+  wire [       5:0] drop_flush_ch;
+  wire [       4:0] drop_flush_count;
+  wire [IDX_W-1:0] watch_index = watch_ch[IDX_W-1:0];
 
-  ipk_output #(
-      .NUM_CH(NUM_CH)
-  ) u_dut (
+  ipk_output_env_fv #(
+      .NUM_CH     (NUM_CH),
+      .RESTART_GAP(RESTART_GAP)
+  ) u_env (
       .clk              (clk),
       .rst_n            (rst_n),
-      .epoch_vec        (epoch_vec),
-      .restart_valid    (restart_valid),
-      .restart_ch       (restart_ch),
+      .apply_valid      (apply_valid),
+      .apply_ch         (apply_ch),
       .s_dm_valid       (s_dm_valid),
       .s_dm_ch          (s_dm_ch),
       .s_dm_epoch       (s_dm_epoch),
@@ -51,78 +58,25 @@ module ipk_progress_fv #(
       .s_dm_mod         (s_dm_mod),
       .s_dm_sof         (s_dm_sof),
       .s_dm_slip        (s_dm_slip),
-      .m_axis_tvalid    (m_axis_tvalid),
       .m_axis_tready    (m_axis_tready),
+      .started          (started),
+      .epoch_vec        (epoch_vec),
+      .restart_valid    (restart_valid),
+      .restart_ch       (restart_ch),
+      .apply_gap        (apply_gap),
+      .watch_ch         (watch_ch),
+      .m_axis_tvalid    (m_axis_tvalid),
       .m_axis_tdata     (m_axis_tdata),
       .m_axis_tuser     (m_axis_tuser),
       .out_symbol       (out_symbol),
       .drop_symbol_valid(drop_symbol_valid),
       .drop_symbol_ch   (drop_symbol_ch),
       .drop_frame_valid (drop_frame_valid),
-      .drop_frame_ch    (drop_frame_ch)
+      .drop_frame_ch    (drop_frame_ch),
+      .drop_flush_valid (drop_flush_valid),
+      .drop_flush_ch    (drop_flush_ch),
+      .drop_flush_count (drop_flush_count)
   );
-
-  // Start in reset
-  reg started = 1'b0;
-
-  always @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  always @(*) begin
-    if (!started) assume (!rst_n);
-  end
-
-  // Advance the epoch and restart the channel a cycle later, as the control does
-  reg [4:0] apply_gap;
-  integer   ch;
-
-  always @(*) begin
-    if (apply_valid) assume (apply_ch < NUM_CH);
-    if (apply_valid) assume (apply_gap == 5'd0);
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      epoch_vec     <= {NUM_CH{1'b0}};
-      restart_valid <= 1'b0;
-      restart_ch    <= 6'd0;
-      apply_gap     <= 5'd0;
-    end else begin
-      restart_valid <= apply_valid;
-      if (apply_valid) begin
-        restart_ch <= apply_ch;
-        apply_gap  <= RESTART_GAP[4:0] - 5'd1;
-      end else if (apply_gap != 5'd0) begin
-        apply_gap <= apply_gap - 5'd1;
-      end
-      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        if (apply_valid && (apply_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
-          epoch_vec[ch] <= ~epoch_vec[ch];
-        end
-      end
-    end
-  end
-
-  // Stamp symbols with an epoch older than any restart in flight
-  always @(*) begin
-    if (s_dm_valid) assume (s_dm_ch < NUM_CH);
-    if (s_dm_valid && apply_valid && (apply_ch == s_dm_ch)) begin
-      assume (s_dm_epoch == epoch_vec[s_dm_ch[IDX_W-1:0]]);
-    end
-  end
-
-  // Pick one arbitrary channel to watch
-  reg  [      5:0] watch_ch;
-  wire [IDX_W-1:0] watch_index = watch_ch[IDX_W-1:0];
-
-  always @(posedge clk) begin
-    watch_ch <= watch_ch;
-  end
-
-  always @(*) begin
-    assume (watch_ch < NUM_CH);
-  end
 
   // Follow one written symbol of the watched channel, picked freely
   localparam [1:0] AT_NONE = 2'd0;
@@ -130,13 +84,13 @@ module ipk_progress_fv #(
   localparam [1:0] AT_FLIGHT = 2'd2;
   localparam [1:0] AT_QUEUE = 2'd3;
 
-  wire [      3:0] watch_rd_ptr = u_dut.rd_ptr_reg[watch_index];
-  wire [      3:0] watch_wr_ptr = u_dut.wr_ptr_reg[watch_index];
-  wire [      4:0] watch_count = u_dut.count_reg[watch_index];
-  wire             watch_issue = u_dut.issue && (u_dut.grant == watch_index);
+  wire [      3:0] watch_rd_ptr = u_env.u_dut.rd_ptr_reg[watch_index];
+  wire [      3:0] watch_wr_ptr = u_env.u_dut.wr_ptr_reg[watch_index];
+  wire [      4:0] watch_count = u_env.u_dut.count_reg[watch_index];
+  wire             watch_issue = u_env.u_dut.issue && (u_env.u_dut.grant == watch_index);
   wire             watch_restart = restart_valid && (restart_ch == watch_ch);
-  wire             watch_write = u_dut.wr_en && (u_dut.in_ch_reg == watch_ch);
-  wire [      1:0] head = u_dut.queue_head_reg;
+  wire             watch_write = u_env.u_dut.wr_en && (u_env.u_dut.in_ch_reg == watch_ch);
+  wire [      1:0] head = u_env.u_dut.queue_head_reg;
   wire             beat = m_axis_tvalid && m_axis_tready;
   reg  [      1:0] symbol_at;
   reg  [      3:0] symbol_ptr;
@@ -166,7 +120,7 @@ module ipk_progress_fv #(
             symbol_at <= AT_NONE;
           end else begin
             symbol_at   <= AT_QUEUE;
-            symbol_slot <= u_dut.queue_tail_reg;
+            symbol_slot <= u_env.u_dut.queue_tail_reg;
           end
         end
         default: begin
@@ -184,7 +138,7 @@ module ipk_progress_fv #(
 
   // Count cycles that the watched channel waits for a grant
   reg [2:0] wait_cycles;
-  wire [IDX_W-1:0] turn_gap = watch_index - u_dut.last_grant_reg;
+  wire [IDX_W-1:0] turn_gap = watch_index - u_env.u_dut.last_grant_reg;
   wire [3:0] distance = (turn_gap == {IDX_W{1'b0}}) ? NUM_CH[3:0] : {{(4 - IDX_W) {1'b0}}, turn_gap};
 
   always @(posedge clk) begin
@@ -202,20 +156,20 @@ module ipk_progress_fv #(
   always @(*) begin
     if (started && rst_n) begin
       for (index = 0; index < NUM_CH; index = index + 1) begin
-        assert (u_dut.count_reg[index] <= 5'd16);
-        assert (4'(u_dut.wr_ptr_reg[index] - u_dut.rd_ptr_reg[index]) == u_dut.count_reg[index][3:0]);
+        assert (u_env.u_dut.count_reg[index] <= 5'd16);
+        assert (4'(u_env.u_dut.wr_ptr_reg[index] - u_env.u_dut.rd_ptr_reg[index]) == u_env.u_dut.count_reg[index][3:0]);
       end
-      assert (u_dut.queue_fill_reg <= 3'd1);
-      assert (2'(u_dut.queue_tail_reg - head) == u_dut.queue_fill_reg[1:0]);
-      assert (u_dut.last_grant_reg < NUM_CH);
-      if (u_dut.rd_valid_reg) assert (u_dut.rd_ch_reg < NUM_CH);
-      if (u_dut.in_valid_reg) assert (u_dut.in_ch_reg < NUM_CH);
+      assert (u_env.u_dut.queue_fill_reg <= 3'd1);
+      assert (2'(u_env.u_dut.queue_tail_reg - head) == u_env.u_dut.queue_fill_reg[1:0]);
+      assert (u_env.u_dut.last_grant_reg < NUM_CH);
+      if (u_env.u_dut.rd_valid_reg) assert (u_env.u_dut.rd_ch_reg < NUM_CH);
+      if (u_env.u_dut.in_valid_reg) assert (u_env.u_dut.in_ch_reg < NUM_CH);
       if (watch_count == 5'd0) assert (wait_cycles == 3'd0);
       else assert ({1'b0, wait_cycles} + distance <= NUM_CH[3:0]);
       if (restart_valid) begin
         assert (restart_ch < NUM_CH);
-        if (u_dut.in_valid_reg && (u_dut.in_ch_reg == restart_ch)) begin
-          assert (u_dut.in_epoch_reg != epoch_vec[u_dut.in_ch_reg[IDX_W-1:0]]);
+        if (u_env.u_dut.in_valid_reg && (u_env.u_dut.in_ch_reg == restart_ch)) begin
+          assert (u_env.u_dut.in_epoch_reg != epoch_vec[u_env.u_dut.in_ch_reg[IDX_W-1:0]]);
         end
       end
       if (symbol_at == AT_FIFO) begin
@@ -223,12 +177,12 @@ module ipk_progress_fv #(
         assert ((age + 4 * symbol_depth) <= (4 * (FIFO_DEPTH - 1) + 1 + wait_cycles));
       end
       if (symbol_at == AT_FLIGHT) begin
-        assert (u_dut.rd_valid_reg && !u_dut.rd_kill_reg && (u_dut.rd_ch_reg == watch_ch));
+        assert (u_env.u_dut.rd_valid_reg && !u_env.u_dut.rd_kill_reg && (u_env.u_dut.rd_ch_reg == watch_ch));
         assert (age <= BOUND - 1);
       end
       if (symbol_at == AT_QUEUE) begin
-        assert ((head == symbol_slot) && (u_dut.queue_fill_reg == 3'd1));
-        assert (!u_dut.queue_kill_reg[symbol_slot] && (u_dut.queue_ch_reg[symbol_slot] == watch_ch));
+        assert ((head == symbol_slot) && (u_env.u_dut.queue_fill_reg == 3'd1));
+        assert (!u_env.u_dut.queue_kill_reg[symbol_slot] && (u_env.u_dut.queue_ch_reg[symbol_slot] == watch_ch));
         assert (age <= BOUND);
       end
     end

@@ -7,11 +7,12 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -I . ipk_progress_fv.sv ipk_output.v ipk_output_arbiter.v ipk_output_drops.v ipk_ram_1r1w.v fakeregfile_64x64.v fakeregfile_128x64.v --top ipk_progress_fv
+read_slang -U SYNTHESIS -I . ipk_progress_fv.sv ipk_output_env_fv.sv ipk_output.v ipk_output_arbiter.v ipk_output_drops.v ipk_ram_1r1w.v fakeregfile_64x64.v fakeregfile_128x64.v --top ipk_progress_fv
 setundef -anyseq
 prep -top ipk_progress_fv
 
 [files]
+ipk_output_env_fv.sv
 ipk_progress_fv.sv
 ../../rtl/ipk_params.vh
 ../../rtl/output/ipk_output.v

@@ -48,8 +48,10 @@ with `SYNTHESIS` undefined and every `x` is replaced by a free value, so a
 read that meets a write of the same address returns an arbitrary word for
 both mappings.
 
-On `ipk_output` the harness advances a channel's epoch one cycle before its
-restart, as `ipk_control` does, and restarts are at least 17 cycles apart.
+The ordering and progress harnesses share `ipk_output_env_fv`, which holds
+`ipk_output`, its restart driver, the input assumptions and the watched
+channel. It advances a channel's epoch one cycle before its restart, as
+`ipk_control` does, and restarts are at least 17 cycles apart.
 A symbol presented in the cycle of its channel's epoch change carries the old
 epoch. Nothing is assumed about the drop events. A restart reports its whole
 flush as one event with a count, next to the symbol drop pulses, so a flush
