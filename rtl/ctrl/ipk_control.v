@@ -57,6 +57,7 @@ module ipk_control #(
   localparam integer TAP_W = 5;
   localparam integer COEF_ADDR_W = SET_W + TAP_W;
   localparam integer COEF_SLOTS = 1 << COEF_ADDR_W;
+  localparam integer COEF_USED = MF_SETS * MF_UNIQUE;
   localparam integer STALL_CYCLES = 16;
   localparam integer COUNT_W = 5;
   localparam integer RESTART_HOLD = 256;
@@ -151,9 +152,7 @@ module ipk_control #(
   reg [1:0] dec_kind_reg;
   reg dec_write_reg;
   reg [4:0] dec_word_reg;
-  reg [IDX_W-1:0] dec_index_reg;
   reg [CH_W-1:0] dec_ch_reg;
-  reg [COEF_ADDR_W-1:0] dec_coef_reg;
   reg [31:0] dec_wdata_reg;
   reg dec_strb_reg;
   reg dec_apply_reg;
@@ -170,12 +169,15 @@ module ipk_control #(
   // Register storage
   reg [NUM_CH-1:0] enable_reg;
   reg [NUM_CH-1:0] epoch_reg;
-  reg [NUM_CH-1:0] apply_vec_reg;
+  reg [NUM_CH-1:0] apply_onehot;
+  wire [IDX_W-1:0] dec_index;
+  wire [COEF_ADDR_W-1:0] dec_coef;
+  wire [COEF_ADDR_W-1:0] coef_slot;
   reg [NUM_CH-1:0] fresh_reg;
   reg [SET_W-1:0] active_set_reg[0:NUM_CH-1];
   reg [MF_SETS-1:0] set_used_reg;
   reg [MF_SETS-1:0] set_used_next;
-  reg [COEF_SLOTS-1:0] coef_written_reg;
+  reg [COEF_USED-1:0] coef_written_reg;
   reg [31:0] irq_enable_reg;
   reg [31:0] in_accepted_reg;
   reg [31:0] in_discarded_reg;
@@ -204,10 +206,9 @@ module ipk_control #(
   // Apply sequencer
   reg apply_active_reg;
   reg [COUNT_W-1:0] apply_count_reg;
-  reg [IDX_W-1:0] apply_index_reg;
+  wire [IDX_W-1:0] apply_index;
   reg [CH_W-1:0] apply_ch_reg;
   reg restart_valid_reg;
-  reg [CH_W-1:0] restart_ch_reg;
   reg cfg_valid_reg;
   reg [CH_W-1:0] cfg_ch_reg;
   reg [CFG_WORD_W-1:0] cfg_word_reg;
@@ -240,9 +241,7 @@ module ipk_control #(
       dec_kind_reg  <= kind_next;
       dec_write_reg <= s_apb_pwrite;
       dec_word_reg  <= addr_word;
-      dec_index_reg <= addr_ch[IDX_W-1:0];
       dec_ch_reg    <= addr_ch;
-      dec_coef_reg  <= s_apb_paddr[8:2];
       dec_wdata_reg <= s_apb_pwdata;
       dec_strb_reg  <= &s_apb_pstrb;
       dec_apply_reg <= apply_next;
@@ -250,6 +249,10 @@ module ipk_control #(
       dec_busy_reg  <= restart_busy;
     end
   end
+
+  // Take the channel index and coefficient address from the decoded fields
+  assign dec_index = dec_ch_reg[IDX_W-1:0];
+  assign dec_coef  = {dec_ch_reg[SET_W-1:0], dec_word_reg};
 
   // Start RAM reads in the setup phase
   ipk_ram_1r1w #(
@@ -262,7 +265,7 @@ module ipk_control #(
       .rd_addr(addr_ch[IDX_W-1:0]),
       .rd_data(shadow_ram_row),
       .wr_en  (commit_write && shadow_write),
-      .wr_addr(dec_index_reg),
+      .wr_addr(dec_index),
       .wr_mask({(ROW_W) {1'b1}}),
       .wr_data(shadow_row_next)
   );
@@ -277,14 +280,16 @@ module ipk_control #(
       .rd_addr(s_apb_paddr[8:2]),
       .rd_data(coef_ram_data),
       .wr_en  (commit_write && (dec_kind_reg == KIND_COEF)),
-      .wr_addr(dec_coef_reg),
+      .wr_addr(dec_coef),
       .wr_mask({(COEF_W) {1'b1}}),
       .wr_data(dec_wdata_reg[COEF_W-1:0])
   );
 
   // A channel that was never written reads its reset values
-  assign shadow_row = fresh_reg[dec_index_reg] ? RESET_ROW : shadow_ram_row;
-  assign coef_value = coef_written_reg[dec_coef_reg] ? coef_ram_data : {COEF_W{1'b0}};
+  assign shadow_row = fresh_reg[dec_index] ? RESET_ROW : shadow_ram_row;
+  assign coef_slot = dec_coef[TAP_W+:SET_W] * MF_UNIQUE[TAP_W-1:0] + {2'b00, dec_word_reg};
+  assign coef_value = ((dec_word_reg < TAP_LIMIT) && coef_written_reg[coef_slot]) ? coef_ram_data :
+      {COEF_W{1'b0}};
 
   // Select the addressed shadow word and merge a write into the row
   integer word;
@@ -337,7 +342,7 @@ module ipk_control #(
     endcase
     refused = (dec_kind_reg == KIND_NONE) ||
         (dec_write_reg && (!dec_strb_reg || read_only ||
-                           ((dec_kind_reg == KIND_COEF) && set_used_reg[dec_coef_reg[TAP_W+:SET_W]]) ||
+                           ((dec_kind_reg == KIND_COEF) && set_used_reg[dec_coef[TAP_W+:SET_W]]) ||
                            (dec_apply_reg && !dec_go_reg)));
   end
 
@@ -368,9 +373,9 @@ module ipk_control #(
       end
       KIND_CHAN: begin
         if (dec_word_reg == CFGW_CTRL) begin
-          read_value = {31'd0, enable_reg[dec_index_reg]};
+          read_value = {31'd0, enable_reg[dec_index]};
         end else if (dec_word_reg == CFGW_STATUS) begin
-          read_value = {27'd0, dec_busy_reg, 1'b0, 1'b0, fs_state_vec[2*dec_index_reg+:2]};
+          read_value = {27'd0, dec_busy_reg, 1'b0, 1'b0, fs_state_vec[2*dec_index+:2]};
         end else begin
           read_value = shadow_word;
         end
@@ -393,25 +398,25 @@ module ipk_control #(
       enable_reg       <= {NUM_CH{1'b0}};
       epoch_reg        <= {NUM_CH{1'b0}};
       fresh_reg        <= {NUM_CH{1'b1}};
-      coef_written_reg <= {COEF_SLOTS{1'b0}};
+      coef_written_reg <= {COEF_USED{1'b0}};
       irq_enable_reg   <= 32'd0;
       for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
         active_set_reg[ch] <= {SET_W{1'b0}};
       end
     end else begin
       if (start_apply) begin
-        enable_reg[dec_index_reg]     <= dec_wdata_reg[CTRL_ENABLE];
-        epoch_reg[dec_index_reg]      <= ~epoch_reg[dec_index_reg];
-        active_set_reg[dec_index_reg] <= shadow_row[MODE_RRC_SET+:SET_W];
+        enable_reg[dec_index]     <= dec_wdata_reg[CTRL_ENABLE];
+        epoch_reg[dec_index]      <= ~epoch_reg[dec_index];
+        active_set_reg[dec_index] <= shadow_row[MODE_RRC_SET+:SET_W];
       end
       if (commit_write && ctrl_write) begin
-        enable_reg[dec_index_reg] <= dec_wdata_reg[CTRL_ENABLE];
+        enable_reg[dec_index] <= dec_wdata_reg[CTRL_ENABLE];
       end
       if (commit_write && shadow_write) begin
-        fresh_reg[dec_index_reg] <= 1'b0;
+        fresh_reg[dec_index] <= 1'b0;
       end
       if (commit_write && (dec_kind_reg == KIND_COEF)) begin
-        coef_written_reg[dec_coef_reg] <= 1'b1;
+        coef_written_reg[coef_slot] <= 1'b1;
       end
       if (commit_write && (dec_kind_reg == KIND_GLOBAL) && (dec_word_reg[2:0] == GW_IRQ_ENABLE)) begin
         irq_enable_reg <= dec_wdata_reg;
@@ -442,11 +447,8 @@ module ipk_control #(
     if (!rst_n) begin
       apply_active_reg  <= 1'b0;
       apply_count_reg   <= {COUNT_W{1'b0}};
-      apply_index_reg   <= {IDX_W{1'b0}};
       apply_ch_reg      <= {CH_W{1'b0}};
-      apply_vec_reg     <= {NUM_CH{1'b0}};
       restart_valid_reg <= 1'b0;
-      restart_ch_reg    <= {CH_W{1'b0}};
       cfg_valid_reg     <= 1'b0;
       cfg_ch_reg        <= {CH_W{1'b0}};
       cfg_word_reg      <= {CFG_WORD_W{1'b0}};
@@ -455,17 +457,13 @@ module ipk_control #(
       restart_valid_reg <= start_apply;
       cfg_valid_reg     <= apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT);
       if (start_apply) begin
-        apply_vec_reg[dec_index_reg] <= 1'b1;
-        apply_active_reg             <= 1'b1;
-        apply_count_reg              <= {COUNT_W{1'b0}};
-        apply_index_reg              <= dec_index_reg;
-        apply_ch_reg                 <= dec_ch_reg;
-        restart_ch_reg               <= dec_ch_reg;
+        apply_active_reg <= 1'b1;
+        apply_count_reg  <= {COUNT_W{1'b0}};
+        apply_ch_reg     <= dec_ch_reg;
       end else if (apply_active_reg) begin
         apply_count_reg <= apply_count_reg + 1'b1;
         if (apply_count_reg == READY_COUNT) begin
-          apply_active_reg               <= 1'b0;
-          apply_vec_reg[apply_index_reg] <= 1'b0;
+          apply_active_reg <= 1'b0;
         end
       end
       if (apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT)) begin
@@ -474,6 +472,14 @@ module ipk_control #(
         cfg_data_reg <= shadow_row[apply_count_reg*WORD_W+:WORD_W];
       end
     end
+  end
+
+  // Flag the channel under apply
+  assign apply_index = apply_ch_reg[IDX_W-1:0];
+
+  always @(*) begin
+    apply_onehot = {NUM_CH{1'b0}};
+    apply_onehot[apply_index] = apply_active_reg;
   end
 
   // Broadcast accepted coefficient writes
@@ -486,8 +492,8 @@ module ipk_control #(
     end else begin
       coef_valid_reg <= commit_write && (dec_kind_reg == KIND_COEF);
       if (commit_write && (dec_kind_reg == KIND_COEF)) begin
-        coef_set_reg  <= dec_coef_reg[TAP_W+:SET_W];
-        coef_idx_reg  <= dec_coef_reg[TAP_W-1:0];
+        coef_set_reg  <= dec_coef[TAP_W+:SET_W];
+        coef_idx_reg  <= dec_coef[TAP_W-1:0];
         coef_data_reg <= dec_wdata_reg[COEF_W-1:0];
       end
     end
@@ -521,9 +527,9 @@ module ipk_control #(
   assign coef_idx = coef_idx_reg;
   assign coef_data = coef_data_reg;
   assign enable_vec = enable_reg;
-  assign apply_vec = apply_vec_reg;
+  assign apply_vec = apply_onehot;
+  assign restart_ch = apply_ch_reg;
   assign epoch_vec = epoch_reg;
   assign restart_valid = restart_valid_reg;
-  assign restart_ch = restart_ch_reg;
 
 endmodule
