@@ -129,7 +129,8 @@ module ipk_order_fv #(
 
   wire [3:0] watch_rd_ptr = u_env.u_dut.rd_ptr_reg[watch_index];
   wire [3:0] watch_wr_ptr = u_env.u_dut.wr_ptr_reg[watch_index];
-  wire [4:0] watch_count = u_env.u_dut.count_reg[watch_index];
+  wire [4:0] watch_count = u_env.u_dut.full_reg[watch_index] ? 5'd16 :
+      {1'b0, 4'(watch_wr_ptr - watch_rd_ptr)};
   wire       watch_issue = u_env.u_dut.issue && (u_env.u_dut.grant == watch_index);
   wire [1:0] head = u_env.u_dut.queue_head_reg;
 
@@ -215,8 +216,9 @@ module ipk_order_fv #(
   always @(*) begin
     if (started && rst_n) begin
       for (index = 0; index < NUM_CH; index = index + 1) begin
-        assert (u_env.u_dut.count_reg[index] <= 5'd16);
-        assert (4'(u_env.u_dut.wr_ptr_reg[index] - u_env.u_dut.rd_ptr_reg[index]) == u_env.u_dut.count_reg[index][3:0]);
+        if (u_env.u_dut.full_reg[index]) begin
+          assert (u_env.u_dut.wr_ptr_reg[index] == u_env.u_dut.rd_ptr_reg[index]);
+        end
       end
       assert (u_env.u_dut.queue_fill_reg <= 3'd4);
       assert (({1'b0, u_env.u_dut.queue_fill_reg} + {3'b000, u_env.u_dut.rd_valid_reg}) <= 4'd4);
@@ -337,7 +339,7 @@ module ipk_order_fv #(
   end
 
   always @(*) begin
-    held = {3'b000, u_env.u_dut.count_reg[watch_index]};
+    held = {3'b000, watch_count};
     if (u_env.u_dut.rd_valid_reg && !u_env.u_dut.rd_kill_reg && (u_env.u_dut.rd_ch_reg == watch_ch)) begin
       held = held + 1'b1;
     end

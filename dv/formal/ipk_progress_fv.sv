@@ -86,7 +86,8 @@ module ipk_progress_fv #(
 
   wire [      3:0] watch_rd_ptr = u_env.u_dut.rd_ptr_reg[watch_index];
   wire [      3:0] watch_wr_ptr = u_env.u_dut.wr_ptr_reg[watch_index];
-  wire [      4:0] watch_count = u_env.u_dut.count_reg[watch_index];
+  wire [      4:0] watch_count = u_env.u_dut.full_reg[watch_index] ? 5'd16 :
+      {1'b0, 4'(watch_wr_ptr - watch_rd_ptr)};
   wire             watch_issue = u_env.u_dut.issue && (u_env.u_dut.grant == watch_index);
   wire             watch_restart = restart_valid && (restart_ch == watch_ch);
   wire             watch_write = u_env.u_dut.wr_en && (u_env.u_dut.in_ch_reg == watch_ch);
@@ -156,8 +157,9 @@ module ipk_progress_fv #(
   always @(*) begin
     if (started && rst_n) begin
       for (index = 0; index < NUM_CH; index = index + 1) begin
-        assert (u_env.u_dut.count_reg[index] <= 5'd16);
-        assert (4'(u_env.u_dut.wr_ptr_reg[index] - u_env.u_dut.rd_ptr_reg[index]) == u_env.u_dut.count_reg[index][3:0]);
+        if (u_env.u_dut.full_reg[index]) begin
+          assert (u_env.u_dut.wr_ptr_reg[index] == u_env.u_dut.rd_ptr_reg[index]);
+        end
       end
       assert (u_env.u_dut.queue_fill_reg <= 3'd1);
       assert (2'(u_env.u_dut.queue_tail_reg - head) == u_env.u_dut.queue_fill_reg[1:0]);

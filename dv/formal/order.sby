@@ -18,7 +18,7 @@ order: read_slang -U SYNTHESIS -DCHECK_ORDER -I . ipk_order_fv.sv ipk_output_env
 count: read_slang -U SYNTHESIS -DCHECK_COUNT -I . ipk_order_fv.sv ipk_output_env_fv.sv ipk_output.v ipk_output_arbiter.v ipk_output_drops.v ipk_ram_1r1w.v fakeregfile_64x64.v fakeregfile_128x64.v --top ipk_order_fv
 setundef -anyseq
 prep -top ipk_order_fv
-count: memory_map
+memory_map
 
 [files]
 ipk_output_env_fv.sv

@@ -160,7 +160,7 @@ module ipk_output_order_sva #(
     input logic       wr_en,
     input logic [3:0] wr_ptr   [NUM_CH],
     input logic [3:0] rd_ptr   [NUM_CH],
-    input logic [4:0] count    [NUM_CH],
+    input logic [NUM_CH-1:0] full,
     input logic       issue,
     input logic [5:0] grant,
     input logic       rd_valid,
@@ -184,6 +184,14 @@ module ipk_output_order_sva #(
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam integer FIFO_DEPTH = 16;
   localparam integer BOUND = FIFO_DEPTH * NUM_CH + 2;
+
+  logic [NUM_CH-1:0][4:0] count;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      count[ch] = full[ch] ? 5'd16 : {1'b0, 4'(wr_ptr[ch] - rd_ptr[ch])};
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -315,7 +323,7 @@ bind ipk_output ipk_output_order_sva #(
     .wr_en            (wr_en),
     .wr_ptr           (wr_ptr_reg),
     .rd_ptr           (rd_ptr_reg),
-    .count            (count_reg),
+    .full             (full_reg),
     .issue            (issue),
     .grant            ({{(6 - IDX_W) {1'b0}}, grant}),
     .rd_valid         (rd_valid_reg),

@@ -11,7 +11,7 @@ module ipk_output_sva #(
     input logic [9:0] m_axis_tuser,
     input logic [3:0] wr_ptr[NUM_CH],
     input logic [3:0] rd_ptr[NUM_CH],
-    input logic [4:0] count[NUM_CH],
+    input logic [NUM_CH-1:0] full,
     input logic wr_en,
     input logic [5:0] wr_ch,
     input logic issue,
@@ -31,6 +31,14 @@ module ipk_output_sva #(
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  logic [NUM_CH-1:0][4:0] count;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      count[ch] = full[ch] ? 5'd16 : {1'b0, 4'(wr_ptr[ch] - rd_ptr[ch])};
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -61,12 +69,18 @@ module ipk_output_sva #(
   a_write_not_restarted :
   assert property (restart_valid && in_current |-> wr_ch != restart_ch);
 
+  // Follow every fill level by its writes, reads and restarts
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
-    a_count_range :
-    assert property (count[ch] <= 5'd16);
+    a_full_pointers :
+    assert property (full[ch] |-> wr_ptr[ch] == rd_ptr[ch]);
 
-    a_pointers_match_count :
-    assert property (4'(wr_ptr[ch] - rd_ptr[ch]) == count[ch][3:0]);
+    a_count_step :
+    assert property (!(restart_valid && restart_ch[IDX_W-1:0] == ch) |=>
+        count[ch] == $past(count[ch]) + 5'($past(wr_en && wr_ch[IDX_W-1:0] == ch)) -
+        5'($past(issue && grant[IDX_W-1:0] == ch)));
+
+    a_restart_empties :
+    assert property (restart_valid && restart_ch[IDX_W-1:0] == ch |=> count[ch] == 5'd0);
   end
 
   // Staging queue stays in range
@@ -100,7 +114,7 @@ bind ipk_output ipk_output_sva #(
     .m_axis_tuser     (m_axis_tuser),
     .wr_ptr           (wr_ptr_reg),
     .rd_ptr           (rd_ptr_reg),
-    .count            (count_reg),
+    .full             (full_reg),
     .wr_en            (wr_en),
     .wr_ch            (in_ch_reg),
     .issue            (issue),

@@ -76,7 +76,7 @@ module ipk_output #(
   // Per-channel FIFO state
   reg [PTR_W-1:0] wr_ptr_reg[0:NUM_CH-1];
   reg [PTR_W-1:0] rd_ptr_reg[0:NUM_CH-1];
-  reg [COUNT_W-1:0] count_reg[0:NUM_CH-1];
+  reg [NUM_CH-1:0] full_reg;
   reg [NUM_CH-1:0] discard_reg;
   reg [NUM_CH-1:0] nonempty;
 
@@ -146,20 +146,21 @@ module ipk_output #(
   assign in_sof = in_entry_reg[LLRS_W+2];
   assign in_current = in_valid_reg && (in_epoch_reg == epoch_vec[in_index]);
   assign in_restarted = restart_valid && (restart_index == in_index);
-  assign in_full = (count_reg[in_index] == COUNT_FULL);
+  assign in_full = full_reg[in_index];
   assign in_discarding = discard_reg[in_index] && !in_sof;
   assign wr_en = in_current && !in_restarted && !in_discarding && !in_full;
   assign ovf_symbol = in_current && !in_restarted && (in_discarding || in_full);
   assign ovf_frame = in_current && !in_restarted && !in_discarding && in_full;
 
-  // Pick the next non-empty channel after the last grant
+  // Equal pointers mean empty unless the full flag is set
   integer ch;
   always @(*) begin
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-      nonempty[ch] = (count_reg[ch] != {COUNT_W{1'b0}});
+      nonempty[ch] = full_reg[ch] || (wr_ptr_reg[ch] != rd_ptr_reg[ch]);
     end
   end
 
+  // Pick the next non-empty channel after the last grant
   ipk_output_arbiter #(
       .NUM_CH(NUM_CH)
   ) u_arbiter (
@@ -180,7 +181,7 @@ module ipk_output #(
       for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
         wr_ptr_reg[ch]  <= {PTR_W{1'b0}};
         rd_ptr_reg[ch]  <= {PTR_W{1'b0}};
-        count_reg[ch]   <= {COUNT_W{1'b0}};
+        full_reg[ch]    <= 1'b0;
         discard_reg[ch] <= 1'b0;
       end
       last_grant_reg <= {IDX_W{1'b0}};
@@ -189,7 +190,7 @@ module ipk_output #(
         if (restart_valid && (restart_index == ch[IDX_W-1:0])) begin
           wr_ptr_reg[ch]  <= {PTR_W{1'b0}};
           rd_ptr_reg[ch]  <= {PTR_W{1'b0}};
-          count_reg[ch]   <= {COUNT_W{1'b0}};
+          full_reg[ch]    <= 1'b0;
           discard_reg[ch] <= 1'b0;
         end else begin
           if (wr_en && (in_index == ch[IDX_W-1:0])) begin
@@ -198,9 +199,11 @@ module ipk_output #(
           if (issue && (grant == ch[IDX_W-1:0])) begin
             rd_ptr_reg[ch] <= rd_ptr_reg[ch] + 1'b1;
           end
-          count_reg[ch] <= count_reg[ch] +
-              {{(COUNT_W - 1) {1'b0}}, wr_en && (in_index == ch[IDX_W-1:0])} -
-              {{(COUNT_W - 1) {1'b0}}, issue && (grant == ch[IDX_W-1:0])};
+          if (issue && (grant == ch[IDX_W-1:0])) begin
+            full_reg[ch] <= 1'b0;
+          end else if (wr_en && (in_index == ch[IDX_W-1:0])) begin
+            full_reg[ch] <= ((wr_ptr_reg[ch] + 1'b1) == rd_ptr_reg[ch]);
+          end
           if (in_current && (in_index == ch[IDX_W-1:0])) begin
             discard_reg[ch] <= ovf_symbol;
           end
@@ -287,7 +290,8 @@ module ipk_output #(
   // Count what a restart flushes; the beat on m_axis stays and is not counted
   integer slot;
   always @(*) begin
-    flush_count = count_reg[restart_index];
+    flush_count = full_reg[restart_index] ? COUNT_FULL :
+        {1'b0, wr_ptr_reg[restart_index] - rd_ptr_reg[restart_index]};
     if (rd_valid_reg && !rd_kill_reg && (rd_ch_reg == restart_ch)) begin
       flush_count = flush_count + 1'b1;
     end
