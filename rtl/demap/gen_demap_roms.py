@@ -8,6 +8,7 @@ COS_FRAC = 14
 COS_STEPS = 1024
 RECIP_INDEX_W = 6
 RECIP_FRAC = 15
+ERROR_W = 9
 
 
 def write_rom(path, title, module, index_w, data_w, values):
@@ -37,6 +38,21 @@ def write_rom(path, title, module, index_w, data_w, values):
         handle.write("\n".join(lines))
 
 
+def check_tables(cos_values, recip_values):
+    """Check the ranges that let the RTL drop constant and unused bits."""
+    # The rotation products need one bit less than their operands
+    assert max(cos_values) <= 1 << COS_FRAC
+    # Every seed has top bits 01
+    assert all((1 << (RECIP_FRAC - 1)) <= v < (1 << RECIP_FRAC) for v in recip_values)
+    # 2 - x r0 stays within ERROR_W signed bits of one for every normalized x
+    limit = 1 << (ERROR_W - 1)
+    one = 1 << RECIP_FRAC
+    for x in range(one, 2 * one):
+        seed = recip_values[(x >> (RECIP_FRAC - RECIP_INDEX_W)) & ((1 << RECIP_INDEX_W) - 1)]
+        error = (((1 << (2 * RECIP_FRAC + 1)) - x * seed) >> RECIP_FRAC) & 0xFFFF
+        assert -limit <= error - one < limit, (x, error)
+
+
 def main():
     out_dir = sys.argv[1] if len(sys.argv) > 1 else os.path.dirname(os.path.abspath(__file__))
 
@@ -48,6 +64,7 @@ def main():
     # Seed reciprocal of x in [1, 2) at the centre of each interval, Q1.15
     size = 1 << RECIP_INDEX_W
     recip_values = [round((1 << RECIP_FRAC) / (1 + (i + 0.5) / size)) for i in range(size)]
+    check_tables(cos_values, recip_values)
     write_rom(os.path.join(out_dir, "ipk_recip_rom.v"), "Reciprocal seed table, Q1.15",
               "ipk_recip_rom", RECIP_INDEX_W, 16, recip_values)
     print("wrote ipk_demap_cos_rom.v and ipk_recip_rom.v to", out_dir)

@@ -42,7 +42,8 @@ module ipk_demapper #(
   localparam integer TRIG_W = 16;
   localparam integer TRIG_FRAC = 14;
   localparam integer ROT_FRAC = 2;
-  localparam integer PROD_W = QUAD_W + TRIG_W;
+  // cos and sin never exceed 2^14, so a product needs one bit less than its operands
+  localparam integer PROD_W = QUAD_W + TRIG_W - 1;
   localparam integer YR_W = 16;
   localparam integer SUM_W = YR_W + 1;
   localparam integer HALF_W = 16;
@@ -56,7 +57,17 @@ module ipk_demapper #(
   localparam integer LLR_PROD_W = 32;
   localparam integer SHAMT_W = 5;
   localparam integer SIDE_W = CH_W + 1 + 2 + 1 + 1 + 2;
+  localparam integer OUT_SIDE_W = SIDE_W - 2;
+  localparam integer SHIFT_STAGE = 6;
   localparam integer SHIFT_BASE = 2 * SCALE_W - 3 + NOISE_SHIFT + AMP_FRAC;
+  // The shift is at least SHIFT_BASE - 31 - 1 = 7, because the amplitude exponent is at most 31
+  // and the other terms are not negative, so the seven low product bits never reach an LLR
+  localparam integer SHAMT_MIN = 7;
+  localparam integer KEEP_W = LLR_PROD_W - SHAMT_MIN;
+  // Any half-step value beyond seven bits saturates the LLR anyway
+  localparam integer HALF_KEEP_W = LLR_W + 1;
+  localparam signed [KEEP_W-1:0] HALF_KEEP_MAX = (1 <<< (HALF_KEEP_W - 1)) - 1;
+  localparam signed [KEEP_W-1:0] HALF_KEEP_MIN = -(1 <<< (HALF_KEEP_W - 1));
   localparam signed [LLR_PROD_W-1:0] LLR_MAX = 31;
   localparam signed [LLR_PROD_W-1:0] LLR_MIN = -31;
   localparam signed [PROD_W-1:0] ROT_ROUND = 1 <<< (TRIG_FRAC - ROT_FRAC - 1);
@@ -87,15 +98,16 @@ module ipk_demapper #(
 
   // Valid and side-band pipe
   reg [LATENCY:1] valid_reg;
-  reg [SIDE_W-1:0] side_reg[1:LATENCY];
+  reg [SIDE_W-1:0] side_reg[1:SHIFT_STAGE];
+  reg [OUT_SIDE_W-1:0] side_out_reg[SHIFT_STAGE+1:LATENCY];
   wire [SIDE_W-1:0] side_in;
   wire slot_current;
 
   // Rotation
   reg signed [QUAD_W-1:0] quad_i_reg;
   reg signed [QUAD_W-1:0] quad_q_reg;
-  reg [TRIG_W-1:0] cos_reg;
-  reg [TRIG_W-1:0] sin_reg;
+  reg [TRIG_W-2:0] cos_reg;
+  reg [TRIG_W-2:0] sin_reg;
   reg signed [PROD_W-1:0] prod_ic_reg;
   reg signed [PROD_W-1:0] prod_qs_reg;
   reg signed [PROD_W-1:0] prod_qc_reg;
@@ -117,21 +129,19 @@ module ipk_demapper #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Metrics
-  reg signed [YR_W-1:0] y_i4_reg;
-  reg signed [YR_W-1:0] y_q4_reg;
   reg signed [SUM_W-1:0] sum_reg;
   reg signed [SUM_W-1:0] diff_reg;
   reg signed [YR_W-1:0] y_i5_reg;
+  // The sum and difference are exact, so half their sum and difference are the rotated parts
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W:0] twice_i;
+  wire signed [SUM_W:0] twice_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [YR_W-1:0] y_q5_reg;
-  reg signed [METRIC_W-1:0] sum5_reg;
-  reg signed [METRIC_W-1:0] diff5_reg;
   reg signed [METRIC_W-1:0] u_reg;
   reg signed [METRIC_W-1:0] v_reg;
 
   // Level-one comparisons
-  reg signed [METRIC_W-1:0] bpsk_reg;
-  reg signed [METRIC_W-1:0] qpsk0_reg;
-  reg signed [METRIC_W-1:0] qpsk1_reg;
   reg signed [METRIC_W-1:0] pair_max_reg;
   reg signed [METRIC_W-1:0] pair_min_reg;
   reg signed [METRIC_W-1:0] set0_max_reg;
@@ -146,6 +156,7 @@ module ipk_demapper #(
   wire signed [METRIC_W-1:0] abs_q;
   wire signed [METRIC_W-1:0] abs_u;
   wire signed [METRIC_W-1:0] abs_v;
+  wire [1:0] mod5;
 
   // Bit metrics
   reg signed [METRIC_W-1:0] metric0_reg;
@@ -169,11 +180,19 @@ module ipk_demapper #(
   wire signed [SHIFT_W-1:0] shift_full;
 
   // Output
-  reg signed [LLR_PROD_W-1:0] llr_prod_reg[0:2];
-  reg signed [LLR_PROD_W-1:0] llr_half_reg[0:2];
+  reg signed [KEEP_W-1:0] llr_prod_reg[0:2];
+  reg signed [HALF_KEEP_W-1:0] llr_half_reg[0:2];
+  reg signed [HALF_KEEP_W-1:0] llr_half_next[0:2];
+  reg signed [KEEP_W-1:0] llr_shifted[0:2];
+  wire [SHAMT_W-1:0] shamt_rest;
   reg [LLR_W-1:0] llr_reg[0:2];
   reg [LLR_W-1:0] llr_next[0:2];
+  reg signed [LLR_PROD_W-1:0] llr_half_wide[0:2];
   reg signed [LLR_PROD_W-1:0] llr_round[0:2];
+  // The product bits below the minimum shift are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [LLR_PROD_W-1:0] llr_full[0:2];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [METRIC_W-1:0] metric[0:2];
 
   // Drop slots of an old epoch
@@ -189,10 +208,15 @@ module ipk_demapper #(
     end
   end
 
+  // Drop the LLR shift from the side band once the shift amount is formed
   always @(posedge clk) begin
     side_reg[1] <= side_in;
-    for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
+    for (stage = 2; stage <= SHIFT_STAGE; stage = stage + 1) begin
       side_reg[stage] <= side_reg[stage-1];
+    end
+    side_out_reg[SHIFT_STAGE+1] <= side_reg[SHIFT_STAGE][SIDE_W-1:2];
+    for (stage = SHIFT_STAGE + 2; stage <= LATENCY; stage = stage + 1) begin
+      side_out_reg[stage] <= side_out_reg[stage-1];
     end
   end
 
@@ -238,34 +262,33 @@ module ipk_demapper #(
   always @(posedge clk) begin
     quad_i_reg  <= quad_i_next;
     quad_q_reg  <= quad_q_next;
-    cos_reg     <= {1'b0, cos_value};
-    sin_reg     <= {1'b0, sin_value};
+    cos_reg     <= cos_value;
+    sin_reg     <= sin_value;
 
-    prod_ic_reg <= quad_i_reg * $signed(cos_reg);
-    prod_qs_reg <= quad_q_reg * $signed(sin_reg);
-    prod_qc_reg <= quad_q_reg * $signed(cos_reg);
-    prod_is_reg <= quad_i_reg * $signed(sin_reg);
+    prod_ic_reg <= quad_i_reg * $signed({1'b0, cos_reg});
+    prod_qs_reg <= quad_q_reg * $signed({1'b0, sin_reg});
+    prod_qc_reg <= quad_q_reg * $signed({1'b0, cos_reg});
+    prod_is_reg <= quad_i_reg * $signed({1'b0, sin_reg});
 
     rot_i_reg   <= rot_i_full[TRIG_FRAC-ROT_FRAC+:YR_W];
     rot_q_reg   <= rot_q_full[TRIG_FRAC-ROT_FRAC+:YR_W];
   end
 
   // Form the 8PSK diagonals u = (I + Q) / sqrt2 and v = (I - Q) / sqrt2
-  assign u_full = sum_reg * $signed({1'b0, INV_SQRT2}) + HALF_ROUND;
-  assign v_full = diff_reg * $signed({1'b0, INV_SQRT2}) + HALF_ROUND;
+  assign u_full  = sum_reg * $signed({1'b0, INV_SQRT2}) + HALF_ROUND;
+  assign v_full  = diff_reg * $signed({1'b0, INV_SQRT2}) + HALF_ROUND;
+
+  assign twice_i = sum_reg + diff_reg;
+  assign twice_q = sum_reg - diff_reg;
 
   always @(posedge clk) begin
-    y_i4_reg  <= rot_i_reg;
-    y_q4_reg  <= rot_q_reg;
-    sum_reg   <= rot_i_reg + rot_q_reg;
-    diff_reg  <= rot_i_reg - rot_q_reg;
+    sum_reg  <= rot_i_reg + rot_q_reg;
+    diff_reg <= rot_i_reg - rot_q_reg;
 
-    y_i5_reg  <= y_i4_reg;
-    y_q5_reg  <= y_q4_reg;
-    sum5_reg  <= sum_reg[METRIC_W-1:0];
-    diff5_reg <= diff_reg[METRIC_W-1:0];
-    u_reg     <= u_full[HALF_FRAC+:METRIC_W];
-    v_reg     <= v_full[HALF_FRAC+:METRIC_W];
+    y_i5_reg <= twice_i[YR_W:1];
+    y_q5_reg <= twice_q[YR_W:1];
+    u_reg    <= u_full[HALF_FRAC+:METRIC_W];
+    v_reg    <= v_full[HALF_FRAC+:METRIC_W];
   end
 
   // Compare metric pairs
@@ -276,12 +299,20 @@ module ipk_demapper #(
   assign abs_u = u_reg[METRIC_W-1] ? -u_reg : u_reg;
   assign abs_v = v_reg[METRIC_W-1] ? -v_reg : v_reg;
 
+  // BPSK and QPSK slots carry their two metrics in the pair registers
+  assign mod5  = side_reg[5][5:4];
+
   always @(posedge clk) begin
-    bpsk_reg     <= y_i5_reg <<< 1;
-    qpsk0_reg    <= sum5_reg;
-    qpsk1_reg    <= diff5_reg;
-    pair_max_reg <= (y_i5_reg > u_reg) ? y_i5_reg : u_reg;
-    pair_min_reg <= (y_i5_reg > u_reg) ? u_reg : y_i5_reg;
+    if (mod5 == MOD_8PSK) begin
+      pair_max_reg <= (y_i5_reg > u_reg) ? y_i5_reg : u_reg;
+      pair_min_reg <= (y_i5_reg > u_reg) ? u_reg : y_i5_reg;
+    end else if (mod5 == MOD_BPSK) begin
+      pair_max_reg <= y_i5_reg <<< 1;
+      pair_min_reg <= {METRIC_W{1'b0}};
+    end else begin
+      pair_max_reg <= y_i5_reg + y_q5_reg;
+      pair_min_reg <= y_i5_reg - y_q5_reg;
+    end
     set0_max_reg <= (y_q5_reg > neg_v) ? y_q5_reg : neg_v;
     set0_min_reg <= (y_q5_reg > neg_v) ? neg_v : y_q5_reg;
     set1_max_reg <= (neg_q > v_reg) ? neg_q : v_reg;
@@ -292,14 +323,10 @@ module ipk_demapper #(
 
   // Select the bit metrics of the modulation; code 3 is QPSK
   always @(*) begin
-    metric0_next = qpsk0_reg;
-    metric1_next = qpsk1_reg;
+    metric0_next = pair_max_reg;
+    metric1_next = pair_min_reg;
     metric2_next = {METRIC_W{1'b0}};
     case (side_reg[6][5:4])
-      MOD_BPSK: begin
-        metric0_next = bpsk_reg;
-        metric1_next = {METRIC_W{1'b0}};
-      end
       MOD_8PSK: begin
         metric0_next = ((pair_max_reg > set0_max_reg) ? pair_max_reg : set0_max_reg) +
             ((pair_min_reg < set0_min_reg) ? pair_min_reg : set0_min_reg);
@@ -308,7 +335,7 @@ module ipk_demapper #(
         metric2_next = outer_reg - inner_reg;
       end
       default: begin
-        metric0_next = qpsk0_reg;
+        metric0_next = pair_max_reg;
       end
     endcase
   end
@@ -368,14 +395,28 @@ module ipk_demapper #(
   end
 
   // Scale, shift, round and saturate
-  assign metric[0] = metric0_reg;
-  assign metric[1] = metric1_reg;
-  assign metric[2] = metric2_reg;
+  assign metric[0]  = metric0_reg;
+  assign metric[1]  = metric1_reg;
+  assign metric[2]  = metric2_reg;
+
+  assign shamt_rest = shamt8_reg - SHAMT_MIN[SHAMT_W-1:0];
 
   integer bit_pos;
   always @(*) begin
     for (bit_pos = 0; bit_pos < 3; bit_pos = bit_pos + 1) begin
-      llr_round[bit_pos] = (llr_half_reg[bit_pos] + 1) >>> 1;
+      llr_full[bit_pos] = $signed({1'b0, scale_reg}) * metric[bit_pos];
+      llr_shifted[bit_pos] = llr_prod_reg[bit_pos] >>> shamt_rest;
+      if (llr_shifted[bit_pos] > HALF_KEEP_MAX) begin
+        llr_half_next[bit_pos] = HALF_KEEP_MAX[HALF_KEEP_W-1:0];
+      end else if (llr_shifted[bit_pos] < HALF_KEEP_MIN) begin
+        llr_half_next[bit_pos] = HALF_KEEP_MIN[HALF_KEEP_W-1:0];
+      end else begin
+        llr_half_next[bit_pos] = llr_shifted[bit_pos][HALF_KEEP_W-1:0];
+      end
+      llr_half_wide[bit_pos] = {
+        {(LLR_PROD_W - HALF_KEEP_W) {llr_half_reg[bit_pos][HALF_KEEP_W-1]}}, llr_half_reg[bit_pos]
+      };
+      llr_round[bit_pos] = (llr_half_wide[bit_pos] + 1) >>> 1;
       if (llr_round[bit_pos] > LLR_MAX) begin
         llr_next[bit_pos] = LLR_MAX[LLR_W-1:0];
       end else if (llr_round[bit_pos] < LLR_MIN) begin
@@ -388,14 +429,14 @@ module ipk_demapper #(
 
   always @(posedge clk) begin
     for (bit_pos = 0; bit_pos < 3; bit_pos = bit_pos + 1) begin
-      llr_prod_reg[bit_pos] <= $signed({1'b0, scale_reg}) * metric[bit_pos];
-      llr_half_reg[bit_pos] <= llr_prod_reg[bit_pos] >>> shamt8_reg;
+      llr_prod_reg[bit_pos] <= llr_full[bit_pos][LLR_PROD_W-1:SHAMT_MIN];
+      llr_half_reg[bit_pos] <= llr_half_next[bit_pos];
       llr_reg[bit_pos]      <= llr_next[bit_pos];
     end
   end
 
   assign m_dm_valid = valid_reg[LATENCY];
-  assign {m_dm_ch, m_dm_epoch, m_dm_mod, m_dm_sof, m_dm_slip} = side_reg[LATENCY][SIDE_W-1:2];
+  assign {m_dm_ch, m_dm_epoch, m_dm_mod, m_dm_sof, m_dm_slip} = side_out_reg[LATENCY];
   assign m_dm_llr = {llr_reg[2], llr_reg[1], llr_reg[0]};
 
 endmodule

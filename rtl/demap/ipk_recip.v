@@ -16,7 +16,10 @@ module ipk_recip (
   localparam integer SEED_INDEX_W = 6;
   localparam integer PROD_W = 2 * SCALE_W;
   localparam integer FRAC = SCALE_W - 1;
-  localparam [PROD_W-1:0] TWO = {2'b10, {(PROD_W - 2) {1'b0}}};
+  // Every seed lies in [0.5, 1), so its top two bits are 01
+  localparam integer SEED_W = SCALE_W - 2;
+  // 2 - x r0 stays within 255 LSB of one, so only its offset from one is stored
+  localparam integer ERROR_W = 9;
   localparam [PROD_W-1:0] HALF_LSB = {{(PROD_W - FRAC) {1'b0}}, 1'b1, {(FRAC - 1) {1'b0}}};
 
   input wire clk;
@@ -24,31 +27,35 @@ module ipk_recip (
   output wire [SCALE_W-1:0] mantissa;
   output wire [EXP_W-1:0] exponent;
 
-  reg [SCALE_W-1:0] norm_reg;
+  reg [SCALE_W-2:0] norm_reg;
   reg [EXP_W-1:0] norm_exp_reg;
-  reg [SCALE_W-1:0] seed_x_reg;
-  reg [SCALE_W-1:0] seed_reg;
+  reg [SCALE_W-2:0] seed_x_reg;
+  reg [SEED_W-1:0] seed_reg;
   reg [EXP_W-1:0] seed_exp_reg;
-  reg [PROD_W-1:0] check_reg;
-  reg [SCALE_W-1:0] check_seed_reg;
+  reg [SCALE_W-1:0] check_reg;
+  reg check_sticky_reg;
+  reg [SEED_W-1:0] check_seed_reg;
   reg [EXP_W-1:0] check_exp_reg;
-  reg [SCALE_W-1:0] error_reg;
-  reg [SCALE_W-1:0] error_seed_reg;
+  reg signed [ERROR_W-1:0] error_reg;
+  reg [SEED_W-1:0] error_seed_reg;
   reg [EXP_W-1:0] error_exp_reg;
   reg [SCALE_W-1:0] result_reg;
   reg [EXP_W-1:0] result_exp_reg;
 
-  reg [SCALE_W-1:0] norm_next;
   reg [EXP_W-1:0] norm_exp_next;
-  wire [SCALE_W-1:0] seed;
+  wire signed [PROD_W-1:0] seed_error;
 
-  // Bits below the Q1.15 result are truncated away
+  // The leading one and the seed's top bits are constant, and bits below the Q1.15 result
+  // are truncated away
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] error_full;
+  reg [SCALE_W-1:0] norm_next;
+  wire [SCALE_W-1:0] seed;
+  wire [SCALE_W-1:0] error;
+  wire [PROD_W-1:0] check_full;
   wire [PROD_W-1:0] refined;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Normalize to [1, 2); zero is treated as one
+  // Normalize to [1, 2); zero is treated as one and the leading one is not stored
   integer bit_index;
   always @(*) begin
     norm_next     = {1'b1, {(SCALE_W - 1) {1'b0}}};
@@ -67,28 +74,32 @@ module ipk_recip (
       .value(seed)
   );
 
-  // Refine once: r1 = r0 (2 - x r0)
-  assign error_full = TWO - check_reg;
-  assign refined    = error_seed_reg * error_reg + HALF_LSB;
+  // Refine once: r1 = r0 (2 - x r0). Bits [30:15] of 2 - x r0 are the negated bits [30:15]
+  // of x r0, one less when any bit below them is set.
+  assign check_full = {1'b1, seed_x_reg} * {2'b01, seed_reg};
+  assign error = {SCALE_W{1'b0}} - check_reg - {{(SCALE_W - 1) {1'b0}}, check_sticky_reg};
+  assign seed_error = $signed({3'b001, error_seed_reg}) * error_reg;
+  assign refined = {1'b0, 2'b01, error_seed_reg, {FRAC{1'b0}}} + seed_error + HALF_LSB;
 
   always @(posedge clk) begin
-    norm_reg       <= norm_next;
-    norm_exp_reg   <= norm_exp_next;
+    norm_reg         <= norm_next[SCALE_W-2:0];
+    norm_exp_reg     <= norm_exp_next;
 
-    seed_x_reg     <= norm_reg;
-    seed_reg       <= seed;
-    seed_exp_reg   <= norm_exp_reg;
+    seed_x_reg       <= norm_reg;
+    seed_reg         <= seed[SEED_W-1:0];
+    seed_exp_reg     <= norm_exp_reg;
 
-    check_reg      <= seed_x_reg * seed_reg;
-    check_seed_reg <= seed_reg;
-    check_exp_reg  <= seed_exp_reg;
+    check_reg        <= check_full[FRAC+:SCALE_W];
+    check_sticky_reg <= (check_full[FRAC-1:0] != {FRAC{1'b0}});
+    check_seed_reg   <= seed_reg;
+    check_exp_reg    <= seed_exp_reg;
 
-    error_reg      <= error_full[FRAC+:SCALE_W];
-    error_seed_reg <= check_seed_reg;
-    error_exp_reg  <= check_exp_reg;
+    error_reg        <= error[ERROR_W-1:0];
+    error_seed_reg   <= check_seed_reg;
+    error_exp_reg    <= check_exp_reg;
 
-    result_reg     <= refined[FRAC+:SCALE_W];
-    result_exp_reg <= error_exp_reg;
+    result_reg       <= refined[FRAC+:SCALE_W];
+    result_exp_reg   <= error_exp_reg;
   end
 
   assign mantissa = result_reg;
