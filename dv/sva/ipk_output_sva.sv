@@ -11,7 +11,7 @@ module ipk_output_sva #(
     input logic [9:0] m_axis_tuser,
     input logic [3:0] wr_ptr[NUM_CH],
     input logic [3:0] rd_ptr[NUM_CH],
-    input logic [4:0] count[NUM_CH],
+    input logic [NUM_CH-1:0] full,
     input logic wr_en,
     input logic [5:0] wr_ch,
     input logic issue,
@@ -22,15 +22,23 @@ module ipk_output_sva #(
     input logic [2:0] queue_fill,
     input logic queue_push,
     input logic queue_pop,
-    input logic [2:0] job_fill,
-    input logic job_push,
     input logic drop_symbol_valid,
     input logic [5:0] drop_symbol_ch,
     input logic drop_frame_valid,
-    input logic [5:0] drop_frame_ch
+    input logic [5:0] drop_frame_ch,
+    input logic drop_flush_valid,
+    input logic [4:0] drop_flush_count
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  logic [NUM_CH-1:0][4:0] count;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      count[ch] = full[ch] ? 5'd16 : {1'b0, 4'(wr_ptr[ch] - rd_ptr[ch])};
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -61,15 +69,21 @@ module ipk_output_sva #(
   a_write_not_restarted :
   assert property (restart_valid && in_current |-> wr_ch != restart_ch);
 
+  // Follow every fill level by its writes, reads and restarts
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
-    a_count_range :
-    assert property (count[ch] <= 5'd16);
+    a_full_pointers :
+    assert property (full[ch] |-> wr_ptr[ch] == rd_ptr[ch]);
 
-    a_pointers_match_count :
-    assert property (4'(wr_ptr[ch] - rd_ptr[ch]) == count[ch][3:0]);
+    a_count_step :
+    assert property (!(restart_valid && restart_ch[IDX_W-1:0] == ch) |=>
+        count[ch] == $past(count[ch]) + 5'($past(wr_en && wr_ch[IDX_W-1:0] == ch)) -
+        5'($past(issue && grant[IDX_W-1:0] == ch)));
+
+    a_restart_empties :
+    assert property (restart_valid && restart_ch[IDX_W-1:0] == ch |=> count[ch] == 5'd0);
   end
 
-  // Staging queue and flush jobs stay in range
+  // Staging queue stays in range
   a_queue_range :
   assert property (queue_fill <= 3'd4);
 
@@ -79,8 +93,9 @@ module ipk_output_sva #(
   a_queue_no_underflow :
   assert property (queue_pop |-> queue_fill != 3'd0);
 
-  a_job_no_overflow :
-  assert property (job_push |-> job_fill < 3'd4);
+  // A flush holds at most the FIFO, the read in flight and three queued beats
+  a_flush_range :
+  assert property (drop_flush_valid |-> drop_flush_count != 5'd0 && drop_flush_count <= 5'd20);
 
   // A dropped frame is also a dropped symbol
   a_frame_with_symbol :
@@ -99,7 +114,7 @@ bind ipk_output ipk_output_sva #(
     .m_axis_tuser     (m_axis_tuser),
     .wr_ptr           (wr_ptr_reg),
     .rd_ptr           (rd_ptr_reg),
-    .count            (count_reg),
+    .full             (full_reg),
     .wr_en            (wr_en),
     .wr_ch            (in_ch_reg),
     .issue            (issue),
@@ -110,10 +125,10 @@ bind ipk_output ipk_output_sva #(
     .queue_fill       (queue_fill_reg),
     .queue_push       (queue_push),
     .queue_pop        (queue_pop),
-    .job_fill         (u_drops.job_fill_reg),
-    .job_push         (u_drops.job_push),
     .drop_symbol_valid(drop_symbol_valid),
     .drop_symbol_ch   (drop_symbol_ch),
     .drop_frame_valid (drop_frame_valid),
-    .drop_frame_ch    (drop_frame_ch)
+    .drop_frame_ch    (drop_frame_ch),
+    .drop_flush_valid (drop_flush_valid),
+    .drop_flush_count (drop_flush_count)
 );

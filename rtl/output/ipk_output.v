@@ -23,7 +23,10 @@ module ipk_output #(
     drop_symbol_valid,
     drop_symbol_ch,
     drop_frame_valid,
-    drop_frame_ch
+    drop_frame_ch,
+    drop_flush_valid,
+    drop_flush_ch,
+    drop_flush_count
 );
 
   // Each module uses only some of the shared constants
@@ -66,11 +69,14 @@ module ipk_output #(
   output wire [CH_W-1:0] drop_symbol_ch;
   output wire drop_frame_valid;
   output wire [CH_W-1:0] drop_frame_ch;
+  output wire drop_flush_valid;
+  output wire [CH_W-1:0] drop_flush_ch;
+  output wire [FLUSH_W-1:0] drop_flush_count;
 
   // Per-channel FIFO state
   reg [PTR_W-1:0] wr_ptr_reg[0:NUM_CH-1];
   reg [PTR_W-1:0] rd_ptr_reg[0:NUM_CH-1];
-  reg [COUNT_W-1:0] count_reg[0:NUM_CH-1];
+  reg [NUM_CH-1:0] full_reg;
   reg [NUM_CH-1:0] discard_reg;
   reg [NUM_CH-1:0] nonempty;
 
@@ -140,20 +146,21 @@ module ipk_output #(
   assign in_sof = in_entry_reg[LLRS_W+2];
   assign in_current = in_valid_reg && (in_epoch_reg == epoch_vec[in_index]);
   assign in_restarted = restart_valid && (restart_index == in_index);
-  assign in_full = (count_reg[in_index] == COUNT_FULL);
+  assign in_full = full_reg[in_index];
   assign in_discarding = discard_reg[in_index] && !in_sof;
   assign wr_en = in_current && !in_restarted && !in_discarding && !in_full;
   assign ovf_symbol = in_current && !in_restarted && (in_discarding || in_full);
   assign ovf_frame = in_current && !in_restarted && !in_discarding && in_full;
 
-  // Pick the next non-empty channel after the last grant
+  // Equal pointers mean empty unless the full flag is set
   integer ch;
   always @(*) begin
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-      nonempty[ch] = (count_reg[ch] != {COUNT_W{1'b0}});
+      nonempty[ch] = full_reg[ch] || (wr_ptr_reg[ch] != rd_ptr_reg[ch]);
     end
   end
 
+  // Pick the next non-empty channel after the last grant
   ipk_output_arbiter #(
       .NUM_CH(NUM_CH)
   ) u_arbiter (
@@ -174,7 +181,7 @@ module ipk_output #(
       for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
         wr_ptr_reg[ch]  <= {PTR_W{1'b0}};
         rd_ptr_reg[ch]  <= {PTR_W{1'b0}};
-        count_reg[ch]   <= {COUNT_W{1'b0}};
+        full_reg[ch]    <= 1'b0;
         discard_reg[ch] <= 1'b0;
       end
       last_grant_reg <= {IDX_W{1'b0}};
@@ -183,7 +190,7 @@ module ipk_output #(
         if (restart_valid && (restart_index == ch[IDX_W-1:0])) begin
           wr_ptr_reg[ch]  <= {PTR_W{1'b0}};
           rd_ptr_reg[ch]  <= {PTR_W{1'b0}};
-          count_reg[ch]   <= {COUNT_W{1'b0}};
+          full_reg[ch]    <= 1'b0;
           discard_reg[ch] <= 1'b0;
         end else begin
           if (wr_en && (in_index == ch[IDX_W-1:0])) begin
@@ -192,9 +199,11 @@ module ipk_output #(
           if (issue && (grant == ch[IDX_W-1:0])) begin
             rd_ptr_reg[ch] <= rd_ptr_reg[ch] + 1'b1;
           end
-          count_reg[ch] <= count_reg[ch] +
-              {{(COUNT_W - 1) {1'b0}}, wr_en && (in_index == ch[IDX_W-1:0])} -
-              {{(COUNT_W - 1) {1'b0}}, issue && (grant == ch[IDX_W-1:0])};
+          if (issue && (grant == ch[IDX_W-1:0])) begin
+            full_reg[ch] <= 1'b0;
+          end else if (wr_en && (in_index == ch[IDX_W-1:0])) begin
+            full_reg[ch] <= ((wr_ptr_reg[ch] + 1'b1) == rd_ptr_reg[ch]);
+          end
           if (in_current && (in_index == ch[IDX_W-1:0])) begin
             discard_reg[ch] <= ovf_symbol;
           end
@@ -281,7 +290,8 @@ module ipk_output #(
   // Count what a restart flushes; the beat on m_axis stays and is not counted
   integer slot;
   always @(*) begin
-    flush_count = count_reg[restart_index];
+    flush_count = full_reg[restart_index] ? COUNT_FULL :
+        {1'b0, wr_ptr_reg[restart_index] - rd_ptr_reg[restart_index]};
     if (rd_valid_reg && !rd_kill_reg && (rd_ch_reg == restart_ch)) begin
       flush_count = flush_count + 1'b1;
     end
@@ -294,20 +304,25 @@ module ipk_output #(
     end
   end
 
-  ipk_output_drops u_drops (
+  ipk_output_drops #(
+      .FLUSH_W(FLUSH_W)
+  ) u_drops (
       .clk              (clk),
       .rst_n            (rst_n),
       .symbol_valid     (ovf_symbol),
       .symbol_ch        (in_ch_reg),
       .frame_valid      (ovf_frame),
       .frame_ch         (in_ch_reg),
-      .job_valid        (restart_valid),
-      .job_ch           (restart_ch),
-      .job_count        (flush_count),
+      .flush_valid      (restart_valid),
+      .flush_ch         (restart_ch),
+      .flush_count      (flush_count),
       .drop_symbol_valid(drop_symbol_valid),
       .drop_symbol_ch   (drop_symbol_ch),
       .drop_frame_valid (drop_frame_valid),
-      .drop_frame_ch    (drop_frame_ch)
+      .drop_frame_ch    (drop_frame_ch),
+      .drop_flush_valid (drop_flush_valid),
+      .drop_flush_ch    (drop_flush_ch),
+      .drop_flush_count (drop_flush_count)
   );
 
   assign m_axis_tvalid = rst_n && head_live;
