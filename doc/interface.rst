@@ -444,8 +444,63 @@ decision-directed detector, and 12.57, 25.13 and 50.18 per cycle per symbol for
 the frequency discriminator at ``M`` = 2, 4 and 8. The reset values of
 ``TLOOP``, ``CLOOP`` and ``ACQ`` give ``BLT`` = 0.005 for timing and 0.002 for
 the carrier with QPSK, acquisition boosts of 1 and 2, and a frequency-loop gain
-of 2^-10. With the 16-symbol loop delay both loops are stable for ``BLT`` up to
-0.024, and at 0.01 the phase margin is 38 degrees.
+of 2^-10.
+
+Both loops must be stable with the 16-symbol loop delay for ``BLT`` up to 0.01,
+with the gains above rounded to the register fields. In the symbol index, the
+carrier loop has the characteristic equation::
+
+   z^16 (z - 1)^2 + Kd (Kp (z - 1) + Ki) = 0
+
+The Gardner detector responds to the mid sample, half a symbol ahead of the
+on-time sample, so the timing loop's open-loop gain carries an extra factor
+``(z + 1) / 2z``. The table gives the largest closed-loop pole radius, the phase
+margin and the noise bandwidth that the loop really has with the delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``BLT``
+     - Pole radius, carrier
+     - Pole radius, timing
+     - Phase margin, carrier (deg)
+     - Phase margin, timing (deg)
+     - Noise bandwidth, carrier and timing
+   * - 0.001
+     - 0.9986
+     - 0.9986
+     - 62.7
+     - 62.7
+     - 0.0011, 0.0010
+   * - 0.002
+     - 0.9972
+     - 0.9972
+     - 59.9
+     - 59.8
+     - 0.0022, 0.0022
+   * - 0.005
+     - 0.9925
+     - 0.9925
+     - 51.5
+     - 50.9
+     - 0.0065, 0.0066
+   * - 0.010
+     - 0.9820
+     - 0.9819
+     - 37.9
+     - 37.0
+     - 0.018, 0.019
+
+Both loops are stable at every ``BLT`` up to 0.01. The carrier loop stays
+stable up to 0.024 and the timing loop up to 0.023. At 0.01 the delay leaves 37
+degrees of phase margin and nearly doubles the noise bandwidth, which is why
+the acquisition boosts stop there. The frequency loop, whose discriminator
+spans two symbols, has ``z^18 - z^17 + Kf Kd = 0`` and a largest pole radius
+of 0.9990 at the default gain. A 10-degree carrier phase step through the
+reference model at ``BLT`` 0.01 follows the linear loop with the 16-symbol
+delay within 0.13 degrees rms and undershoots by 4.0 degrees against 4.2
+predicted. ``python3 -m dv.model.stability`` computes these figures and fails
+when a loop is unstable at or below 0.01.
 
 Frame sync
 ----------
