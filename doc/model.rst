@@ -34,7 +34,7 @@ Structure
      - PSK symbol error rate on AWGN
    * - ``frames``
      - Alignment of released frames to transmitted frames
-   * - ``gen``, ``check``, ``ber``, ``acq``
+   * - ``gen``, ``check``, ``ber``, ``acq``, ``level``, ``stability``
      - Command-line entry points
 
 Running it
@@ -326,8 +326,8 @@ count::
        --fll-loop 0.0078125 --verify-th 64
 
 ``--fll-loop`` is the FLL loop gain per symbol (``FLL_GAIN`` times the QPSK
-slope), and ``--t-boost``, ``--c-boost``, ``--search-th`` and ``--verify-th``
-override the other fields. A run of 100 trials takes about 25 seconds with
+slope), ``--level`` the input level in dBFS (default -20), and ``--t-boost``,
+``--c-boost``, ``--search-th`` and ``--verify-th`` override the other fields. A run of 100 trials takes about 25 seconds with
 two processes.
 
 .. list-table:: Trials 1 to 100 (``--seed 1``), FLL loop gain per symbol
@@ -346,25 +346,25 @@ two processes.
      - 2^-10
      - 1
      - 0x80
-     - 16
-     - 835
-     - 84 trials
+     - 23
+     - 1091
+     - 77 trials
    * - 256
      - 32
      - 2^-7
      - 1
      - 0x20
-     - 94
-     - 803
-     - 4, 17, 18, 20, 52, 70
+     - 96
+     - 802
+     - 17, 36, 42, 96
    * - 256
      - 32
      - 2^-7
      - 1
      - 0x40
-     - 96
+     - 99
      - 803
-     - 4, 18, 20, 52
+     - 42
 
 The first row is the register reset state. A coarse search over
 ``FRAME_LEN`` 128 to 512, ``UW_LEN`` 16 to 64, FLL gains 2^-12 to 2^-6,
@@ -375,12 +375,37 @@ setting above 39 of 40. ``UW_LEN`` 16 loses lock after false verifications,
 on the lock symbol, and the timing boost changes the result by about one
 trial in 40.
 
-The last row meets the target with one trial to spare, using ``FRAME``
-0x00200100, ``ACQ`` 0x00210A51 and ``THRESH`` 0x000040A0. The frame overhead
-stays at 12.5 %. Its misses are of three kinds. Seeds 4 and 20 never pass
-VERIFY, seed 18 makes 12 SEARCH hits before its lock at symbol 4146, and
-seed 52 locks at symbol 291 and loses lock later because its timing loop
-slips.
+The last row meets the target at the default level of -20 dBFS, using
+``FRAME`` 0x00200100, ``ACQ`` 0x00210A51 and ``THRESH`` 0x000040A0, and locks
+97 and 98 of the trials from seeds 101 and 201. The frame overhead stays at
+12.5 %. Every miss of these three sets locks and then loses lock. Seed 42, for
+example, loads a frequency of -0.0175 cycles per symbol at its lock against an
+offset of -0.0086, misses the next three unique words and returns to SEARCH.
+The same setting is not robust against the input level: it locks 50 of 100 at
+-3 dBFS, 92 at -10 dBFS and 86 at -29 dBFS (``--level``).
+
+Input level
+===========
+
+``level`` runs one QPSK channel at a list of input levels and prints, for each,
+the final AGC gain, when the AGC gain has come within 1.5 dB of it, the worst
+symbol power against ``A_ref`` per block of 32 symbols, the frequency error of
+the carrier front at symbols 250 to 2,000, the number of SEARCH hits and the
+lock symbol::
+
+   python3 -m dv.model.level --seed 11 --esn0 10
+
+Both gains start at 0, and the symbol gain reacts faster than the AGC. It
+first makes up the level error alone, and then the AGC's own correction
+arrives on top of it, so the symbol power overshoots by about 2 dB at -20
+dBFS, 6 dB at -29 dBFS and 13 dB at -45 dBFS, and undershoots by 7 dB at
+-3 dBFS. The frequency discriminator grows with the eighth power of the
+amplitude for QPSK, so its loop gain changes by up to six orders of magnitude
+while the gains settle. How far the frequency loop has pulled in by symbol
+500 therefore depends on the level (0.001 cycles per symbol left of the
+offset of 0.031 at -45 dBFS, 0.014 at -29 dBFS and 0.026 at -20 dBFS), and so
+does the lock symbol. Note that at -3 dBFS, 8.7 % of the input samples of
+the trial waveform already clip at the 16-bit port, which no gain can undo.
 
 Known limits
 ============

@@ -59,7 +59,8 @@ def run_trial(job):
     cycles = int(SLOT_PERIOD * settings.sps * (1 + 1e-6 * abs(settings.sto)) * symbols) + 4096
     text = (f"seed {seed}\ncycles {cycles}\n"
             f"ch 0 mod=qpsk sps={settings.sps} rolloff=0.20 cfo={cfo:+.6f} sto={settings.sto}ppm "
-            f"esn0={settings.esn0} uw={settings.uw} frame={settings.frame} slots=1/{SLOT_PERIOD}\n")
+            f"esn0={settings.esn0} level={settings.level} uw={settings.uw} frame={settings.frame} "
+            f"slots=1/{SLOT_PERIOD}\n")
     scen = scenario.parse(text)
     beats = schedule.beat_cycles(schedule.build(scen), 0)
     i, q, _truth = wavegen.generate(scen, 0, beats, seed)
@@ -83,6 +84,7 @@ def parse_args(argv):
     parser.add_argument("--cfo-max", type=float, default=0.05, help="largest offset, fraction of the symbol rate")
     parser.add_argument("--sps", type=float, default=4.0)
     parser.add_argument("--sto", type=float, default=200.0, help="symbol clock offset in ppm")
+    parser.add_argument("--level", type=float, default=-20.0, help="input rms in dBFS, noise included")
     parser.add_argument("--limit", type=int, default=LOCK_LIMIT, help="lock deadline in symbols")
     parser.add_argument("--frame", type=int, default=512)
     parser.add_argument("--uw", type=int, default=64)
@@ -102,7 +104,7 @@ def parse_args(argv):
 def run(args, log=print):
     words, cfg = trial_config(args)
     log(f"acq: {args.trials} trials from seed {args.seed}, QPSK, Es/N0 {args.esn0} dB, "
-        f"cfo -{args.cfo_max} to +{args.cfo_max}, sps {args.sps}, sto {args.sto} ppm")
+        f"cfo -{args.cfo_max} to +{args.cfo_max}, sps {args.sps}, sto {args.sto} ppm, level {args.level} dBFS")
     log(f"acq: FRAME 0x{words['FRAME']:08x} ACQ 0x{words['ACQ']:08x} THRESH 0x{words['THRESH']:08x} "
         f"(FLL loop gain {cfg.fll_gain * loops.FLL_SLOPE[4]:.3e}, T_BOOST {cfg.t_boost}, "
         f"C_BOOST {cfg.c_boost}), lock by symbol {args.limit}")

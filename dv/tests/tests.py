@@ -96,7 +96,7 @@ TESTS = [
         seed=2,
         tready="always",
         ci=True,
-        known_issue="8PSK locks four frames after the model, past the two-frame limit",
+        known_issue="RTL locks four frames after the model, which omits the timing-rate limit",
     ),
     dict(
         name="mix8",
