@@ -16,6 +16,10 @@ STEP_CYCLE = 100000
 STEP_SYMBOLS = 600
 RESPONSE_TOLERANCE = 0.05
 SETTLED_DEGREES = 0.5
+STEP_PPM = 5000.0
+TIMING_SEEDS = range(1, 17)
+TIMING_TOLERANCE = 0.15
+SETTLED_TIMING = 0.02
 STEP_SEEDS = range(1, 9)
 
 
@@ -96,6 +100,46 @@ def linear_response(kp, ki, kd, delay, error_in, count):
         integrator += ki * e
         theta[n + 1] = theta[n] + (correction[n - delay] if n >= delay else 0.0)
     return error
+
+
+def linear_timing(kp, ki, kd, delay, rate, count):
+    """Timing error in symbols after the symbol rate steps by rate, with the
+    Gardner detector on the mid sample half a symbol ahead and a sine S-curve."""
+    error = np.zeros(count + 1)
+    correction = np.zeros(count)
+    integrator = 0.0
+    for n in range(count):
+        mid = error[n] if n == 0 else (error[n] + error[n - 1]) / 2
+        e = -kd * math.sin(2 * math.pi * mid) / (2 * math.pi)
+        correction[n] = integrator + kp * e
+        integrator += ki * e
+        error[n + 1] = error[n] - rate + (correction[n - delay] if n >= delay else 0.0)
+    return error[:count]
+
+
+# timing step through the reference model
+def timing_step(blt, seed=1):
+    text = (f"seed {seed}\ncycles {STEP_CYCLE + 8 * STEP_SYMBOLS + 2000}\n"
+            f"ch 0 mod=qpsk sps=4.0 rolloff=0.20 esn0=60 blt_c={blt} blt_t={blt} slots=1/2\n"
+            f"at {STEP_CYCLE} ch 0 sto={STEP_PPM:.0f}ppm\n")
+    scen = scenario.parse(text)
+    owner = schedule.build(scen)
+    program = registers.Program(scen, "large")
+    beats = schedule.beat_cycles(owner, 0)
+    i, q, truth = wavegen.generate(scen, 0, beats, seed)
+    samples = i.astype(float) + 1j * q.astype(float)
+    control = program.controls[0]
+    cfg = registers.decode_words(control.words, program.coef_sets)
+    start = int(np.searchsorted(beats, control.access + 17))
+    result = run_session(samples[start:], beats[start:], cfg)
+    times = start + decimated_time(result.trace["front_time"], result.trace["stages"],
+                                   result.trace["ratio"])
+    position = np.interp(times, truth.centres, np.arange(len(truth.centres)))
+    error = position - np.round(position)
+    first = int(np.searchsorted(beats, STEP_CYCLE))
+    symbol = int(np.searchsorted(times, first))
+    error = error - np.mean(error[symbol - 400:symbol])
+    return error[symbol:symbol + STEP_SYMBOLS], cfg, result
 
 
 # carrier step through the reference model
@@ -188,6 +232,36 @@ def main(argv=None):
                             f"{args.delay - 2} or {args.delay + 2}")
         if abs(measured[-1]) * 360 > SETTLED_DEGREES:
             failures.append(f"phase error {360 * measured[-1]:.2f} degrees at the end of the step response")
+
+    # symbol-rate step through the reference model against the linear timing loop
+    if not args.no_model:
+        rate = STEP_PPM * 1e-6
+        print(f"\nsymbol rate step of {STEP_PPM:.0f} ppm in the model, QPSK, Es/N0 60 dB, "
+              f"BLT {BLT_LIMIT} both loops, mean of {len(TIMING_SEEDS)} seeds:", flush=True)
+        runs = []
+        for seed in TIMING_SEEDS:
+            error, cfg, result = timing_step(BLT_LIMIT, seed)
+            print(f"  seed {seed}: lock at symbol {result.lock_symbol}, "
+                  f"peak error {100 * np.max(np.abs(error)):.2f} % of a symbol", flush=True)
+            runs.append(error)
+        measured = np.mean(runs, axis=0)
+        count = len(measured)
+        print(f"{'delay':>7}{'peak %':>9}{'rms diff %':>12}")
+        print(f"{'model':>7}{100 * np.max(np.abs(measured)):>9.2f}{'-':>12}")
+        fit = {}
+        for delay in range(args.delay - 2, args.delay + 3):
+            predicted = linear_timing(cfg.kp_t, cfg.ki_t, loops.GARDNER_SLOPE, delay, rate, count)
+            fit[delay] = 100 * float(np.sqrt(np.mean((predicted - measured) ** 2)))
+            print(f"{delay:>7}{100 * np.max(np.abs(predicted)):>9.2f}{fit[delay]:>12.3f}")
+        # The Gardner self-noise is too large for a delay fit, so only the size of the
+        # difference and the settling are checked here.
+        peak = 100 * np.max(np.abs(measured))
+        settled = 100 * abs(float(np.mean(measured[-100:])))
+        print(f"  mean error over the last 100 symbols {settled:.2f} %")
+        if fit[args.delay] > TIMING_TOLERANCE * peak:
+            failures.append(f"model timing response differs from the linear loop by {fit[args.delay]:.2f} % rms")
+        if settled > 100 * SETTLED_TIMING:
+            failures.append(f"timing error {settled:.2f} % at the end of the step response")
 
     if failures:
         print("\nFAIL: " + "; ".join(failures))
