@@ -99,6 +99,14 @@ TESTS = [
         known_issue="RTL locks four frames after the model, which omits the timing-rate limit",
     ),
     dict(
+        name="qpsk_sps2_blt10",
+        scen="scen/qpsk_sps2_blt10.txt",
+        build="large",
+        seed=10,
+        tready="always",
+        ci=True,
+    ),
+    dict(
         name="mix8",
         scen="scen/mix8.txt",
         build="small",
