@@ -107,6 +107,14 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="8psk_phases",
+        scen="scen/8psk_phases.txt",
+        build="large",
+        seed=9,
+        tready="always",
+        ci=True,
+    ),
+    dict(
         name="mix8",
         scen="scen/mix8.txt",
         build="small",
