@@ -452,7 +452,7 @@ carrier loop has the characteristic equation::
 
    z^16 (z - 1)^2 + Kd (Kp (z - 1) + Ki) = 0
 
-The Gardner detector responds to the mid sample, half a symbol ahead of the
+The Gardner detector responds to the mid sample, half a symbol before the
 on-time sample, so the timing loop's open-loop gain carries an extra factor
 ``(z + 1) / 2z``. The table gives the largest closed-loop pole radius, the phase
 margin and the noise bandwidth that the loop really has with the delay.

@@ -33,7 +33,7 @@ def characteristic(kp, ki, kd, delay, half_symbol):
     """Denominator of the closed loop in z, highest power first.
 
     The carrier loop is z^D (z - 1)^2 + Kd (Kp (z - 1) + Ki). The Gardner
-    detector sees the mid sample, half a symbol behind the on-time sample, so
+    detector sees the mid sample, half a symbol before the on-time sample, so
     the timing loop gains a factor (z + 1) / 2z.
     """
     filter_poly = np.array([kp, ki - kp]) * kd
@@ -103,8 +103,11 @@ def linear_response(kp, ki, kd, delay, error_in, count):
 
 
 def linear_timing(kp, ki, kd, delay, rate, count):
-    """Timing error in symbols after the symbol rate steps by rate, with the
-    Gardner detector on the mid sample half a symbol ahead and a sine S-curve."""
+    """Timing error in symbols after the symbol rate steps by rate.
+
+    The Gardner detector sees the mid sample half a symbol before the on-time
+    sample and has a sine S-curve.
+    """
     error = np.zeros(count + 1)
     correction = np.zeros(count)
     integrator = 0.0
