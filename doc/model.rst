@@ -242,10 +242,11 @@ and the FLL, whose discriminator spans two symbols, has
 
 The timing loop differs by at most 0.2 degrees in this form. Both loops are
 stable up to ``BLT`` 0.024. The Gardner detector sees the mid sample, half a
-symbol before the on-time sample, and with that factor the timing loop is stable up to 0.023 and
-keeps 37 degrees of phase margin at 0.01. ``python3 -m dv.model.stability``
-computes the timing loop in that form, and checks the delay by a carrier
-phase step through the model against the linear loop. At 0.01 the delay leaves 38 degrees of phase margin and the noise
+symbol before the on-time sample, and with that factor the timing loop is
+stable up to 0.023 and keeps 37 degrees of phase margin at 0.01.
+``python3 -m dv.model.stability`` computes the timing loop in that form, and
+checks the delay by a carrier phase step through the model against the linear
+loop. At 0.01 the delay leaves 38 degrees of phase margin and the noise
 bandwidth grows to 0.018, which is why the boosts stop there. The FLL at its
 default gain has a largest pole radius of 0.9990. ``python3 -m dv.model.loops``
 prints these tables.
