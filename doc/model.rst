@@ -34,7 +34,7 @@ Structure
      - PSK symbol error rate on AWGN
    * - ``frames``
      - Alignment of released frames to transmitted frames
-   * - ``gen``, ``check``, ``ber``, ``acq``
+   * - ``gen``, ``check``, ``ber``, ``acq``, ``level``, ``stability``
      - Command-line entry points
 
 Running it
@@ -258,8 +258,13 @@ and the FLL, whose discriminator spans two symbols, has
      - 2.6
      - 0.128
 
-The timing loop differs by at most 0.2 degrees. Both loops are stable up to
-``BLT`` 0.024. At 0.01 the delay leaves 38 degrees of phase margin and the noise
+The timing loop differs by at most 0.2 degrees in this form. Both loops are
+stable up to ``BLT`` 0.024. The Gardner detector sees the mid sample, half a
+symbol before the on-time sample, and with that factor the timing loop is
+stable up to 0.023 and keeps 37 degrees of phase margin at 0.01.
+``python3 -m dv.model.stability`` computes the timing loop in that form, and
+checks the delay by a carrier phase step through the model against the linear
+loop. At 0.01 the delay leaves 38 degrees of phase margin and the noise
 bandwidth grows to 0.018, which is why the boosts stop there. The FLL at its
 default gain has a largest pole radius of 0.9990. ``python3 -m dv.model.loops``
 prints these tables.
@@ -340,8 +345,8 @@ count::
        --fll-loop 0.0078125 --verify-th 64
 
 ``--fll-loop`` is the FLL loop gain per symbol (``FLL_GAIN`` times the QPSK
-slope), and ``--t-boost``, ``--c-boost``, ``--search-th`` and ``--verify-th``
-override the other fields. A run of 100 trials takes about 25 seconds with
+slope), ``--level`` the input level in dBFS (default -20), and ``--t-boost``,
+``--c-boost``, ``--search-th`` and ``--verify-th`` override the other fields. A run of 100 trials takes about 25 seconds with
 two processes.
 
 .. list-table:: Trials 1 to 100 (``--seed 1``), FLL loop gain per symbol
@@ -395,6 +400,32 @@ The last row meets the target in every trial, using ``FRAME``
 0x00200100, ``ACQ`` 0x00210A51 and ``THRESH`` 0x000040A0. The frame overhead
 stays at 12.5 %. With ``VERIFY_TH`` 0x20, seed 17 locks at symbol 622 and
 loses lock later.
+
+@@LEVELTEXT@@ The same setting is not robust against the input level: it locks 50 of 100 at
+-3 dBFS, 92 at -10 dBFS and 86 at -29 dBFS (``--level``).
+
+Input level
+===========
+
+``level`` runs one QPSK channel at a list of input levels and prints, for each,
+the final AGC gain, when the AGC gain has come within 1.5 dB of it, the worst
+symbol power against ``A_ref`` per block of 32 symbols, the frequency error of
+the carrier front at symbols 250 to 2,000, the number of SEARCH hits and the
+lock symbol::
+
+   python3 -m dv.model.level --seed 11 --esn0 10
+
+Both gains start at 0, and the symbol gain reacts faster than the AGC. It
+first makes up the level error alone, and then the AGC's own correction
+arrives on top of it, so the symbol power overshoots by about 2 dB at -20
+dBFS, 6 dB at -29 dBFS and 13 dB at -45 dBFS, and undershoots by 7 dB at
+-3 dBFS. The frequency discriminator grows with the eighth power of the
+amplitude for QPSK, so its loop gain changes by up to six orders of magnitude
+while the gains settle. How far the frequency loop has pulled in by symbol
+500 therefore depends on the level (0.001 cycles per symbol left of the
+offset of 0.031 at -45 dBFS, 0.014 at -29 dBFS and 0.026 at -20 dBFS), and so
+does the lock symbol. Note that at -3 dBFS, 8.7 % of the input samples of
+the trial waveform already clip at the 16-bit port, which no gain can undo.
 
 Known limits
 ============
