@@ -401,8 +401,9 @@ The last row meets the target in every trial, using ``FRAME``
 stays at 12.5 %. With ``VERIFY_TH`` 0x20, seed 17 locks at symbol 622 and
 loses lock later.
 
-@@LEVELTEXT@@ The same setting is not robust against the input level: it locks 50 of 100 at
--3 dBFS, 92 at -10 dBFS and 86 at -29 dBFS (``--level``).
+The same setting is not robust against the input level: it locks 38 of 100
+at -3 dBFS, 94 at -10 dBFS and 94 at -29 dBFS (``--level``). From seeds 101
+and 201 it locks 98 and 95 of 100 at -20 dBFS.
 
 Input level
 ===========
@@ -415,17 +416,18 @@ lock symbol::
 
    python3 -m dv.model.level --seed 11 --esn0 10
 
-Both gains start at 0, and the symbol gain reacts faster than the AGC. It
-first makes up the level error alone, and then the AGC's own correction
-arrives on top of it, so the symbol power overshoots by about 2 dB at -20
-dBFS, 6 dB at -29 dBFS and 13 dB at -45 dBFS, and undershoots by 7 dB at
--3 dBFS. The frequency discriminator grows with the eighth power of the
-amplitude for QPSK, so its loop gain changes by up to six orders of magnitude
-while the gains settle. How far the frequency loop has pulled in by symbol
-500 therefore depends on the level (0.001 cycles per symbol left of the
-offset of 0.031 at -45 dBFS, 0.014 at -29 dBFS and 0.026 at -20 dBFS), and so
-does the lock symbol. Note that at -3 dBFS, 8.7 % of the input samples of
-the trial waveform already clip at the 16-bit port, which no gain can undo.
+Both gains start at 0 and settle over the first blocks, the AGC in steps of
+256 samples and the symbol gain in blocks of 32 symbols. The frequency
+discriminator grows with the eighth power of the symbol amplitude for QPSK,
+so while the two gains settle its loop gain moves by orders of magnitude,
+and how far the frequency loop pulls in early depends on the level. With
+seed 11 at 10 dB and an offset of 0.031 cycles per symbol, the error left at
+symbol 500 is 0.0037 at -45 dBFS, 0.0115 at -29 dBFS, 0.0246 at -20 dBFS and
+0.0086 at -3 dBFS, and the lock symbols are 2,611 at -3 dBFS, 4,142 at
+-10 dBFS, 5,166 at -20 dBFS, 3,118 at -29 dBFS and 2,094 at -35 dBFS. At
+-45 dBFS the channel does not lock within the run. Note that at -3 dBFS,
+8.7 % of the input samples of the trial waveform already clip at the 16-bit
+port, which no gain can undo.
 
 Known limits
 ============
