@@ -40,9 +40,9 @@ module ipk_decim_stage #(
   localparam integer CENTRE = (TAPS - 1) / 2;
   localparam integer PAIRS = (CENTRE + 1) / 2;
   localparam integer MAX_PAIRS = 5;
-  localparam integer TERMS = 8;
   localparam integer COEF_BITS = 16;
   localparam integer PAIR_W = SAMP_W + 1;
+  localparam integer PROD_W = PAIR_W + COEF_BITS;
   localparam integer ACC_W = 32;
   localparam integer FRAC_BITS = 15;
   localparam signed [ACC_W-1:0] ROUND_HALF = 1 << (FRAC_BITS - 1);
@@ -72,8 +72,6 @@ module ipk_decim_stage #(
   reg                             pre_use_reg;
   reg         [        TAG_W-1:0] pre_tag_reg;
   reg         [       CPLX_W-1:0] pre_sample_reg;
-  reg signed  [       PAIR_W-1:0] pre_pair_i_reg  [0:MAX_PAIRS-1];
-  reg signed  [       PAIR_W-1:0] pre_pair_q_reg  [0:MAX_PAIRS-1];
 
   // Product stage
   reg                             prod_valid_reg;
@@ -82,8 +80,10 @@ module ipk_decim_stage #(
   reg                             prod_use_reg;
   reg         [        TAG_W-1:0] prod_tag_reg;
   reg         [       CPLX_W-1:0] prod_sample_reg;
-  reg signed  [        ACC_W-1:0] prod_i_reg      [    0:TERMS-1];
-  reg signed  [        ACC_W-1:0] prod_q_reg      [    0:TERMS-1];
+  wire signed [        ACC_W-1:0] prod_i          [0:MAX_PAIRS];
+  wire signed [        ACC_W-1:0] prod_q          [0:MAX_PAIRS];
+  reg signed  [       PROD_W-1:0] centre_i_reg;
+  reg signed  [       PROD_W-1:0] centre_q_reg;
 
   // Partial sum stage
   reg                             part_valid_reg;
@@ -92,8 +92,8 @@ module ipk_decim_stage #(
   reg                             part_use_reg;
   reg         [        TAG_W-1:0] part_tag_reg;
   reg         [       CPLX_W-1:0] part_sample_reg;
-  reg signed  [        ACC_W-1:0] part_i_reg      [          0:1];
-  reg signed  [        ACC_W-1:0] part_q_reg      [          0:1];
+  reg signed  [        ACC_W-1:0] part_i_reg      [        0:1];
+  reg signed  [        ACC_W-1:0] part_q_reg      [        0:1];
   wire signed [        ACC_W-1:0] total_i;
   wire signed [        ACC_W-1:0] total_q;
   wire signed [        ACC_W-1:0] scaled_i;
@@ -155,26 +155,32 @@ module ipk_decim_stage #(
   assign ctx_wr = {~phase, window[LINE_W-1:0]};
   assign emit = win_live && (!win_use_reg || (DECIMATE == 0) || phase);
 
-  // Fold the symmetric taps; odd taps off the centre are zero
+  // Fold the symmetric taps and multiply; odd taps off the centre are zero,
+  // and pairs beyond this filter's length are left out
   genvar pair;
   generate
     for (pair = 0; pair < MAX_PAIRS; pair = pair + 1) begin : g_pair
       if (pair < PAIRS) begin : g_used
         localparam integer NEAR = 2 * pair * CPLX_W;
         localparam integer FAR = (TAPS - 1 - 2 * pair) * CPLX_W;
+        localparam signed [COEF_BITS-1:0] COEF = PAIR_COEFS[pair*COEF_BITS+:COEF_BITS];
+        reg signed [PAIR_W-1:0] sum_i_reg;
+        reg signed [PAIR_W-1:0] sum_q_reg;
+        reg signed [PROD_W-1:0] term_i_reg;
+        reg signed [PROD_W-1:0] term_q_reg;
+
         always @(posedge clk) begin
-          pre_pair_i_reg[pair] <= $signed(window[NEAR+:SAMP_W]) + $signed(window[FAR+:SAMP_W]);
-          pre_pair_q_reg[pair] <= $signed(
-              window[NEAR+SAMP_W+:SAMP_W]
-          ) + $signed(
-              window[FAR+SAMP_W+:SAMP_W]
-          );
+          sum_i_reg  <= $signed(window[NEAR+:SAMP_W]) + $signed(window[FAR+:SAMP_W]);
+          sum_q_reg  <= $signed(window[NEAR+SAMP_W+:SAMP_W]) + $signed(window[FAR+SAMP_W+:SAMP_W]);
+          term_i_reg <= sum_i_reg * COEF;
+          term_q_reg <= sum_q_reg * COEF;
         end
+
+        assign prod_i[pair] = {{(ACC_W - PROD_W) {term_i_reg[PROD_W-1]}}, term_i_reg};
+        assign prod_q[pair] = {{(ACC_W - PROD_W) {term_q_reg[PROD_W-1]}}, term_q_reg};
       end else begin : g_unused
-        always @(posedge clk) begin
-          pre_pair_i_reg[pair] <= {PAIR_W{1'b0}};
-          pre_pair_q_reg[pair] <= {PAIR_W{1'b0}};
-        end
+        assign prod_i[pair] = {ACC_W{1'b0}};
+        assign prod_q[pair] = {ACC_W{1'b0}};
       end
     end
   endgenerate
@@ -198,20 +204,14 @@ module ipk_decim_stage #(
     pre_sample_reg <= win_use_reg ? window[CENTRE*CPLX_W+:CPLX_W] : win_sample_reg;
   end
 
-  // Multiply by the constant taps
-  integer term;
+  // Multiply the centre tap
   always @(posedge clk) begin
-    for (term = 0; term < MAX_PAIRS; term = term + 1) begin
-      prod_i_reg[term] <= pre_pair_i_reg[term] * $signed(PAIR_COEFS[term*COEF_BITS+:COEF_BITS]);
-      prod_q_reg[term] <= pre_pair_q_reg[term] * $signed(PAIR_COEFS[term*COEF_BITS+:COEF_BITS]);
-    end
-    prod_i_reg[MAX_PAIRS]   <= $signed(pre_sample_reg[SAMP_W-1:0]) * $signed(CENTRE_COEF);
-    prod_q_reg[MAX_PAIRS]   <= $signed(pre_sample_reg[CPLX_W-1:SAMP_W]) * $signed(CENTRE_COEF);
-    prod_i_reg[MAX_PAIRS+1] <= ROUND_HALF;
-    prod_q_reg[MAX_PAIRS+1] <= ROUND_HALF;
-    prod_i_reg[MAX_PAIRS+2] <= {ACC_W{1'b0}};
-    prod_q_reg[MAX_PAIRS+2] <= {ACC_W{1'b0}};
+    centre_i_reg <= $signed(pre_sample_reg[SAMP_W-1:0]) * $signed(CENTRE_COEF);
+    centre_q_reg <= $signed(pre_sample_reg[CPLX_W-1:SAMP_W]) * $signed(CENTRE_COEF);
   end
+
+  assign prod_i[MAX_PAIRS] = {{(ACC_W - PROD_W) {centre_i_reg[PROD_W-1]}}, centre_i_reg};
+  assign prod_q[MAX_PAIRS] = {{(ACC_W - PROD_W) {centre_q_reg[PROD_W-1]}}, centre_q_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -232,12 +232,12 @@ module ipk_decim_stage #(
     prod_sample_reg <= pre_sample_reg;
   end
 
-  // Add the first two tree levels
+  // Add the first two tree levels, the rounding constant included
   always @(posedge clk) begin
-    part_i_reg[0] <= (prod_i_reg[0] + prod_i_reg[1]) + (prod_i_reg[2] + prod_i_reg[3]);
-    part_i_reg[1] <= (prod_i_reg[4] + prod_i_reg[5]) + (prod_i_reg[6] + prod_i_reg[7]);
-    part_q_reg[0] <= (prod_q_reg[0] + prod_q_reg[1]) + (prod_q_reg[2] + prod_q_reg[3]);
-    part_q_reg[1] <= (prod_q_reg[4] + prod_q_reg[5]) + (prod_q_reg[6] + prod_q_reg[7]);
+    part_i_reg[0] <= (prod_i[0] + prod_i[1]) + (prod_i[2] + prod_i[3]);
+    part_i_reg[1] <= (prod_i[4] + prod_i[5]) + ROUND_HALF;
+    part_q_reg[0] <= (prod_q[0] + prod_q[1]) + (prod_q[2] + prod_q[3]);
+    part_q_reg[1] <= (prod_q[4] + prod_q[5]) + ROUND_HALF;
   end
 
   always @(posedge clk) begin
