@@ -59,6 +59,7 @@ module ipk_demod #(
   wire                  smp0_valid;
   wire [      CH_W-1:0] smp0_ch;
   wire                  smp0_epoch;
+  wire [           2:0] smp0_tag;
   wire [    SAMP_W-1:0] smp0_i;
   wire [    SAMP_W-1:0] smp0_q;
 
@@ -194,7 +195,8 @@ module ipk_demod #(
   );
 
   ipk_ingress #(
-      .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH),
+      .NUM_HB(NUM_HB)
   ) u_ingress (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -215,6 +217,7 @@ module ipk_demod #(
       .m_smp_valid  (smp0_valid),
       .m_smp_ch     (smp0_ch),
       .m_smp_epoch  (smp0_epoch),
+      .m_smp_tag    (smp0_tag),
       .m_smp_i      (smp0_i),
       .m_smp_q      (smp0_q)
   );
@@ -226,15 +229,12 @@ module ipk_demod #(
       .clk          (clk),
       .rst_n        (rst_n),
       .epoch_vec    (epoch_vec),
-      .cfg_valid    (cfg_valid),
-      .cfg_ch       (cfg_ch),
-      .cfg_word     (cfg_word),
-      .cfg_data     (cfg_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch),
       .s_smp_valid  (smp0_valid),
       .s_smp_ch     (smp0_ch),
       .s_smp_epoch  (smp0_epoch),
+      .s_smp_tag    (smp0_tag),
       .s_smp_i      (smp0_i),
       .s_smp_q      (smp0_q),
       .m_smp_valid  (smp1_valid),

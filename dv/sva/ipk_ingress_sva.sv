@@ -90,9 +90,138 @@ bind ipk_ingress ipk_ingress_sva #(
     .post_valid(post_valid),
     .post_ch(post_ch),
     .post_parity(post_parity),
-    .post_to_full(post_parity ? u_box_odd.full_reg[post_ch[$clog2(
+    .post_to_full(post_parity ? full_odd_reg[post_ch[$clog2(
         NUM_CH
-    )-1:0]] : u_box_even.full_reg[post_ch[$clog2(
+    )-1:0]] : full_even_reg[post_ch[$clog2(
         NUM_CH
     )-1:0]])
+);
+
+// Lane row checker
+
+module ipk_lane_row_sva #(
+    parameter integer                    LANE_W      = 12,
+    parameter integer                    LANES       = 2,
+    parameter integer                    NUM_CH      = 64,
+    parameter integer                    CH_W        = 6,
+    parameter integer                    HAS_RESET   = 1,
+    parameter         [LANE_W*LANES-1:0] RESET_VALUE = '0
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    rd_valid,
+    input wire [        CH_W-1:0] rd_ch,
+    input wire [LANE_W*LANES-1:0] rd_data,
+    input wire                    wr_valid,
+    input wire [        CH_W-1:0] wr_ch,
+    input wire [       LANES-1:0] wr_lanes,
+    input wire [LANE_W*LANES-1:0] wr_data,
+    input wire                    held_valid,
+    input wire [        CH_W-1:0] held_ch
+);
+
+  localparam integer SLOTS = 1 << CH_W;
+
+  // Shadow of every lane and whether it holds a write
+  logic [LANE_W-1:0] lane_data [SLOTS][LANES];
+  logic              lane_known[SLOTS][LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ch = 0; ch < SLOTS; ch++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          lane_data[ch][lane]  <= RESET_VALUE[lane*LANE_W+:LANE_W];
+          lane_known[ch][lane] <= (HAS_RESET != 0);
+        end
+      end
+    end else if (wr_valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (wr_lanes[lane]) begin
+          lane_data[wr_ch][lane]  <= wr_data[lane*LANE_W+:LANE_W];
+          lane_known[wr_ch][lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Expected answer to this cycle's read, a write in the same cycle included
+  logic [LANE_W*LANES-1:0] expect_data;
+  logic [LANE_W*LANES-1:0] expect_mask;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (wr_valid && wr_ch == rd_ch && wr_lanes[lane]) begin
+        expect_data[lane*LANE_W+:LANE_W] = wr_data[lane*LANE_W+:LANE_W];
+        expect_mask[lane*LANE_W+:LANE_W] = '1;
+      end else begin
+        expect_data[lane*LANE_W+:LANE_W] = lane_data[rd_ch][lane];
+        expect_mask[lane*LANE_W+:LANE_W] = {LANE_W{lane_known[rd_ch][lane]}};
+      end
+    end
+  end
+
+  logic                    check_reg;
+  logic [        CH_W-1:0] check_ch_reg;
+  logic [LANE_W*LANES-1:0] check_data_reg;
+  logic [LANE_W*LANES-1:0] check_mask_reg;
+
+  always_ff @(posedge clk) begin
+    check_reg      <= rst_n && rd_valid;
+    check_ch_reg   <= rd_ch;
+    check_data_reg <= expect_data;
+    check_mask_reg <= expect_mask;
+  end
+
+  // Every written lane reads back its last write
+  a_read_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n) check_reg |->
+      ((rd_data ^ check_data_reg) & check_mask_reg) == '0)
+  else
+    $error(
+        "lane_row: channel %0d read %h, expected %h under mask %h",
+        check_ch_reg,
+        rd_data,
+        check_data_reg,
+        check_mask_reg
+    );
+
+  // A held write waits for at most two cycles
+  a_held_short :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid && $past(
+      held_valid
+  ) && $past(
+      held_valid, 2
+  ) |-> !(held_ch == $past(
+      held_ch
+  ) && held_ch == $past(
+      held_ch, 2
+  )))
+  else $error("lane_row: write for channel %0d held three cycles", held_ch);
+
+  c_held :
+  cover property (@(posedge clk) disable iff (!rst_n) held_valid);
+  c_held_read :
+  cover property (@(posedge clk) disable iff (!rst_n) held_valid && rd_valid && held_ch == rd_ch);
+
+endmodule
+
+bind ipk_lane_row ipk_lane_row_sva #(
+    .LANE_W     (LANE_W),
+    .LANES      (LANES),
+    .NUM_CH     (NUM_CH),
+    .CH_W       (CH_W),
+    .HAS_RESET  (HAS_RESET),
+    .RESET_VALUE(RESET_VALUE)
+) u_lane_row_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rd_valid  (rd_valid),
+    .rd_ch     (rd_ch),
+    .rd_data   (rd_data),
+    .wr_valid  (wr_valid),
+    .wr_ch     (wr_ch),
+    .wr_lanes  (wr_lanes),
+    .wr_data   (wr_data),
+    .held_valid(held_valid_reg),
+    .held_ch   (held_ch_reg)
 );

@@ -7,15 +7,12 @@ module ipk_decimator #(
     input  wire              clk,
     input  wire              rst_n,
     input  wire [NUM_CH-1:0] epoch_vec,
-    input  wire              cfg_valid,
-    input  wire [       5:0] cfg_ch,
-    input  wire [       4:0] cfg_word,
-    input  wire [      31:0] cfg_data,
     input  wire              restart_valid,
     input  wire [       5:0] restart_ch,
     input  wire              s_smp_valid,
     input  wire [       5:0] s_smp_ch,
     input  wire              s_smp_epoch,
+    input  wire [       2:0] s_smp_tag,
     input  wire [      11:0] s_smp_i,
     input  wire [      11:0] s_smp_q,
     output wire              m_smp_valid,
@@ -32,62 +29,13 @@ module ipk_decimator #(
   `include "ipk_decim_coefs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
   localparam integer K_W = 2;
   localparam integer TAG_W = K_W + 1;
   localparam integer NUM_STAGES = NUM_HB + 1;
-  localparam integer SPS_W = 32;
-  localparam integer SPS_FRAC = 26;
-  localparam integer WIDE_W = SPS_W + 4;
-  localparam [WIDE_W-1:0] AA_LIMIT = 14;
 
   // Filter types in chain order, C being the last
   localparam integer TYPE_A = 0;
   localparam integer TYPE_B = 1;
-
-  // Count the halfband stages for a Q6.26 samples-per-symbol word; the small
-  // build has no stage A, so 16.0 there takes two stages and the anti-alias filter
-  function [K_W-1:0] sps_stages;
-    input [SPS_W-1:0] sps;
-    reg [K_W-1:0] stages;
-    begin
-      if ((NUM_HB >= 3) && (sps >= (32'd16 << SPS_FRAC))) begin
-        stages = 2'd3;
-      end else if ((NUM_HB >= 2) && (sps >= (32'd8 << SPS_FRAC))) begin
-        stages = 2'd2;
-      end else if (sps >= (32'd4 << SPS_FRAC)) begin
-        stages = 2'd1;
-      end else begin
-        stages = 2'd0;
-      end
-      sps_stages = stages;
-    end
-  endfunction
-
-  // Test r = SPS / 2^k >= 2.8 exactly as 5 SPS >= 14 * 2^k
-  function sps_anti_alias;
-    input [SPS_W-1:0] sps;
-    input [K_W-1:0] stages;
-    reg [WIDE_W-1:0] sps_times5;
-    begin
-      sps_times5 = {4'd0, sps} + {2'd0, sps, 2'd0};
-      sps_anti_alias = (sps_times5 >= ((AA_LIMIT << SPS_FRAC) << stages));
-    end
-  endfunction
-
-  localparam [K_W-1:0] RST_K = sps_stages(RST_SPS);
-  localparam RST_AA = sps_anti_alias(RST_SPS, RST_K);
-
-  // Configuration store
-  reg                   sps_valid_reg;
-  reg  [     IDX_W-1:0] sps_index_reg;
-  reg  [     SPS_W-1:0] sps_word_reg;
-  reg  [       K_W-1:0] cfg_k_reg       [  0:NUM_CH-1];
-  reg                   cfg_aa_reg      [  0:NUM_CH-1];
-  wire [       K_W-1:0] sps_k;
-  wire                  sps_aa;
-  wire [     IDX_W-1:0] entry_index;
 
   // Entry stage
   reg                   entry_valid_reg;
@@ -107,38 +55,7 @@ module ipk_decimator #(
   wire [NUM_STAGES-1:0] chain_use;
   wire [     TAG_W-1:0] unused_tag;
 
-  // Capture SPS words of the channels in range
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sps_valid_reg <= 1'b0;
-      sps_index_reg <= {IDX_W{1'b0}};
-      sps_word_reg  <= {SPS_W{1'b0}};
-    end else begin
-      sps_valid_reg <= cfg_valid && (cfg_word == CFGW_SPS) && ({1'b0, cfg_ch} < CH_LIMIT);
-      sps_index_reg <= cfg_ch[IDX_W-1:0];
-      sps_word_reg  <= cfg_data;
-    end
-  end
-
-  assign sps_k  = sps_stages(sps_word_reg);
-  assign sps_aa = sps_anti_alias(sps_word_reg, sps_k);
-
-  integer ch;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        cfg_k_reg[ch]  <= RST_K;
-        cfg_aa_reg[ch] <= RST_AA;
-      end
-    end else if (sps_valid_reg) begin
-      cfg_k_reg[sps_index_reg]  <= sps_k;
-      cfg_aa_reg[sps_index_reg] <= sps_aa;
-    end
-  end
-
-  // Tag each slot with its channel's stage count and anti-alias enable
-  assign entry_index = s_smp_ch[IDX_W-1:0];
-
+  // Take each slot with the stage count and anti-alias enable of its channel
   always @(posedge clk) begin
     if (!rst_n) begin
       entry_valid_reg <= 1'b0;
@@ -152,7 +69,7 @@ module ipk_decimator #(
   end
 
   always @(posedge clk) begin
-    entry_tag_reg <= {cfg_aa_reg[entry_index], cfg_k_reg[entry_index]};
+    entry_tag_reg <= s_smp_tag;
     entry_i_reg   <= s_smp_i;
     entry_q_reg   <= s_smp_q;
   end

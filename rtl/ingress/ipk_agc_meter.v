@@ -7,10 +7,6 @@ module ipk_agc_meter #(
     input  wire               clk,
     input  wire               rst_n,
     input  wire [ NUM_CH-1:0] epoch_vec,
-    input  wire               cfg_valid,
-    input  wire [        5:0] cfg_ch,
-    input  wire [        4:0] cfg_word,
-    input  wire [       31:0] cfg_data,
     input  wire               restart_valid,
     input  wire [        5:0] restart_ch,
     input  wire               s_valid,
@@ -21,6 +17,8 @@ module ipk_agc_meter #(
     input  wire               s_first,
     input  wire               s_last,
     input  wire               s_parity,
+    input  wire [        7:0] s_target,
+    input  wire [        3:0] s_ashift,
     output wire               post_valid,
     output wire [        5:0] post_ch,
     output wire               post_parity,
@@ -33,7 +31,6 @@ module ipk_agc_meter #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
   localparam integer SQUARE_W = 2 * SAMP_W - 1;
   localparam integer POWER_W = SQUARE_W + 1;
   localparam integer ACC_W = 32;
@@ -43,16 +40,11 @@ module ipk_agc_meter #(
   localparam integer ASHIFT_W = 4;
   localparam integer ERR_W = 14;
   localparam integer ROUND_W = ERR_W + (1 << ASHIFT_W);
-  localparam [TARGET_W-1:0] RST_TARGET = RST_AGC[7:0];
-  localparam [ASHIFT_W-1:0] RST_ASHIFT = RST_AGC[11:8];
+  localparam integer AGC_W = TARGET_W + ASHIFT_W;
 
   // Target and mean power offsets in 1/64 log2 units: T = 22 - AGC_TARGET / 16,
   // and the mean over 256 samples is the sum less 8
   localparam signed [ERR_W-1:0] TARGET_BASE = 22 * 64 + 8 * 64;
-
-  // Per-channel AGC fields
-  reg         [   TARGET_W-1:0] target_reg        [     0:NUM_CH-1];
-  reg         [   ASHIFT_W-1:0] ashift_reg        [     0:NUM_CH-1];
 
   // Power stage
   reg                           square_valid_reg;
@@ -63,6 +55,7 @@ module ipk_agc_meter #(
   reg                           square_first_reg;
   reg                           square_last_reg;
   reg                           square_parity_reg;
+  reg         [      AGC_W-1:0] square_agc_reg;
   reg                           power_valid_reg;
   reg         [       CH_W-1:0] power_ch_reg;
   reg                           power_epoch_reg;
@@ -70,6 +63,7 @@ module ipk_agc_meter #(
   reg                           power_first_reg;
   reg                           power_last_reg;
   reg                           power_parity_reg;
+  reg         [      AGC_W-1:0] power_agc_reg;
 
   // Accumulate stage
   reg                           acc_valid_reg;
@@ -79,6 +73,7 @@ module ipk_agc_meter #(
   reg                           acc_first_reg;
   reg                           acc_last_reg;
   reg                           acc_parity_reg;
+  reg         [      AGC_W-1:0] acc_agc_reg;
   wire        [      ACC_W-1:0] acc_rd;
   wire        [      ACC_W-1:0] acc_next;
   wire                          acc_live;
@@ -89,14 +84,15 @@ module ipk_agc_meter #(
   reg         [       CH_W-1:0] sum_ch_reg;
   reg                           sum_epoch_reg;
   reg                           sum_parity_reg;
+  reg         [      AGC_W-1:0] sum_agc_reg;
   reg         [      ACC_W-1:0] sum_reg;
   reg         [LOG_LATENCY-1:0] log_valid_reg;
   reg         [       CH_W-1:0] log_ch_reg        [0:LOG_LATENCY-1];
   reg         [LOG_LATENCY-1:0] log_epoch_reg;
   reg         [LOG_LATENCY-1:0] log_parity_reg;
   wire        [      LOG_W-1:0] log_value;
-  reg         [   TARGET_W-1:0] log_target_reg;
-  reg         [   ASHIFT_W-1:0] log_ashift_reg;
+  reg         [      AGC_W-1:0] log_agc_reg       [0:LOG_LATENCY-1];
+  wire        [   TARGET_W-1:0] log_target;
 
   // Update stage
   reg                           err_valid_reg;
@@ -119,28 +115,8 @@ module ipk_agc_meter #(
   reg         [    DELTA_W-1:0] delta_reg;
   wire                          delta_live;
 
-  wire        [      IDX_W-1:0] cfg_index;
-  wire                          unused_cfg_high;
   wire        [      IDX_W-1:0] acc_index;
-  wire        [      IDX_W-1:0] log_index;
   wire        [      IDX_W-1:0] delta_index;
-
-  // Store the AGC word of each channel
-  assign cfg_index = cfg_ch[IDX_W-1:0];
-  assign unused_cfg_high = |cfg_data[31:12];
-
-  integer ch;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        target_reg[ch] <= RST_TARGET;
-        ashift_reg[ch] <= RST_ASHIFT;
-      end
-    end else if (cfg_valid && (cfg_word == CFGW_AGC) && ({1'b0, cfg_ch} < CH_LIMIT)) begin
-      target_reg[cfg_index] <= cfg_data[7:0];
-      ashift_reg[cfg_index] <= cfg_data[11:8];
-    end
-  end
 
   // Square both rails
   always @(posedge clk) begin
@@ -161,6 +137,7 @@ module ipk_agc_meter #(
     square_first_reg  <= s_first;
     square_last_reg   <= s_last;
     square_parity_reg <= s_parity;
+    square_agc_reg    <= {s_ashift, s_target};
   end
 
   // Add the rails
@@ -181,6 +158,7 @@ module ipk_agc_meter #(
     power_first_reg  <= square_first_reg;
     power_last_reg   <= square_last_reg;
     power_parity_reg <= square_parity_reg;
+    power_agc_reg    <= square_agc_reg;
   end
 
   // Accumulate the block sum per channel
@@ -219,6 +197,7 @@ module ipk_agc_meter #(
     acc_first_reg  <= power_first_reg;
     acc_last_reg   <= power_last_reg;
     acc_parity_reg <= power_parity_reg;
+    acc_agc_reg    <= power_agc_reg;
   end
 
   assign acc_index = acc_ch_reg[IDX_W-1:0];
@@ -242,6 +221,7 @@ module ipk_agc_meter #(
   always @(posedge clk) begin
     sum_reg        <= acc_next;
     sum_parity_reg <= acc_parity_reg;
+    sum_agc_reg    <= acc_agc_reg;
   end
 
   ipk_log2 #(
@@ -264,25 +244,21 @@ module ipk_agc_meter #(
   end
 
   always @(posedge clk) begin
-    log_ch_reg[0] <= sum_ch_reg;
+    log_ch_reg[0]  <= sum_ch_reg;
+    log_agc_reg[0] <= sum_agc_reg;
     for (stage = 1; stage < LOG_LATENCY; stage = stage + 1) begin
-      log_ch_reg[stage] <= log_ch_reg[stage-1];
+      log_ch_reg[stage]  <= log_ch_reg[stage-1];
+      log_agc_reg[stage] <= log_agc_reg[stage-1];
     end
     log_epoch_reg  <= {log_epoch_reg[LOG_LATENCY-2:0], sum_epoch_reg};
     log_parity_reg <= {log_parity_reg[LOG_LATENCY-2:0], sum_parity_reg};
   end
 
-  // Read the AGC fields one stage ahead of the error
-  assign log_index = log_ch_reg[LOG_LATENCY-2][IDX_W-1:0];
-
-  always @(posedge clk) begin
-    log_target_reg <= target_reg[log_index];
-    log_ashift_reg <= ashift_reg[log_index];
-  end
+  assign log_target = log_agc_reg[LOG_LATENCY-1][TARGET_W-1:0];
 
   // Form the power error against the target
   assign err_next = TARGET_BASE - $signed(
-      {{(ERR_W - TARGET_W - 2) {1'b0}}, log_target_reg, 2'b00}
+      {{(ERR_W - TARGET_W - 2) {1'b0}}, log_target, 2'b00}
   ) - $signed(
       {{(ERR_W - LOG_W) {1'b0}}, log_value}
   );
@@ -301,7 +277,7 @@ module ipk_agc_meter #(
 
   always @(posedge clk) begin
     err_reg        <= err_next;
-    err_ashift_reg <= log_ashift_reg;
+    err_ashift_reg <= log_agc_reg[LOG_LATENCY-1][AGC_W-1:TARGET_W];
     err_parity_reg <= log_parity_reg[LOG_LATENCY-1];
   end
 

@@ -1,7 +1,8 @@
 // Input intake and per-channel gain
 
 module ipk_ingress #(
-    parameter integer NUM_CH = 64
+    parameter integer NUM_CH = 64,
+    parameter integer NUM_HB = 3
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -22,6 +23,7 @@ module ipk_ingress #(
     output wire              m_smp_valid,
     output wire [       5:0] m_smp_ch,
     output wire              m_smp_epoch,
+    output wire [       2:0] m_smp_tag,
     output wire [      11:0] m_smp_i,
     output wire [      11:0] m_smp_q
 );
@@ -44,12 +46,60 @@ module ipk_ingress #(
   localparam signed [GAIN_W:0] GAIN_MIN = -13'sd512;
   localparam signed [GAIN_W:0] GAIN_MAX = 13'sd1024;
   localparam [COUNT_W-1:0] COUNT_LAST = {COUNT_W{1'b1}};
+  localparam integer TARGET_W = 8;
+  localparam integer ASHIFT_W = 4;
+  localparam integer AGC_W = TARGET_W + ASHIFT_W;
+  localparam integer SPS_W = 32;
+  localparam integer SPS_FRAC = 26;
+  localparam integer WIDE_W = SPS_W + 4;
+  localparam [WIDE_W-1:0] AA_LIMIT = 14;
+  localparam integer K_W = 2;
+  localparam integer TAG_W = K_W + 1;
+
+  // Configuration row: the SPS word in lanes 0 to 7, the AGC fields in 8 to 10
+  localparam integer CFG_LANE_W = 4;
+  localparam integer CFG_LANES = 11;
+  localparam integer CFG_W = CFG_LANE_W * CFG_LANES;
+  localparam [CFG_LANES-1:0] CFG_SPS_LANES = 11'b000_1111_1111;
+  localparam [CFG_LANES-1:0] CFG_AGC_LANES = 11'b111_0000_0000;
+  localparam [CFG_W-1:0] CFG_RESET = {RST_AGC[AGC_W-1:0], RST_SPS};
 
   // The product holds 15 mantissa and 4 input format bits below the output LSB
   localparam signed [SHIFT_W:0] RSHIFT_ZERO = 19;
 
   localparam signed [PROD_W:0] SAMP_MAX = (1 << (SAMP_W - 1)) - 1;
   localparam signed [PROD_W:0] SAMP_MIN = -(1 << (SAMP_W - 1));
+
+  // Count the decimator's halfband stages for a Q6.26 samples-per-symbol
+  // word; the small build has no stage A, so 16.0 there takes two stages and
+  // the anti-alias filter
+  function [K_W-1:0] sps_stages;
+    input [SPS_W-1:0] sps;
+    reg [K_W-1:0] stages;
+    begin
+      if ((NUM_HB >= 3) && (sps >= (32'd16 << SPS_FRAC))) begin
+        stages = 2'd3;
+      end else if ((NUM_HB >= 2) && (sps >= (32'd8 << SPS_FRAC))) begin
+        stages = 2'd2;
+      end else if (sps >= (32'd4 << SPS_FRAC)) begin
+        stages = 2'd1;
+      end else begin
+        stages = 2'd0;
+      end
+      sps_stages = stages;
+    end
+  endfunction
+
+  // Test r = SPS / 2^k >= 2.8 exactly as 5 SPS >= 14 * 2^k
+  function sps_anti_alias;
+    input [SPS_W-1:0] sps;
+    input [K_W-1:0] stages;
+    reg [WIDE_W-1:0] sps_times5;
+    begin
+      sps_times5 = {4'd0, sps} + {2'd0, sps, 2'd0};
+      sps_anti_alias = (sps_times5 >= ((AA_LIMIT << SPS_FRAC) << stages));
+    end
+  endfunction
 
   // Intake stage
   reg                          accept_reg;
@@ -63,6 +113,9 @@ module ipk_ingress #(
   wire                         unused_fresh;
   wire        [     IDX_W-1:0] beat_index;
   wire                         beat_accept;
+  wire                         cfg_in_range;
+  wire                         cfg_write;
+  wire        [ CFG_LANES-1:0] cfg_lanes;
 
   // Gain stage
   reg                          gain_valid_reg;
@@ -79,6 +132,14 @@ module ipk_ingress #(
   wire                         gain_last;
   wire                         gain_live;
   wire        [     IDX_W-1:0] gain_index;
+  wire        [     CFG_W-1:0] cfg_rd;
+  wire        [     SPS_W-1:0] cfg_sps;
+  wire        [       K_W-1:0] cfg_k;
+  wire        [     TAG_W-1:0] gain_tag;
+  wire        [     AGC_W-1:0] gain_agc;
+  reg         [    NUM_CH-1:0] full_even_reg;
+  reg         [    NUM_CH-1:0] full_odd_reg;
+  wire        [ 2*DELTA_W-1:0] box_rd;
   wire                         box_even_full;
   wire                         box_odd_full;
   wire        [   DELTA_W-1:0] box_even_data;
@@ -102,6 +163,8 @@ module ipk_ingress #(
   reg                          scale_first_reg;
   reg                          scale_last_reg;
   reg                          scale_parity_reg;
+  reg         [     TAG_W-1:0] scale_tag_reg;
+  reg         [     AGC_W-1:0] scale_agc_reg;
 
   // Multiply stage
   wire        [   SHIFT_W-1:0] exp_shift;
@@ -114,6 +177,8 @@ module ipk_ingress #(
   reg                          mant_first_reg;
   reg                          mant_last_reg;
   reg                          mant_parity_reg;
+  reg         [     TAG_W-1:0] mant_tag_reg;
+  reg         [     AGC_W-1:0] mant_agc_reg;
   wire signed [    PROD_W-1:0] prod_i_next;
   wire signed [    PROD_W-1:0] prod_q_next;
 
@@ -132,6 +197,8 @@ module ipk_ingress #(
   reg                          prod_first_reg;
   reg                          prod_last_reg;
   reg                          prod_parity_reg;
+  reg         [     TAG_W-1:0] prod_tag_reg;
+  reg         [     AGC_W-1:0] prod_agc_reg;
   wire signed [      PROD_W:0] round_half;
 
   // Saturation stage
@@ -144,6 +211,8 @@ module ipk_ingress #(
   reg                          round_first_reg;
   reg                          round_last_reg;
   reg                          round_parity_reg;
+  reg         [     TAG_W-1:0] round_tag_reg;
+  reg         [     AGC_W-1:0] round_agc_reg;
   wire signed [      PROD_W:0] shifted_i;
   wire signed [      PROD_W:0] shifted_q;
   wire        [    SAMP_W-1:0] sat_i_next;
@@ -158,6 +227,8 @@ module ipk_ingress #(
   reg                          out_first_reg;
   reg                          out_last_reg;
   reg                          out_parity_reg;
+  reg         [     TAG_W-1:0] out_tag_reg;
+  reg         [     AGC_W-1:0] out_agc_reg;
 
   // Meter posts
   wire                         post_valid;
@@ -211,46 +282,77 @@ module ipk_ingress #(
       .restart_ch   (restart_ch)
   );
 
-  // Gain updates for blocks of even and odd parity
-  ipk_mailbox #(
-      .WIDTH (DELTA_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
-  ) u_box_even (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .post_valid   (post_valid && !post_parity),
-      .post_ch      (post_ch),
-      .post_data    (post_delta),
-      .look_valid   (intake_valid_reg),
-      .look_ch      (intake_ch_reg),
-      .look_full    (box_even_full),
-      .look_data    (box_even_data),
-      .take_valid   (box_take && !gain_parity),
-      .take_ch      (gain_ch_reg),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
+  // Store the SPS and AGC words of each channel
+  assign cfg_in_range = ({1'b0, cfg_ch} < CH_LIMIT);
+  assign cfg_write = cfg_valid && cfg_in_range && ((cfg_word == CFGW_SPS) || (cfg_word == CFGW_AGC));
+  assign cfg_lanes = (cfg_word == CFGW_AGC) ? CFG_AGC_LANES : CFG_SPS_LANES;
+
+  ipk_lane_row #(
+      .LANE_W     (CFG_LANE_W),
+      .LANES      (CFG_LANES),
+      .NUM_CH     (NUM_CH),
+      .CH_W       (CH_W),
+      .HAS_RESET  (1),
+      .RESET_VALUE(CFG_RESET)
+  ) u_cfg_row (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rd_valid(intake_valid_reg),
+      .rd_ch   (intake_ch_reg),
+      .rd_data (cfg_rd),
+      .wr_valid(cfg_write),
+      .wr_ch   (cfg_ch),
+      .wr_lanes(cfg_lanes),
+      .wr_data ({cfg_data[AGC_W-1:0], cfg_data})
   );
 
-  ipk_mailbox #(
-      .WIDTH (DELTA_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
-  ) u_box_odd (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .post_valid   (post_valid && post_parity),
-      .post_ch      (post_ch),
-      .post_data    (post_delta),
-      .look_valid   (intake_valid_reg),
-      .look_ch      (intake_ch_reg),
-      .look_full    (box_odd_full),
-      .look_data    (box_odd_data),
-      .take_valid   (box_take && gain_parity),
-      .take_ch      (gain_ch_reg),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
+  // Gain updates for blocks of even and odd parity, one lane each
+  ipk_lane_row #(
+      .LANE_W   (DELTA_W),
+      .LANES    (2),
+      .NUM_CH   (NUM_CH),
+      .CH_W     (CH_W),
+      .HAS_RESET(0)
+  ) u_box_row (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rd_valid(intake_valid_reg),
+      .rd_ch   (intake_ch_reg),
+      .rd_data (box_rd),
+      .wr_valid(post_valid),
+      .wr_ch   (post_ch),
+      .wr_lanes({post_parity, !post_parity}),
+      .wr_data ({post_delta, post_delta})
   );
+
+  // Update the full flags, where a restart beats a post and a post beats a take
+  integer ch;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_even_reg <= {NUM_CH{1'b0}};
+      full_odd_reg  <= {NUM_CH{1'b0}};
+    end else begin
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+        if (restart_valid && (restart_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
+          full_even_reg[ch] <= 1'b0;
+          full_odd_reg[ch]  <= 1'b0;
+        end else begin
+          if (post_valid && (post_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
+            full_even_reg[ch] <= full_even_reg[ch] || !post_parity;
+            full_odd_reg[ch]  <= full_odd_reg[ch] || post_parity;
+          end
+          if (box_take && (gain_index == ch[IDX_W-1:0])
+              && !(post_valid && (post_ch == gain_ch_reg) && (post_parity == gain_parity))) begin
+            if (gain_parity) begin
+              full_odd_reg[ch] <= 1'b0;
+            end else begin
+              full_even_reg[ch] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -281,6 +383,10 @@ module ipk_ingress #(
   assign gain_last = (gain_count == COUNT_LAST);
 
   // Apply the update measured two blocks back at the first sample of a block
+  assign box_even_full = full_even_reg[gain_index];
+  assign box_odd_full = full_odd_reg[gain_index];
+  assign box_even_data = box_rd[DELTA_W-1:0];
+  assign box_odd_data = box_rd[2*DELTA_W-1:DELTA_W];
   assign box_full = gain_parity ? box_odd_full : box_even_full;
   assign box_delta = gain_parity ? box_odd_data : box_even_data;
   assign box_take = gain_live && gain_first && box_full;
@@ -293,6 +399,12 @@ module ipk_ingress #(
   assign count_next = gain_count + 1'b1;
   assign parity_next = gain_parity ^ gain_last;
   assign gain_ctx_wr = {parity_next, count_next, gain_next};
+
+  // Tag the decimator's stage count and anti-alias enable, and carry the AGC fields
+  assign cfg_sps = cfg_rd[SPS_W-1:0];
+  assign cfg_k = sps_stages(cfg_sps);
+  assign gain_tag = {sps_anti_alias(cfg_sps, cfg_k), cfg_k};
+  assign gain_agc = cfg_rd[CFG_W-1:SPS_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -313,6 +425,8 @@ module ipk_ingress #(
     scale_first_reg  <= gain_first;
     scale_last_reg   <= gain_last;
     scale_parity_reg <= gain_parity;
+    scale_tag_reg    <= gain_tag;
+    scale_agc_reg    <= gain_agc;
   end
 
   // Convert the gain to shift and mantissa
@@ -344,6 +458,8 @@ module ipk_ingress #(
     mant_first_reg  <= scale_first_reg;
     mant_last_reg   <= scale_last_reg;
     mant_parity_reg <= scale_parity_reg;
+    mant_tag_reg    <= scale_tag_reg;
+    mant_agc_reg    <= scale_agc_reg;
   end
 
   // Multiply by the mantissa
@@ -370,6 +486,8 @@ module ipk_ingress #(
     prod_first_reg  <= mant_first_reg;
     prod_last_reg   <= mant_last_reg;
     prod_parity_reg <= mant_parity_reg;
+    prod_tag_reg    <= mant_tag_reg;
+    prod_agc_reg    <= mant_agc_reg;
   end
 
   // Add half an output LSB
@@ -394,6 +512,8 @@ module ipk_ingress #(
     round_first_reg  <= prod_first_reg;
     round_last_reg   <= prod_last_reg;
     round_parity_reg <= prod_parity_reg;
+    round_tag_reg    <= prod_tag_reg;
+    round_agc_reg    <= prod_agc_reg;
   end
 
   // Shift down and saturate to the sample width
@@ -422,6 +542,8 @@ module ipk_ingress #(
     out_first_reg  <= round_first_reg;
     out_last_reg   <= round_last_reg;
     out_parity_reg <= round_parity_reg;
+    out_tag_reg    <= round_tag_reg;
+    out_agc_reg    <= round_agc_reg;
   end
 
   // Measure block power and post gain updates
@@ -432,10 +554,6 @@ module ipk_ingress #(
       .clk          (clk),
       .rst_n        (rst_n),
       .epoch_vec    (epoch_vec),
-      .cfg_valid    (cfg_valid),
-      .cfg_ch       (cfg_ch),
-      .cfg_word     (cfg_word),
-      .cfg_data     (cfg_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch),
       .s_valid      (out_valid_reg),
@@ -446,6 +564,8 @@ module ipk_ingress #(
       .s_first      (out_first_reg),
       .s_last       (out_last_reg),
       .s_parity     (out_parity_reg),
+      .s_target     (out_agc_reg[TARGET_W-1:0]),
+      .s_ashift     (out_agc_reg[AGC_W-1:TARGET_W]),
       .post_valid   (post_valid),
       .post_ch      (post_ch),
       .post_parity  (post_parity),
@@ -457,6 +577,7 @@ module ipk_ingress #(
   assign m_smp_valid = out_valid_reg;
   assign m_smp_ch    = out_ch_reg;
   assign m_smp_epoch = out_epoch_reg;
+  assign m_smp_tag   = out_tag_reg;
   assign m_smp_i     = out_i_reg;
   assign m_smp_q     = out_q_reg;
 

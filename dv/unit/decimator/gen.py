@@ -9,7 +9,6 @@ SEED = 21
 NUM_CH = {"large": 64, "small": 8}
 NUM_HB = {"large": 3, "small": 2}
 SPS_FRAC = 26
-CFGW_SPS = 2
 APPLY_CYCLES = 17
 
 # Coefficients from h[0] to the centre tap, Q1.15
@@ -26,7 +25,7 @@ def sps_word(value):
     return int(round(value * (1 << SPS_FRAC)))
 
 
-def plan(word, build):
+def stages_and_aa(word, build):
     """Stages and anti-alias enable for an SPS word, exact integer rules."""
     stages = 0
     for k, limit in ((3, 16), (2, 8), (1, 4)):
@@ -34,7 +33,18 @@ def plan(word, build):
             stages = k
             break
     stages = min(stages, NUM_HB[build])
-    anti_alias = 5 * word >= 14 << (SPS_FRAC + stages)
+    return stages, 5 * word >= 14 << (SPS_FRAC + stages)
+
+
+def tag(word, build):
+    """Slot tag that the ingress sends with each sample: anti-alias bit over the stage count."""
+    stages, anti_alias = stages_and_aa(word, build)
+    return (int(anti_alias) << 2) | stages
+
+
+def plan(word, build):
+    """Filters that a channel's samples pass through, in order."""
+    stages, anti_alias = stages_and_aa(word, build)
     chain = ["A", "B", "C"][3 - stages:] if stages else []
     return chain + (["AA"] if anti_alias else [])
 
@@ -96,11 +106,11 @@ class Run:
         self.lines = []
         self.streams = {}
 
-    def cycle(self, ch=-1, i=0, q=0, restart=-1, cfg=None):
-        cfg_ch, cfg_word, cfg_data = cfg if cfg else (0, 0, 0)
+    def cycle(self, ch=-1, i=0, q=0, restart=-1, word=None):
+        tags = (tag(word, "large"), tag(word, "small")) if word is not None else (0, 0)
         self.lines.append(
             f"{int(ch >= 0)} {max(ch, 0)} {int(i)} {int(q)} {int(restart >= 0)} {max(restart, 0)} "
-            f"{int(cfg is not None)} {cfg_ch} {cfg_word} {cfg_data:08x}"
+            f"{tags[0]} {tags[1]}"
         )
 
 
@@ -111,15 +121,11 @@ def build_run(rng, words, slots, restarts, data):
     inputs = {}
     current = dict(words)
     configs = {}
-    for ch, word in words.items():
-        run.cycle(cfg=(ch, CFGW_SPS, word))
-    for ch in range(64):
-        if ch not in words:
-            run.cycle(cfg=(ch, CFGW_SPS, sps_word(31.0)))
-    run.cycle()
+    # Idle cycles where the SPS words used to be written, so the slot timing stays
+    for _ in range(65):
+        run.cycle()
     blocked = {}
     position = {ch: 0 for ch in words}
-    pending_cfg = []
     for cycle, ch in enumerate(slots):
         restart = -1
         if cycle in restarts:
@@ -127,13 +133,8 @@ def build_run(rng, words, slots, restarts, data):
             session[restart] += 1
             current[restart] = new_word
             blocked[restart] = cycle + APPLY_CYCLES
-            pending_cfg.append((restart, new_word))
         if ch >= 0 and blocked.get(ch, -1) >= cycle:
             ch = -1
-        cfg = None
-        if pending_cfg and restart < 0:
-            target, word = pending_cfg.pop(0)
-            cfg = (target, CFGW_SPS, word)
         if ch >= 0:
             key = (ch, session[ch])
             configs[key] = current[ch]
@@ -143,9 +144,9 @@ def build_run(rng, words, slots, restarts, data):
             inputs.setdefault(key, ([], []))
             inputs[key][0].append(i_value)
             inputs[key][1].append(q_value)
-            run.cycle(ch, i_value, q_value, restart, cfg)
+            run.cycle(ch, i_value, q_value, restart, current[ch])
         else:
-            run.cycle(restart=restart, cfg=cfg)
+            run.cycle(restart=restart)
     for _ in range(80):
         run.cycle()
     return run, inputs, configs

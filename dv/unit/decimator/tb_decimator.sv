@@ -12,10 +12,8 @@ module tb_decimator;
   logic         clk = 1'b0;
   logic         rst_n;
   logic  [63:0] epoch_vec;
-  logic         cfg_valid;
-  logic  [ 5:0] cfg_ch;
-  logic  [ 4:0] cfg_word;
-  logic  [31:0] cfg_data;
+  logic  [ 2:0] large_tag;
+  logic  [ 2:0] small_tag;
   logic         restart_valid;
   logic  [ 5:0] restart_ch;
   logic         s_valid;
@@ -51,15 +49,12 @@ module tb_decimator;
       .clk          (clk),
       .rst_n        (rst_n),
       .epoch_vec    (epoch_vec),
-      .cfg_valid    (cfg_valid),
-      .cfg_ch       (cfg_ch),
-      .cfg_word     (cfg_word),
-      .cfg_data     (cfg_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch),
       .s_smp_valid  (s_valid),
       .s_smp_ch     (s_ch),
       .s_smp_epoch  (s_epoch),
+      .s_smp_tag    (large_tag),
       .s_smp_i      (s_i),
       .s_smp_q      (s_q),
       .m_smp_valid  (large_valid),
@@ -77,15 +72,12 @@ module tb_decimator;
       .clk          (clk),
       .rst_n        (rst_n),
       .epoch_vec    (epoch_vec[SMALL_CH-1:0]),
-      .cfg_valid    (cfg_valid),
-      .cfg_ch       (cfg_ch),
-      .cfg_word     (cfg_word),
-      .cfg_data     (cfg_data),
       .restart_valid(small_restart),
       .restart_ch   (restart_ch),
       .s_smp_valid  (small_valid),
       .s_smp_ch     (s_ch),
       .s_smp_epoch  (s_epoch),
+      .s_smp_tag    (small_tag),
       .s_smp_i      (s_i),
       .s_smp_q      (s_q),
       .m_smp_valid  (small_out_valid),
@@ -138,10 +130,8 @@ module tb_decimator;
     s_q           <= '0;
     restart_valid <= 1'b0;
     restart_ch    <= '0;
-    cfg_valid     <= 1'b0;
-    cfg_ch        <= '0;
-    cfg_word      <= '0;
-    cfg_data      <= '0;
+    large_tag     <= '0;
+    small_tag     <= '0;
   endtask
 
   // Replay one stimulus file, one line per cycle
@@ -153,10 +143,8 @@ module tb_decimator;
     int sample_q;
     int restart;
     int restart_target;
-    int cfg;
-    int cfg_target;
-    int word;
-    int data;
+    int tag_large;
+    int tag_small;
     int cycles;
     string path;
     path = $sformatf("%s/stim_%0d.txt", dir, run);
@@ -165,18 +153,16 @@ module tb_decimator;
     cycles = 0;
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %h",
+        "%d %d %d %d %d %d %d %d",
         valid,
         ch,
         sample_i,
         sample_q,
         restart,
         restart_target,
-        cfg,
-        cfg_target,
-        word,
-        data
-    ) == 10) begin
+        tag_large,
+        tag_small
+    ) == 8) begin
       @(negedge clk);
       if (restart != 0) epoch_vec[restart_target] = ~epoch_vec[restart_target];
       s_valid       <= valid[0];
@@ -186,10 +172,8 @@ module tb_decimator;
       s_q           <= sample_q[11:0];
       restart_valid <= restart[0];
       restart_ch    <= restart_target[5:0];
-      cfg_valid     <= cfg[0];
-      cfg_ch        <= cfg_target[5:0];
-      cfg_word      <= word[4:0];
-      cfg_data      <= data;
+      large_tag     <= tag_large[2:0];
+      small_tag     <= tag_small[2:0];
       cycles++;
     end
     $fclose(fd);

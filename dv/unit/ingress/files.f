@@ -7,6 +7,7 @@ rtl/common/ipk_ctx_pipe.v
 rtl/common/ipk_mailbox.v
 rtl/ingress/ipk_log2.v
 rtl/ingress/ipk_exp2.v
+rtl/ingress/ipk_lane_row.v
 rtl/ingress/ipk_agc_meter.v
 rtl/ingress/ipk_ingress.v
 dv/sva/ipk_ctx_pipe_sva.sv
