@@ -20,10 +20,7 @@ import tests as test_list  # noqa: E402
 BUILDS = {
     "large": {"NUM_CH": 64, "MAX_SPS": 32},
     "small": {"NUM_CH": 8, "MAX_SPS": 16},
-    # Testbench stand-in with the large build's ports, for work on the testbench itself
-    "stub": {"NUM_CH": 64, "MAX_SPS": 32},
 }
-CASE_BUILD = {"large": "large", "small": "small", "stub": "large"}
 RTL_ARGS = ["dv/lint/waivers.vlt", "-f", "rtl/ipk.f", "-f", "rtl/ipk_macros.f"]
 VERILATOR_ARGS = [
     "--binary", "--timing", "--assert", "-j", "2",
@@ -125,13 +122,9 @@ def expand_file_list(args):
     return files
 
 
-def tb_sources(build):
+def tb_sources():
     sva = sorted(glob.glob("dv/sva/*.sv", root_dir=ROOT))
     tb = sorted(glob.glob("dv/tb/*.sv", root_dir=ROOT))
-    if build == "stub":
-        # The stand-in has only the top-level ports to bind to.
-        port_sva = ["dv/sva/ipk_axis_sva.sv", "dv/sva/ipk_apb_sva.sv"]
-        return sorted(glob.glob("dv/tb/stub/*.sv", root_dir=ROOT)) + port_sva + tb
     return RTL_ARGS + sva + tb
 
 
@@ -160,11 +153,11 @@ def verilate(build):
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
     command = (["verilator"] + VERILATOR_ARGS
                + [f"-G{name}={value}" for name, value in params.items()]
-               + tb_sources(build)
+               + tb_sources()
                + ["-Mdir", os.path.join(out_dir, "obj"), "-o", "tb_top"])
 
     digest = hashlib.sha256(" ".join(command).encode())
-    for path in expand_file_list(tb_sources(build)):
+    for path in expand_file_list(tb_sources()):
         try:
             with open(path, "rb") as handle:
                 digest.update(path.encode() + b"\0" + handle.read())
@@ -319,7 +312,7 @@ def run_test(test, build, seed, ber=False):
             case_dir = os.path.join(ROOT, CASES, test["case"])
             for name in ("slots.txt", "apb.txt"):
                 source = os.path.join(case_dir, name)
-                per_build = os.path.join(case_dir, name.replace(".txt", f"_{CASE_BUILD[build]}.txt"))
+                per_build = os.path.join(case_dir, name.replace(".txt", f"_{build}.txt"))
                 if os.path.exists(per_build):
                     source = per_build
                 if not os.path.exists(source):
