@@ -29,6 +29,8 @@ VERILATOR_ARGS = [
 ]
 BUILD_TIMEOUT = 3600
 UNIT_TIMEOUT = 1800
+# Exit code of scripts/unit.sh when only the run from random initial state fails
+RANDOM_STATE_FAILED = 3
 STEP_TIMEOUT = 3600
 SIM_TIMEOUT = 1800
 CASES = os.path.join("dv", "tests", "cases")
@@ -389,6 +391,13 @@ def run_unit(name):
     code = run_logged(["bash", "scripts/unit.sh", name], log_path, UNIT_TIMEOUT)
     result = "PASS" if code == 0 else "FAIL"
     reason = "" if code == 0 else f"unit.sh exited with {code}"
+    if code == RANDOM_STATE_FAILED:
+        reason = "fails or differs from random initial state"
+    issue = test_list.UNIT_KNOWN_ISSUES.get(name)
+    if issue and code == RANDOM_STATE_FAILED:
+        result, reason = "XFAIL", issue
+    elif issue and code == 0:
+        result, reason = "XPASS", "listed as known issue: " + issue
     elapsed = time.time() - start
     say(f"unit {name}: {result} in {elapsed:.0f} s")
     return result, reason, elapsed
