@@ -9,7 +9,12 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "dv", "tests"))
+from tests import UNIT_KNOWN_ISSUES  # noqa: E402
+
 TABLE = "dv/mutants/mutants.tsv"
+# Exit code of scripts/unit.sh when only the run from random initial state fails
+RANDOM_STATE_FAILED = 3
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 TOTAL = 30
 SEED = "icterine-psk mutants"
@@ -215,6 +220,9 @@ def run_one(row):
         if "build failed" in proc.stdout:
             outcome = "does not build"
             break
+        # A unit that fails from random state without a mutant kills only from zero state
+        if proc.returncode == RANDOM_STATE_FAILED and test in UNIT_KNOWN_ISSUES:
+            continue
         if proc.returncode != 0:
             outcome = f"killed by {test}"
             break
