@@ -19,8 +19,16 @@ endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Keep the top-level units as modules so that the netlist can be counted per unit.
+# The front end names each instance's module after its path, and constants
+# still cross the unit ports through the hierarchical optimization.
+IPK_UNITS = control ingress decimator timing_front carrier_front matched_filter \
+  timing_back carrier_back frame_sync demapper output
+export SYNTH_KEEP_MODULES = $(foreach unit,$(IPK_UNITS),ipk_$(unit)$$ipk_demod.u_$(unit))
+export SYNTH_OPT_HIER = 1
 # Constant tables such as the demapper's 512 x 15 rotation ROM are inferred as
-# memories and mapped to logic; every RAM over 4,096 bits is a macro already
+# memories and mapped to logic, and every RAM over 1,024 bits is a macro already
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # Register-file macros behind ipk_ram_1r1w
