@@ -284,7 +284,4 @@ TESTS = [
 
 # Unit tests that fail only from random initial state, with a one-line reason.
 # The run from all-zero state must still pass, and the unit then reports XFAIL.
-UNIT_KNOWN_ISSUES = {
-    "ingress": "the testbench checks accept and discard at the first clock edge of reset, "
-               "where random state can set both",
-}
+UNIT_KNOWN_ISSUES = {}

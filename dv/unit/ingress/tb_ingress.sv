@@ -154,9 +154,9 @@ module tb_ingress;
       .out_mant (exp2_mant)
   );
 
-  // Count accept and discard pulses
+  // Count accept and discard pulses once reset has cleared them
   always @(posedge clk) begin
-    for (int b = 0; b < 2; b++) begin
+    if (rst_n) for (int b = 0; b < 2; b++) begin
       if (accept[b] && discard[b]) $fatal(1, "tb_ingress: accept and discard in one cycle");
       if (accept[b]) accepted[b]++;
       if (discard[b]) discarded[b]++;
