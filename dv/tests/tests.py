@@ -147,7 +147,7 @@ TESTS = [
         tready="always",
         gen_args=["--port-counts"],
         check_args=["--delivery"],
-        ci=False,
+        ci=True,
     ),
     dict(
         name="iso8",
@@ -262,7 +262,6 @@ TESTS = [
         seed=2,
         tready="always",
         ci=True,
-        known_issue="RTL locks four frames after the model, which omits the timing-rate limit",
     ),
     dict(
         name="8psk_phases",
