@@ -40,7 +40,11 @@ architecture get the same review and add rows here.
      - M-th power delay-and-multiply discriminator on on-time symbols, search
        on the sum of four partial-correlation magnitudes, and a frequency and
        phase load from the first soft unique word.
-     - Not covered yet (target 3 run of 100 trials).
+     - Target 3 trial set in the reference model (``python3 -m dv.model.acq
+       --trials 100``): 20 of 100 with the register defaults, 100 of 100
+       with a 256-symbol frame, a 32-symbol unique word, a frequency-loop gain
+       of 2^-7 and ``VERIFY_TH`` 0x40. Not run on the RTL. The target is
+       listed as missed.
    * - DR3
      - A channel at 3.7 samples per symbol reaches the interpolator with noise
        between 1.4 and 1.85 times the symbol rate, which folds into the matched
@@ -66,9 +70,11 @@ architecture get the same review and add rows here.
      - Data corruption
      - The fronts use the reset value until on-time output 16 of the session.
      - Unit tests ``timing_front`` and ``carrier_front`` with a restart in
-       mid-traffic. ``qpsk_sps4`` runs from random, all-zero and all-one initial
-       state, RAMs included, with the same output, and ``qpsk_reenable``
-       restarts a locked channel. The gate-level run from X is not done yet.
+       mid-traffic, and every unit test run from all-zero and from random
+       initial state with the same results. ``qpsk_sps4`` runs from random,
+       all-zero and all-one initial state, RAMs included, with the same
+       output, and ``qpsk_reenable`` and ``restart_bp`` restart a locked
+       channel. The gate-level run from X is not done yet.
    * - DR6
      - A restart in LOCK with symbols waiting in the output FIFO and 40 slots of
        the channel in flight. Old slots seed the new contexts, FIFO pointers
@@ -79,9 +85,10 @@ architecture get the same review and add rows here.
        and counted, and a second restart within 256 cycles is refused.
      - Unit tests ``output`` (restart flush) and ``control`` (refusal),
        top-level tests ``iso8`` and ``iso64`` (restarts of other channels leave
-       the watched channel bit-identical) and ``restart_beat``, and the order
-       proof of ``make formal``. The top-level restart under backpressure,
-       compared with a clean start of the same channel, is not written yet.
+       the watched channel bit-identical), ``restart_beat``, ``restart_bp`` (a
+       restart on every second slot under random backpressure gives output
+       bit-identical to a clean start of the same channel) and
+       ``stall_restart``, and the order proof of ``make formal``.
    * - DR7
      - A commit that changes SPS in LOCK switches the timing front at the apply
        symbol but the ingress and decimator some samples later, depending on
@@ -104,7 +111,10 @@ architecture get the same review and add rows here.
      - False slips
      - The ambiguity comes from the first soft unique word in VERIFY, and
        payload is released only after it.
-     - Not covered yet (8PSK acquisition from each phase offset).
+     - Top-level test ``8psk_phases``: eight 8PSK channels at 14 dB with
+       carrier phases 5 + 45k degrees each release the model's first payload
+       frames. The slip flags of that run were read by hand (none set); no
+       check asserts them yet.
    * - DR10
      - A two-sample slot places two on-time samples of one channel 2 cycles
        apart, so a ring delay sized for one symbol every 4 cycles is short by
@@ -112,12 +122,15 @@ architecture get the same review and add rows here.
      - Minor
      - The ring delay allows for the 2-cycle spacing, the Farrow interpolator
        uses the direct form, and the loop delay is 16 symbols.
-     - Bound assertion in every simulation that no timing-ring entry is used
-       before it is written in the session. The carrier ring is only checked
-       for a read and a write of one entry in the same cycle. Loop stability at
-       the 16-symbol delay for BLT up to 0.024 is shown on the model
-       (``python3 -m dv.model.loops``). The RTL test at BLT 0.01 is not written
-       yet.
+     - Bound assertions in every simulation that no timing-ring or
+       carrier-ring entry is used before it is written in the session. Loop
+       stability at the 16-symbol delay is shown on the model with
+       register-rounded gains (``python3 -m dv.model.stability``): at BLT 0.01
+       the pole radius is 0.982 for both loops and the phase margins are 37.9
+       and 37.0 degrees, and the loops stay stable up to BLT 0.024 (carrier)
+       and 0.023 (timing). Top-level test ``qpsk_sps2_blt10`` runs both loops
+       at BLT 0.01 at 2.0 samples per symbol and -200 ppm on every second
+       slot.
    * - R1
      - The AGC at the ingress holds the power of the whole input band. At 32
        samples per symbol and 6 dB the signal is 11% of it, so after the
@@ -149,3 +162,14 @@ architecture get the same review and add rows here.
        restart channels in mid-traffic while posts arrive, and the timing back
        test posts a gear change in the same cycle as a restart. A directed
        top-level test with an entry pending across a reset is not written yet.
+   * - R4
+     - Restarts of several channels 18 cycles apart while every output FIFO
+       overflows. Each restart's flush count waited in a four-entry queue for
+       a cycle without a symbol drop, and a drop in every cycle overflowed the
+       queue and lost a count.
+     - Lost count of dropped symbols
+     - The output unit reports each restart's flush as one event with its
+       count, beside the symbol and frame drop pulses, so no queue is needed.
+     - Order proof ``count`` of ``make formal``, now unbounded without a queue
+       assumption, and the output unit test's restart pile-up case (six
+       restarts 18 cycles apart while a symbol is dropped in every cycle).

@@ -22,16 +22,13 @@ Features not yet built
    * - Per-channel counters (dropped frames and symbols, slips, unique-word
        misses, losses of lock, symbols out) and the interrupt events.
      - The registers are reserved in the map. The frame sync counts its events
-       internally but has no port to the control unit yet. ``irq`` stays low.
+       internally and the output unit reports its drops and flushes, but the
+       control unit has no counters for them yet. ``irq`` stays low.
    * - A cycle slip inside the unique word is not located by the partial
        correlations. Slips are found from the whole correlation only.
      - Part of the 8PSK work that is not built yet.
-   * - BPSK and 8PSK are built into the detectors and the demapper but not run
-       at the top level.
-     - No scenario with these modulations is in the test list yet.
-   * - Formal proofs, coverage, and the full-load and corner-case directed tests
-       listed in the test plan.
-     - Not written yet.
+   * - Coverage, the gate-level run from X and layout.
+     - Not built yet. ``make formal`` runs outside continuous integration.
 
 Missed targets
 ==============
@@ -44,27 +41,51 @@ Missed targets
      - Reason
    * - Target 3, unique-word lock of QPSK at 6 dB and 5% carrier offset within
        3,000 symbols in 95 of 100 trials.
-     - 16 of 100 trials in the reference model with the register defaults
+     - 20 of 100 trials in the reference model with the register defaults
        (``python3 -m dv.model.acq --trials 100``). Not run on the RTL.
-     - VERIFY needs the residual frequency error below about 0.005 cycles per
-       symbol over a 64-symbol unique word, and an early SEARCH hit holds the
-       frequency loop for a whole frame. A frame of 256 symbols with a 32-symbol
-       unique word, a frequency-loop gain of 2^-7 and ``VERIFY_TH`` 0x40 gave 96
-       of 100 in the model. Deciding VERIFY on a frequency-corrected sum of the
-       partial correlations gave 99 of 100 in a trial copy of the model.
+     - With ``FRAME`` 0x00200100, ``ACQ`` 0x00210A51 and ``THRESH``
+       0x000040A0 the model locks 100, 98 and 95 of the trials from seeds 1,
+       101 and 201 at -20 dBFS, but only 38 of 100 at -3 dBFS and 94 at -10
+       and -29 dBFS. The register defaults are not changed yet, because the
+       lock also depends on the input level (see the weaknesses).
+   * - Target 4, tracking at Es/N0 20 dB and BLT 0.002.
+     - Met in the reference model only: rms phase error 0.28, 0.30 and 0.40
+       degrees and rms timing error 1.12%, 1.10% and 1.14% of a symbol for
+       BPSK, QPSK and 8PSK (``make ber BUILD=large SCEN=scen/track_qpsk.txt``
+       and the same for ``track_bpsk`` and ``track_8psk``).
+     - The RTL's phase and timing errors cannot be seen at the ports. The RTL
+       runs of the same scenarios pass the comparison with the model.
+   * - Target 2, SER within 0.5 dB of theory over the ratios of the
+       requirements.
+     - Not measured. The CI tests hold SER to the specification's bound of
+       theory at 4.0, 3.7, 6, 12 and 24 samples per symbol on short runs.
+     - The 200,000-symbol points per ratio and modulation are not run yet.
+   * - Flip-flop budget of 20,000 for the large build.
+     - @@FLOPS@@
+     - The four coefficient sets, the pipelines of the matched filter and the
+       frame sync's unique-word evaluation hold most of the rest.
    * - Cell count. The architecture expects about 55,000 cells and 70
        register-file tiles for the large build.
-     - 579,722 cells, 70,381 of them flip-flops, and 75 tiles, from a
-       synthesis of this RTL before the last change to the control unit's apply
-       timing (``make synth``).
-     - Every context array of 4,096 bits or less is kept in flip-flops, and at
-       64 channels many arrays sit just below that limit. The multipliers are
-       not yet shared or narrowed.
+     - @@CELLS@@
+     - The multipliers are not yet shared or narrowed.
    * - Timing at 333 MHz after layout.
-     - Worst setup slack +228.6 ps at the slow corner after synthesis, with
-       ideal clock and wires; worst hold slack -102 ps at the fast corner
-       before clock tree and hold repair (``make synth``).
+     - @@TIMING@@
      - No placement or routing has been run.
+
+Failing tests
+=============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``mix64`` (not in continuous integration). Channel 43 releases its
+       first frame four frames after the reference model.
+     - The model's VERIFY at symbol 2,098 passes by 3% of the threshold. With
+       that unique word counted as a miss, the model releases exactly the
+       RTL's frames, so the RTL's fixed-point result falls on the other side
+       of the threshold. Every other channel passes.
 
 Weaknesses
 ==========
@@ -74,45 +95,68 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - The frame sync reads its copy of the next unique-word end in cycle 0 and
-       writes it in cycle 10, outside the two-cycle context window.
-     - It changes only at a unique-word end, at least 128 symbols apart, so no
-       visit can see a stale value. Exact forwarding in every context pipe is
-       still to be restored.
-   * - The bound ring assertion cannot tell a late write to ring entries 8 to 15
-       in the first 16 symbols of a session from the early writes of symbols -8
-       to -1.
-     - The ring write port carries no session symbol count.
+   * - Acquisition depends on the input level and on the noise seed. In the
+       reference model the QPSK acceptance channel locks at symbol 2,094 at
+       -35 dBFS and 5,166 at -20 dBFS, and not within the run at -45 dBFS
+       (``python3 -m dv.model.level``). With the RTL, six noise seeds at
+       -20 dBFS gave first frames between symbols 4,608 and 6,656 and one
+       run with no lock.
+     - The M-th power frequency discriminator grows with the eighth power of
+       the symbol amplitude for QPSK, so its loop gain moves by orders of
+       magnitude while the AGC and the symbol gain settle from 0. Changes to
+       the AGC alone did not remove the dependence.
+   * - The ingress AGC can be bypassed without failing a test
+       (``python3 scripts/bypass.py run``).
+     - At -20 dBFS the fixed gain lands within 1 dB of the AGC target, and no
+       level test is in the list while acquisition depends on the level.
+   * - Some tile columns are mostly padding: the timing back's gear row (17
+       of 64 bits), the ingress gain row (21 of 64) and gain-update row (24 of
+       64), the carrier ring (24-bit entries), the carrier front context's
+       second column (26 of 64), the decimator's stage A last column (17 of
+       64) and the symbol gain's contexts (26 and 29 of 64).
+     - Each of these rows has its own writer or is read and written at other
+       stages than its neighbours, and a register-file tile has one write
+       port, so they cannot share a row without a write queue.
+   * - The configuration rows of the timing front, timing back, frame sync and
+       ingress have no forwarding. The carrier back writes its configuration
+       row whole with the ``ACQ`` word.
+     - The control unit writes a channel's configuration only during its
+       apply, when every slot of the channel still in the pipeline is of the
+       old epoch. Bound checkers assert that no live read meets a write and
+       that the apply sends the carrier words in order.
+   * - The ingress lane rows and the carrier back's mailbox row are built on
+       the RAM wrapper with their own held write and forwarding, not on
+       ``ipk_ctx_pipe``.
+     - The context pipe has no write mask. Both are checked by bound checkers
+       and unit tests of their own (``lane_row``, ``carrier_mailbox``) but
+       have no formal proof.
+   * - The frame sync's unique-word window takes each search hit from a note
+       on the fourth symbol after the hit, identified by the two low bits of
+       its symbol number.
+     - This relies on consecutive symbol numbers within a session and on the
+       note arriving within four symbols. The frame sync checker asserts both.
+   * - The timing back keeps only the last output sample in its history row,
+       and a gear post stays in its row and is applied again at later on-time
+       outputs.
+     - A mid output always follows an on-time output, which a bound checker
+       asserts. A repeated gear post rewrites the value it already set.
+   * - The ring assertions check that an entry is written in the session
+       before it is used, not which symbol wrote it, and cannot tell a late
+       write to timing-ring entries 8 to 15 in the first 16 symbols of a
+       session from the early writes of symbols -8 to -1.
+     - The ring write ports carry no session symbol count. A ring index off
+       by one is caught only by the output comparison.
    * - The frequency discriminator saturates its 16-bit powers when the eighth
        power of an 8PSK symbol exceeds about 1.5 ``A_ref``.
      - Reaches the loop only at low Es/N0 with 8PSK.
-   * - At 6 dB the frequency discriminator is dominated by rare large values
-       while the symbol gain settles, which can push the frequency loop far off.
-     - Seen in the reference model (trial seed 4 of the target-3 set).
-   * - The output unit's flush-job queue (four entries) can overflow when four
-       restarts are pending while a symbol is dropped in every cycle, which
-       loses one restart's flush count. Found by the order proof's induction
-       step. The harness assumes room in the queue.
-     - Not reproduced from reset. Restarts are at least 17 cycles apart, and a
-       drop in every cycle needs many channels overflowing at once.
-   * - The drop-count property of the output unit is proved only to depth 15
-       (``make formal``).
-     - Induction and PDR did not close within 300 s.
-   * - The ingress AGC can be bypassed without failing the acceptance tests
-       (``python3 scripts/bypass.py run``).
-     - At -20 dBFS the fixed gain lands within 1 dB of the AGC target. At the
-       input levels where the AGC matters, the acquisition of both the RTL and
-       the reference model is fragile (lock between 1,068 and 6,188 symbols
-       from -22 to -29 dBFS).
-   * - Without drop counters the checker cannot tell a legitimate drop to the
-       next frame under backpressure from a lost tail of a frame.
+   * - At roll-off 0.05 the Gardner detector often drives its rate into the
+       +-1/32 limit.
+     - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel
+       had 7 model and 9 RTL symbol errors in 1,736 symbols.
+   * - The restart-under-stall test cannot read per-channel drop counts, so it
+       cannot show that a restarted channel overflowed before its restart.
      - The per-channel counters are not built yet.
-   * - In ``mix64``, channels with roll-off 0.05 differ from the reference
-       model (mean LLR difference up to 5.2 steps against a limit of 3), and
-       several channels lock more than two frames apart from the model. The
-       test is marked as a known issue.
-     - Not yet known whether the model or the RTL is at fault.
-   * - The unit tests start from Verilator's default initial state, with RAMs
-       at zero. Only the top-level tests randomize the initial state and rerun
-       from all zeros and all ones.
-     - Verilator has no X.
+   * - The rounding mutant M06 of the timing front is caught by 3 of 631,476
+       samples of its unit test.
+     - The x/6 prescale moves by 1/256 of a sample step and rarely crosses a
+       rounding edge.
