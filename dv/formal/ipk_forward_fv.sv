@@ -130,8 +130,8 @@ module ipk_forward_fv #(
     if (started) begin
       assert (u_dut.fresh_reg[watch_ch[IDX_W-1:0]] == watch_fresh);
       if (!watch_fresh) assert (stored == watch_data);
-      if (u_dut.fwd_valid_reg && (u_dut.fwd_ch_reg == watch_ch)) begin
-        assert (u_dut.fwd_data_reg == watch_data);
+      if (u_dut.g_forward.fwd_valid_reg && (u_dut.g_forward.fwd_ch_reg == watch_ch)) begin
+        assert (u_dut.g_forward.fwd_data_reg == watch_data);
       end
     end
   end

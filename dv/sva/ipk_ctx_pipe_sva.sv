@@ -4,7 +4,8 @@ module ipk_ctx_pipe_sva #(
     parameter integer             WIDTH       = 32,
     parameter integer             NUM_CH      = 64,
     parameter integer             CH_W        = 6,
-    parameter         [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
+    parameter         [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}},
+    parameter integer             FORWARD     = 1
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -57,6 +58,12 @@ module ipk_ctx_pipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) restart_valid |-> restart_ch < NUM_CH)
   else $error("ctx_pipe: restart of channel %0d, NUM_CH %0d", restart_ch, NUM_CH);
 
+  // A pipe without forwarding never sees a read and a write of one channel
+  // in the same cycle
+  a_no_same_cycle_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) FORWARD == 0 |-> !(rd_valid && write_hit))
+  else $error("ctx_pipe: read and write of channel %0d in one cycle without forwarding", rd_ch);
+
   // Read returns the last write, or the reset value when fresh
   a_forward_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |=> rd_fresh == $past(expect_fresh))
@@ -88,7 +95,8 @@ bind ipk_ctx_pipe ipk_ctx_pipe_sva #(
     .WIDTH      (WIDTH),
     .NUM_CH     (NUM_CH),
     .CH_W       (CH_W),
-    .RESET_VALUE(RESET_VALUE)
+    .RESET_VALUE(RESET_VALUE),
+    .FORWARD    (FORWARD)
 ) u_ctx_pipe_sva (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -4,7 +4,8 @@ module ipk_ctx_pipe #(
     parameter integer             WIDTH       = 32,
     parameter integer             NUM_CH      = 64,
     parameter integer             CH_W        = 6,
-    parameter         [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
+    parameter         [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}},
+    parameter integer             FORWARD     = 1
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -20,9 +21,7 @@ module ipk_ctx_pipe #(
 );
 
   reg  [  CH_W-1:0] rd_ch_reg;
-  reg               fwd_valid_reg;
-  reg  [  CH_W-1:0] fwd_ch_reg;
-  reg  [ WIDTH-1:0] fwd_data_reg;
+  wire [ WIDTH-1:0] fwd_data;
   reg  [NUM_CH-1:0] fresh_reg;
   wire [ WIDTH-1:0] ram_data;
   wire              fwd_hit;
@@ -47,21 +46,44 @@ module ipk_ctx_pipe #(
   // Track the read and the write that share its sampling edge
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_ch_reg     <= {CH_W{1'b0}};
-      fwd_valid_reg <= 1'b0;
-      fwd_ch_reg    <= {CH_W{1'b0}};
+      rd_ch_reg <= {CH_W{1'b0}};
     end else begin
-      rd_ch_reg     <= rd_ch;
-      fwd_valid_reg <= wr_valid;
-      fwd_ch_reg    <= wr_ch;
+      rd_ch_reg <= rd_ch;
     end
   end
 
-  always @(posedge clk) begin
-    if (wr_valid) begin
-      fwd_data_reg <= wr_data;
+  // A pipe whose write trails its read by one stage can only collide when one
+  // channel takes two consecutive slots, which the input rule forbids. Such a
+  // pipe is built with FORWARD = 0 and keeps no copy of the write data.
+  generate
+    if (FORWARD != 0) begin : g_forward
+      reg             fwd_valid_reg;
+      reg [ CH_W-1:0] fwd_ch_reg;
+      reg [WIDTH-1:0] fwd_data_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fwd_valid_reg <= 1'b0;
+          fwd_ch_reg    <= {CH_W{1'b0}};
+        end else begin
+          fwd_valid_reg <= wr_valid;
+          fwd_ch_reg    <= wr_ch;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wr_valid) begin
+          fwd_data_reg <= wr_data;
+        end
+      end
+
+      assign fwd_hit  = fwd_valid_reg && (fwd_ch_reg == rd_ch_reg);
+      assign fwd_data = fwd_data_reg;
+    end else begin : g_no_forward
+      assign fwd_hit  = 1'b0;
+      assign fwd_data = {WIDTH{1'b0}};
     end
-  end
+  endgenerate
 
   // Update fresh bits; a restart wins over a write in the same cycle
   integer ch;
@@ -80,8 +102,7 @@ module ipk_ctx_pipe #(
   end
 
   // Select reset value, forwarded write or RAM data
-  assign fwd_hit  = fwd_valid_reg && (fwd_ch_reg == rd_ch_reg);
   assign rd_fresh = fresh_reg[rd_ch_reg[IDX_W-1:0]];
-  assign rd_data  = rd_fresh ? RESET_VALUE : (fwd_hit ? fwd_data_reg : ram_data);
+  assign rd_data  = rd_fresh ? RESET_VALUE : (fwd_hit ? fwd_data : ram_data);
 
 endmodule

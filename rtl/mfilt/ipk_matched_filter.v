@@ -88,8 +88,10 @@ module ipk_matched_filter #(
   localparam integer PAIR_W = SAMP_W + 1;
   localparam integer PROD_W = PAIR_W + COEF_W;
   localparam integer SUM_W = PROD_W + 5;
-  localparam integer PART_W = PROD_W + 2;
-  localparam integer PART_NUM = 5;
+  localparam integer PAIR_SUM_W = PROD_W + 1;
+  localparam integer PART_W = PROD_W + 3;
+  localparam integer PART_NUM = 3;
+  localparam integer LEVEL1_NUM = (MF_UNIQUE + 1) / 2;
   localparam integer SET_W = 2;
 
   // RRC_SET field of the MODE word
@@ -98,6 +100,7 @@ module ipk_matched_filter #(
   integer tap;
   integer set;
   integer ch;
+  integer node;
 
   // Per-channel coefficient set, written by the configuration broadcast
   reg [SET_W-1:0] rrc_set_reg[0:NUM_CH-1];
@@ -173,9 +176,10 @@ module ipk_matched_filter #(
   end
 
   ipk_ctx_pipe #(
-      .WIDTH (LINE_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (LINE_W),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(0)
   ) u_line (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -265,9 +269,11 @@ module ipk_matched_filter #(
     s2_symnum_reg <= s1_symnum_reg - MF_DELAY[SYMNUM_W-1:0];
   end
 
-  // Stage 2: one multiply per unique tap and rail
-  reg signed [PROD_W-1:0] prod_i_reg[0:MF_UNIQUE-1];
-  reg signed [PROD_W-1:0] prod_q_reg[0:MF_UNIQUE-1];
+  // Stage 2: one multiply per unique tap and rail, summed in pairs
+  reg signed [PROD_W-1:0] prod_i[0:MF_UNIQUE-1];
+  reg signed [PROD_W-1:0] prod_q[0:MF_UNIQUE-1];
+  reg signed [PAIR_SUM_W-1:0] level1_i_reg[0:LEVEL1_NUM-1];
+  reg signed [PAIR_SUM_W-1:0] level1_q_reg[0:LEVEL1_NUM-1];
 
   reg s3_valid_reg;
   reg [CH_W-1:0] s3_ch_reg;
@@ -275,11 +281,23 @@ module ipk_matched_filter #(
   reg s3_ontime_reg;
   reg [SYMNUM_W-1:0] s3_symnum_reg;
 
-  always @(posedge clk) begin
+  always @(*) begin
     for (tap = 0; tap < MF_UNIQUE; tap = tap + 1) begin
-      prod_i_reg[tap] <= pair_i_reg[tap] * s2_coef_reg[tap];
-      prod_q_reg[tap] <= pair_q_reg[tap] * s2_coef_reg[tap];
+      prod_i[tap] = pair_i_reg[tap] * s2_coef_reg[tap];
+      prod_q[tap] = pair_q_reg[tap] * s2_coef_reg[tap];
     end
+  end
+
+  // A sum of two products stays within one bit more than a product
+  always @(posedge clk) begin
+    for (node = 0; node < LEVEL1_NUM - 1; node = node + 1) begin
+      level1_i_reg[node] <= {prod_i[2*node][PROD_W-1], prod_i[2*node]} +
+          {prod_i[2*node+1][PROD_W-1], prod_i[2*node+1]};
+      level1_q_reg[node] <= {prod_q[2*node][PROD_W-1], prod_q[2*node]} +
+          {prod_q[2*node+1][PROD_W-1], prod_q[2*node+1]};
+    end
+    level1_i_reg[LEVEL1_NUM-1] <= {prod_i[CENTRE][PROD_W-1], prod_i[CENTRE]};
+    level1_q_reg[LEVEL1_NUM-1] <= {prod_q[CENTRE][PROD_W-1], prod_q[CENTRE]};
   end
 
   always @(posedge clk) begin
@@ -297,41 +315,39 @@ module ipk_matched_filter #(
     s3_symnum_reg <= s2_symnum_reg;
   end
 
-  // Stage 3: first two adder levels, 17 products to 5 partial sums
-  reg signed [SUM_W-1:0] level1_i[0:8];
-  reg signed [SUM_W-1:0] level1_q[0:8];
+  // Stage 3: adder levels two and three, 9 pair sums to 3 partial sums
+  wire signed [SUM_W-1:0] level1_i_ext[0:LEVEL1_NUM-1];
+  wire signed [SUM_W-1:0] level1_q_ext[0:LEVEL1_NUM-1];
+  reg signed [SUM_W-1:0] level2_i[0:4];
+  reg signed [SUM_W-1:0] level2_q[0:4];
   reg [PART_NUM*SUM_W-1:0] part_i;
   reg [PART_NUM*SUM_W-1:0] part_q;
 
-  wire signed [SUM_W-1:0] prod_i_ext[0:MF_UNIQUE-1];
-  wire signed [SUM_W-1:0] prod_q_ext[0:MF_UNIQUE-1];
-
-  genvar unique_tap;
+  genvar level1_node;
   generate
-    for (unique_tap = 0; unique_tap < MF_UNIQUE; unique_tap = unique_tap + 1) begin : g_extend
-      assign prod_i_ext[unique_tap] = {
-        {(SUM_W - PROD_W) {prod_i_reg[unique_tap][PROD_W-1]}}, prod_i_reg[unique_tap]
+    for (level1_node = 0; level1_node < LEVEL1_NUM; level1_node = level1_node + 1) begin : g_extend
+      assign level1_i_ext[level1_node] = {
+        {(SUM_W - PAIR_SUM_W) {level1_i_reg[level1_node][PAIR_SUM_W-1]}}, level1_i_reg[level1_node]
       };
-      assign prod_q_ext[unique_tap] = {
-        {(SUM_W - PROD_W) {prod_q_reg[unique_tap][PROD_W-1]}}, prod_q_reg[unique_tap]
+      assign level1_q_ext[level1_node] = {
+        {(SUM_W - PAIR_SUM_W) {level1_q_reg[level1_node][PAIR_SUM_W-1]}}, level1_q_reg[level1_node]
       };
     end
   endgenerate
 
-  integer node;
   always @(*) begin
-    for (node = 0; node < 8; node = node + 1) begin
-      level1_i[node] = prod_i_ext[2*node] + prod_i_ext[2*node+1];
-      level1_q[node] = prod_q_ext[2*node] + prod_q_ext[2*node+1];
-    end
-    level1_i[8] = prod_i_ext[CENTRE];
-    level1_q[8] = prod_q_ext[CENTRE];
     for (node = 0; node < 4; node = node + 1) begin
-      part_i[node*SUM_W+:SUM_W] = level1_i[2*node] + level1_i[2*node+1];
-      part_q[node*SUM_W+:SUM_W] = level1_q[2*node] + level1_q[2*node+1];
+      level2_i[node] = level1_i_ext[2*node] + level1_i_ext[2*node+1];
+      level2_q[node] = level1_q_ext[2*node] + level1_q_ext[2*node+1];
     end
-    part_i[4*SUM_W+:SUM_W] = level1_i[8];
-    part_q[4*SUM_W+:SUM_W] = level1_q[8];
+    level2_i[4] = level1_i_ext[LEVEL1_NUM-1];
+    level2_q[4] = level1_q_ext[LEVEL1_NUM-1];
+    for (node = 0; node < 2; node = node + 1) begin
+      part_i[node*SUM_W+:SUM_W] = level2_i[2*node] + level2_i[2*node+1];
+      part_q[node*SUM_W+:SUM_W] = level2_q[2*node] + level2_q[2*node+1];
+    end
+    part_i[2*SUM_W+:SUM_W] = level2_i[4];
+    part_q[2*SUM_W+:SUM_W] = level2_q[4];
   end
 
   // Remaining levels and the symbol gain

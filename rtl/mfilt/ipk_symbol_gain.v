@@ -3,8 +3,8 @@
 module ipk_symbol_gain #(
     parameter integer NUM_CH   = 64,
     parameter integer SUM_W    = 34,
-    parameter integer PART_NUM = 5,
-    parameter integer PART_W   = 31,
+    parameter integer PART_NUM = 3,
+    parameter integer PART_W   = 32,
     parameter integer LAST_W   = 29
 ) (
     clk,
@@ -146,7 +146,7 @@ module ipk_symbol_gain #(
     g1_epoch_reg  <= s_sg_epoch;
     g1_ontime_reg <= s_sg_ontime;
     g1_symnum_reg <= s_sg_symnum;
-    // Keep the bits that a sum of four products or the centre product can reach
+    // Keep the bits that a sum of eight products or the centre product can reach
     for (node = 0; node < PART_NUM - 1; node = node + 1) begin
       g1_part_i_reg[node] <= s_sg_part_i[node*SUM_W+:PART_W];
       g1_part_q_reg[node] <= s_sg_part_q[node*SUM_W+:PART_W];
@@ -156,9 +156,10 @@ module ipk_symbol_gain #(
   end
 
   ipk_ctx_pipe #(
-      .WIDTH (CTX_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (CTX_W),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(0)
   ) u_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -229,13 +230,13 @@ module ipk_symbol_gain #(
       .out_mant (gain_mant)
   );
 
-  // Adder levels three and four, 5 partial sums to 2
+  // Adder levels four and five, 3 partial sums to the filter output
   wire signed [SUM_W-1:0] part_i_ext[0:PART_NUM-2];
   wire signed [SUM_W-1:0] part_q_ext[0:PART_NUM-2];
-  reg signed [SUM_W-1:0] level3_i[0:2];
-  reg signed [SUM_W-1:0] level3_q[0:2];
-  reg signed [SUM_W-1:0] g2_sum_i_reg[0:1];
-  reg signed [SUM_W-1:0] g2_sum_q_reg[0:1];
+  wire signed [SUM_W-1:0] last_i_ext;
+  wire signed [SUM_W-1:0] last_q_ext;
+  reg signed [SUM_W-1:0] g2_sum_i_reg;
+  reg signed [SUM_W-1:0] g2_sum_q_reg;
 
   genvar part;
   generate
@@ -249,20 +250,12 @@ module ipk_symbol_gain #(
     end
   endgenerate
 
-  always @(*) begin
-    for (node = 0; node < 2; node = node + 1) begin
-      level3_i[node] = part_i_ext[2*node] + part_i_ext[2*node+1];
-      level3_q[node] = part_q_ext[2*node] + part_q_ext[2*node+1];
-    end
-    level3_i[2] = {{(SUM_W - LAST_W) {g1_last_i_reg[LAST_W-1]}}, g1_last_i_reg};
-    level3_q[2] = {{(SUM_W - LAST_W) {g1_last_q_reg[LAST_W-1]}}, g1_last_q_reg};
-  end
+  assign last_i_ext = {{(SUM_W - LAST_W) {g1_last_i_reg[LAST_W-1]}}, g1_last_i_reg};
+  assign last_q_ext = {{(SUM_W - LAST_W) {g1_last_q_reg[LAST_W-1]}}, g1_last_q_reg};
 
   always @(posedge clk) begin
-    g2_sum_i_reg[0] <= level3_i[0] + level3_i[1];
-    g2_sum_q_reg[0] <= level3_q[0] + level3_q[1];
-    g2_sum_i_reg[1] <= level3_i[2];
-    g2_sum_q_reg[1] <= level3_q[2];
+    g2_sum_i_reg <= (part_i_ext[0] + part_i_ext[1]) + last_i_ext;
+    g2_sum_q_reg <= (part_q_ext[0] + part_q_ext[1]) + last_q_ext;
   end
 
   reg g2_valid_reg;
@@ -290,9 +283,9 @@ module ipk_symbol_gain #(
     g2_symnum_reg <= g1_symnum_reg;
   end
 
-  // Stage 2: last adder level, then the power-of-two part of the gain
-  wire signed [SUM_W-1:0] mf_sum = g2_sum_i_reg[0] + g2_sum_i_reg[1];
-  wire signed [SUM_W-1:0] mf_sum_q = g2_sum_q_reg[0] + g2_sum_q_reg[1];
+  // Stage 2: the power-of-two part of the gain
+  wire signed [SUM_W-1:0] mf_sum = g2_sum_i_reg;
+  wire signed [SUM_W-1:0] mf_sum_q = g2_sum_q_reg;
   wire [SHIFT_W:0] right_shift = SHIFT_BASE[SHIFT_W:0] - {gain_shift[SHIFT_W-1], gain_shift};
   wire signed [SUM_W-1:0] shifted_i = mf_sum >>> right_shift;
   wire signed [SUM_W-1:0] shifted_q = mf_sum_q >>> right_shift;
@@ -415,9 +408,10 @@ module ipk_symbol_gain #(
   end
 
   ipk_ctx_pipe #(
-      .WIDTH (ACC_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (ACC_W),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(0)
   ) u_acc (
       .clk          (clk),
       .rst_n        (rst_n),
