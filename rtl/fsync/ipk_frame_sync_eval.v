@@ -31,6 +31,7 @@ module ipk_frame_sync_eval (
 
   localparam integer CORDIC_W = 18;
   localparam integer PROD_W = 32;
+  localparam integer PAIR_W = PROD_W + 1;
   localparam integer DSUM_W = 35;
   localparam integer DSCALE = 10;
   localparam signed [DSUM_W-DSCALE-1:0] D_MAX = 25'sd131071;
@@ -57,7 +58,9 @@ module ipk_frame_sync_eval (
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [             18:0] c_im_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [       PROD_W-1:0] prod_reg          [0:11];
+  reg signed  [       PROD_W-1:0] prod              [0:11];
+  reg signed  [       PAIR_W-1:0] pair_re_reg       [ 0:2];
+  reg signed  [       PAIR_W-1:0] pair_im_reg       [ 0:2];
   reg         [             14:0] vtn_reg;
   reg         [             16:0] power13_reg;
   reg         [             17:0] power12_reg;
@@ -80,8 +83,11 @@ module ipk_frame_sync_eval (
   reg         [             30:0] cf_re_sq_reg;
   reg         [             30:0] cf_im_sq_reg;
   reg         [             31:0] rhs_reg           [ 2:3];
-  reg signed  [       DSUM_W-1:0] d_re_part_reg     [ 0:1];
-  reg signed  [       DSUM_W-1:0] d_im_part_reg     [ 0:1];
+  // Scaling drops the low-order bits of these
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [       DSUM_W-1:0] d_re_sum;
+  reg signed  [       DSUM_W-1:0] d_im_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   reg         [             33:0] power_norm_prod;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -89,14 +95,8 @@ module ipk_frame_sync_eval (
   /* verilator lint_off UNUSEDSIGNAL */
   reg         [             31:0] c_pow_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [       DSUM_W-1:0] d_re_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [       DSUM_W-1:0] d_im_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [DSUM_W-DSCALE-1:0] d_re_scaled;
-  wire signed [DSUM_W-DSCALE-1:0] d_im_scaled;
+  reg signed  [DSUM_W-DSCALE-1:0] d_re_scaled;
+  reg signed  [DSUM_W-DSCALE-1:0] d_im_scaled;
   reg signed  [     CORDIC_W-1:0] d_re_reg;
   reg signed  [     CORDIC_W-1:0] d_im_reg;
 
@@ -149,24 +149,44 @@ module ipk_frame_sync_eval (
   assign q3_re = p3_re[16:1];
   assign q3_im = p3_im[16:1];
 
-  // Sum the quarters and form the quarter-to-quarter products
+  // Form the quarter-to-quarter products
+  always @(*) begin
+    prod[0]  = q1_re * q0_re;
+    prod[1]  = q1_im * q0_im;
+    prod[2]  = q1_im * q0_re;
+    prod[3]  = q1_re * q0_im;
+    prod[4]  = q2_re * q1_re;
+    prod[5]  = q2_im * q1_im;
+    prod[6]  = q2_im * q1_re;
+    prod[7]  = q2_re * q1_im;
+    prod[8]  = q3_re * q2_re;
+    prod[9]  = q3_im * q2_im;
+    prod[10] = q3_im * q2_re;
+    prod[11] = q3_re * q2_im;
+  end
+
+  // Add the three pair sums of each rail
+  always @(*) begin
+    d_re_sum = ({{2{pair_re_reg[0][PAIR_W-1]}}, pair_re_reg[0]} +
+                {{2{pair_re_reg[1][PAIR_W-1]}}, pair_re_reg[1]}) +
+               {{2{pair_re_reg[2][PAIR_W-1]}}, pair_re_reg[2]};
+    d_im_sum = ({{2{pair_im_reg[0][PAIR_W-1]}}, pair_im_reg[0]} +
+                {{2{pair_im_reg[1][PAIR_W-1]}}, pair_im_reg[1]}) +
+               {{2{pair_im_reg[2][PAIR_W-1]}}, pair_im_reg[2]};
+  end
+
+  // Sum the quarters and combine each product pair
   always @(posedge clk) begin
     c_re_reg     <= ({{2{p0_re[16]}}, p0_re} + {{2{p1_re[16]}}, p1_re}) +
                     ({{2{p2_re[16]}}, p2_re} + {{2{p3_re[16]}}, p3_re});
     c_im_reg     <= ({{2{p0_im[16]}}, p0_im} + {{2{p1_im[16]}}, p1_im}) +
                     ({{2{p2_im[16]}}, p2_im} + {{2{p3_im[16]}}, p3_im});
-    prod_reg[0] <= q1_re * q0_re;
-    prod_reg[1] <= q1_im * q0_im;
-    prod_reg[2] <= q1_im * q0_re;
-    prod_reg[3] <= q1_re * q0_im;
-    prod_reg[4] <= q2_re * q1_re;
-    prod_reg[5] <= q2_im * q1_im;
-    prod_reg[6] <= q2_im * q1_re;
-    prod_reg[7] <= q2_re * q1_im;
-    prod_reg[8] <= q3_re * q2_re;
-    prod_reg[9] <= q3_im * q2_im;
-    prod_reg[10] <= q3_im * q2_re;
-    prod_reg[11] <= q3_re * q2_im;
+    for (stage = 0; stage < 3; stage = stage + 1) begin
+      pair_re_reg[stage] <= {prod[4*stage][PROD_W-1], prod[4*stage]} +
+          {prod[4*stage+1][PROD_W-1], prod[4*stage+1]};
+      pair_im_reg[stage] <= {prod[4*stage+2][PROD_W-1], prod[4*stage+2]} -
+          {prod[4*stage+3][PROD_W-1], prod[4*stage+3]};
+    end
     vtn_reg <= uw_len * verify_th;
     power13_reg <= power[29:13];
     power12_reg <= power[29:12];
@@ -221,20 +241,14 @@ module ipk_frame_sync_eval (
     cf_im_sq_reg <= cf_im * cf_im;
     rhs_reg[2] <= vtn_reg * power13_reg;
     rhs_reg[3] <= rhs_reg[2];
-    d_re_part_reg[0]  <= ({{3{prod_reg[0][31]}}, prod_reg[0]} + {{3{prod_reg[1][31]}}, prod_reg[1]}) + ({{3{prod_reg[4][31]}}, prod_reg[4]} + {{3{prod_reg[5][31]}}, prod_reg[5]});
-    d_im_part_reg[0]  <= ({{3{prod_reg[2][31]}}, prod_reg[2]} - {{3{prod_reg[3][31]}}, prod_reg[3]}) + ({{3{prod_reg[6][31]}}, prod_reg[6]} - {{3{prod_reg[7][31]}}, prod_reg[7]});
-    d_re_part_reg[1] <= {{3{prod_reg[8][31]}}, prod_reg[8]} + {{3{prod_reg[9][31]}}, prod_reg[9]};
-    d_im_part_reg[1]  <= {{3{prod_reg[10][31]}}, prod_reg[10]} - {{3{prod_reg[11][31]}}, prod_reg[11]};
+    d_re_scaled <= d_re_sum[DSUM_W-1:DSCALE];
+    d_im_scaled <= d_im_sum[DSUM_W-1:DSCALE];
     power_norm_reg[2] <= power_norm_prod[33:10];
     for (stage = 3; stage <= 10; stage = stage + 1) begin
       power_norm_reg[stage] <= power_norm_reg[stage-1];
     end
   end
 
-  assign d_re_sum    = d_re_part_reg[0] + d_re_part_reg[1];
-  assign d_im_sum    = d_im_part_reg[0] + d_im_part_reg[1];
-  assign d_re_scaled = d_re_sum[DSUM_W-1:DSCALE];
-  assign d_im_scaled = d_im_sum[DSUM_W-1:DSCALE];
 
   always @(posedge clk) begin
     c_pow_reg <= {1'b0, cf_re_sq_reg} + {1'b0, cf_im_sq_reg};
