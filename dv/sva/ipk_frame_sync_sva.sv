@@ -30,7 +30,7 @@ module ipk_frame_sync_sva #(
     input logic [         5:0] restart_ch,
     input logic                note_post,
     input logic [         5:0] note_post_ch,
-    input logic [        15:0] note_post_symnum,
+    input logic [         1:0] note_post_tag,
     input logic                note_visit,
     input logic [         5:0] note_visit_ch,
     input logic [        15:0] note_visit_symnum,
@@ -89,6 +89,14 @@ module ipk_frame_sync_sva #(
   // the accumulation window copy of the unique word end does not depend on
   // how the channel's slots are spaced
   localparam int NOTE_DELAY = 4;
+  localparam int NOTE_LATENCY = 10;
+
+  logic [15:0] note_post_symnum;
+
+  assign note_post_symnum = $past(s_sy_symnum, NOTE_LATENCY);
+
+  a_note_tag :
+  assert property (note_post |-> note_post_tag == note_post_symnum[1:0]);
 
   logic        note_pending[NUM_CH];
   logic [15:0] note_symnum [NUM_CH];
@@ -166,7 +174,7 @@ bind ipk_frame_sync ipk_frame_sync_sva #(
     .restart_ch       (restart_ch),
     .note_post        (note_post),
     .note_post_ch     (ch_reg[10]),
-    .note_post_symnum (symnum_reg[10]),
+    .note_post_tag    (note_tag10_reg),
     .note_visit       (accum_live),
     .note_visit_ch    (ch_reg[4]),
     .note_visit_symnum(symnum_reg[4]),

@@ -67,6 +67,13 @@ module ipk_frame_sync #(
   localparam integer ROW_W = 1 + ROT_W + 16 + 16;
   localparam [SYMNUM_W-1:0] STEP_OFFSET = STEP_MARGIN[SYMNUM_W-1:0];
 
+  // Side ring of the slot's symbol, number, channel and epoch
+  localparam integer SIDE_DEPTH = 64;
+  localparam integer SIDE_ADDR_W = 6;
+  localparam integer SIDE_W = 2 * SYM_W + SYMNUM_W + CH_W + 1;
+  localparam [SIDE_ADDR_W-1:0] SIDE_LAG = 6'd11;
+  localparam [SIDE_ADDR_W-1:0] LATE_LAG = 6'd4;
+
   // Event vector fields
   localparam integer EV_TRACK = 0;
   localparam integer EV_LOSS = 1;
@@ -95,6 +102,7 @@ module ipk_frame_sync #(
   localparam integer LATE_FLEN = 8;
   localparam integer LATE_NLEN = 21;
   localparam integer LATE_W = 28;
+  localparam integer LATE_RING_W = SYMNUM_W + LATE_W;
 
   // Fields carried from the state window to the release stage
   localparam integer REL_MOD = 0;
@@ -104,137 +112,154 @@ module ipk_frame_sync #(
   localparam integer REL_ROT = 6;
   localparam integer REL_W = 7;
 
-  integer                    stage;
-  integer                    ch_idx;
+  integer                       stage;
+  integer                       ch_idx;
 
-  // Slot pipeline, index k holds the slot in cycle k after the port
-  reg                        valid_reg          [ 1:DEPTH-1];
-  reg         [    CH_W-1:0] ch_reg             [ 1:DEPTH-1];
-  reg                        epoch_reg          [ 1:DEPTH-1];
-  reg         [SYMNUM_W-1:0] symnum_reg         [ 1:DEPTH-1];
-  reg signed  [   SYM_W-1:0] sym_i_reg          [ 1:DEPTH-1];
-  reg signed  [   SYM_W-1:0] sym_q_reg          [ 1:DEPTH-1];
+  // Slot pipeline, index k holds the slot in cycle k after the port. Each
+  // field is kept only as far as its last use: the symbol to cycle 3, the
+  // number to cycle 4, the epoch to cycle 10 and the channel to cycle 14. The
+  // late ring returns the number in cycle 9 and the side ring returns the
+  // symbol, number, channel and epoch in cycle 15.
+  reg                           valid_reg          [ 1:DEPTH-1];
+  reg         [       CH_W-1:0] ch_reg             [ 1:DEPTH-2];
+  reg                           epoch_reg          [      1:10];
+  reg         [   SYMNUM_W-1:0] symnum_reg         [       1:4];
+  reg         [     NOTE_W-1:0] note_tag10_reg;
+  wire        [   SYMNUM_W-1:0] symnum9;
+  reg signed  [      SYM_W-1:0] sym_i_reg          [       1:3];
+  reg signed  [      SYM_W-1:0] sym_q_reg          [       1:3];
+  reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
+  wire        [SIDE_ADDR_W-1:0] side_rd_addr;
+  wire        [     SIDE_W-1:0] side_wr_data;
+  wire        [     SIDE_W-1:0] side_rd_data;
+  wire        [       CH_W-1:0] ch15;
+  wire                          epoch15;
+  wire        [   SYMNUM_W-1:0] symnum15;
+  wire signed [      SYM_W-1:0] sym_i15;
+  wire signed [      SYM_W-1:0] sym_q15;
 
   // Configuration row and its carried fields
-  reg                        cfg_wr_valid;
-  reg         [   CFG_W-1:0] cfg_wr_mask;
-  reg         [   CFG_W-1:0] cfg_wr_data;
-  wire        [   CFG_W-1:0] cfg_now;
-  reg         [   CFG_W-1:0] cfg_row_reg;
-  reg         [  LATE_W-1:0] late_reg           [       5:9];
-  reg         [   REL_W-1:0] rel_reg            [10:DEPTH-1];
-  wire                       unused_cfg_bits;
-  wire        [  UW_MAX-1:0] pattern3;
-  wire        [         6:0] uw_len3;
-  wire        [ FRAME_W-1:0] frame_len3;
-  wire        [         6:0] uw_len9;
-  wire        [ FRAME_W-1:0] frame_len9;
+  reg                           cfg_wr_valid;
+  reg         [      CFG_W-1:0] cfg_wr_mask;
+  reg         [      CFG_W-1:0] cfg_wr_data;
+  wire        [      CFG_W-1:0] cfg_now;
+  reg         [      CFG_W-1:0] cfg_row_reg;
+  wire        [LATE_RING_W-1:0] late_wr_data;
+  wire        [LATE_RING_W-1:0] late_rd_data;
+  wire        [     LATE_W-1:0] late9;
+  reg         [      REL_W-1:0] rel_reg            [10:DEPTH-1];
+  wire                          unused_cfg_bits;
+  wire        [     UW_MAX-1:0] pattern3;
+  wire        [            6:0] uw_len3;
+  wire        [    FRAME_W-1:0] frame_len3;
+  wire        [            6:0] uw_len9;
+  wire        [    FRAME_W-1:0] frame_len9;
 
   // Accumulation window
-  reg         [        22:0] sq_i_reg;
-  reg         [        22:0] sq_q_reg;
-  reg         [ POWER_W-1:0] sym_power_reg;
-  wire        [SYMNUM_W-1:0] offset;
-  wire                       in_uw;
-  wire                       first;
-  wire        [         1:0] quarter;
-  wire                       uw_neg;
-  wire        [ ACCUM_W-1:0] accum_rd_data;
-  wire                       unused_accum_fresh;
-  wire                       accum_live;
+  reg         [           22:0] sq_i_reg;
+  reg         [           22:0] sq_q_reg;
+  reg         [    POWER_W-1:0] sym_power_reg;
+  wire        [   SYMNUM_W-1:0] offset;
+  wire                          in_uw;
+  wire                          first;
+  wire        [            1:0] quarter;
+  wire                          uw_neg;
+  wire        [    ACCUM_W-1:0] accum_rd_data;
+  wire                          unused_accum_fresh;
+  wire                          accum_live;
   // The oldest history bit and the rounded-off phase bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [  UW_MAX-1:0] hist_i_old;
+  wire        [     UW_MAX-1:0] hist_i_old;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [  UW_MAX-1:0] hist_q_old;
+  wire        [     UW_MAX-1:0] hist_q_old;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        [  SEEN_W-1:0] seen_old;
-  wire        [ POWER_W-1:0] power_old;
-  wire        [SYMNUM_W-1:0] win_end_old;
-  reg signed  [   ACC_W-1:0] acc_old            [       0:7];
-  reg signed  [   ACC_W-1:0] acc_new            [       0:7];
-  reg         [ POWER_W-1:0] power_new;
-  reg         [  UW_MAX-1:0] hist_i_reg;
-  reg         [  UW_MAX-1:0] hist_q_reg;
-  reg         [  SEEN_W-1:0] seen_reg;
-  reg signed  [   ACC_W-1:0] acc_reg            [       0:7];
-  reg         [ POWER_W-1:0] power_reg;
-  reg         [SYMNUM_W-1:0] win_end_reg;
-  reg                        note_take_reg;
-  wire signed [   ACC_W-1:0] sym_i_ext;
-  wire signed [   ACC_W-1:0] sym_q_ext;
-  wire        [ ACCUM_W-1:0] accum_wr_data;
+  wire        [     SEEN_W-1:0] seen_old;
+  wire        [    POWER_W-1:0] power_old;
+  wire        [   SYMNUM_W-1:0] win_end_old;
+  reg signed  [      ACC_W-1:0] acc_old            [       0:7];
+  reg signed  [      ACC_W-1:0] acc_new            [       0:7];
+  reg         [    POWER_W-1:0] power_new;
+  reg         [     UW_MAX-1:0] hist_i_reg;
+  reg         [     UW_MAX-1:0] hist_q_reg;
+  reg         [     SEEN_W-1:0] seen_reg;
+  reg signed  [      ACC_W-1:0] acc_reg            [       0:7];
+  reg         [    POWER_W-1:0] power_reg;
+  reg         [   SYMNUM_W-1:0] win_end_reg;
+  reg                           note_take_reg;
+  wire signed [      ACC_W-1:0] sym_i_ext;
+  wire signed [      ACC_W-1:0] sym_q_ext;
+  wire        [    ACCUM_W-1:0] accum_wr_data;
 
   // Hit notes from the state window
-  wire                       note_post;
-  wire                       note_full;
-  wire        [  NOTE_W-1:0] note_tag;
-  wire                       note_take;
+  wire                          note_post;
+  wire                          note_full;
+  wire        [     NOTE_W-1:0] note_tag;
+  wire                          note_take;
 
   // Search and evaluation
-  wire                       hit;
-  wire                       found;
-  reg                        found_d9_reg;
-  wire signed [        15:0] verify_phase;
-  wire signed [        23:0] verify_freq;
-  wire signed [        15:0] lock_phase;
-  wire                       lock_post;
-  wire                       slip;
-  wire        [        15:0] amp;
-  wire        [        15:0] noise;
+  wire                          hit;
+  wire                          found;
+  reg                           found_d9_reg;
+  wire signed [           15:0] verify_phase;
+  wire signed [           23:0] verify_freq;
+  wire signed [           15:0] lock_phase;
+  wire                          lock_post;
+  wire                          slip;
+  wire        [           15:0] amp;
+  wire        [           15:0] noise;
 
   // State window
-  wire        [ TRACK_W-1:0] track_rd_data;
-  wire                       unused_track_fresh;
-  wire        [         1:0] state_old;
-  wire        [SYMNUM_W-1:0] uw_end_old;
-  wire        [         3:0] miss_old;
-  wire                       tracked_old;
-  wire        [SYMNUM_W-1:0] desc_end_old;
-  wire                       release_old;
-  wire        [         3:0] miss_limit;
-  wire        [         3:0] miss_inc;
-  wire                       uw_end_now;
-  reg         [         1:0] state_new;
-  reg         [SYMNUM_W-1:0] uw_end_new;
-  reg         [         3:0] miss_new;
-  reg                        tracked_new;
-  reg                        ev_verify_found;
-  reg                        ev_lock_found;
-  reg                        ev_lock_miss;
-  reg                        ev_loss;
-  reg                        ev_track;
-  reg                        ev_verify_miss;
-  reg                        ev_hit;
-  wire                       desc_update;
-  wire        [SYMNUM_W-1:0] frame_offset;
-  wire        [SYMNUM_W-1:0] payload_len;
-  wire                       payload;
-  reg         [ TRACK_W-1:0] track_wr_reg;
-  reg         [    EV_W-1:0] event_reg          [10:DEPTH-1];
-  wire        [    EV_W-1:0] ev15;
-  reg         [2*NUM_CH-1:0] state_vec_reg;
-  wire                       live10;
-  wire                       live15;
-  wire                       live16;
+  wire        [    TRACK_W-1:0] track_rd_data;
+  wire                          unused_track_fresh;
+  wire        [            1:0] state_old;
+  wire        [   SYMNUM_W-1:0] uw_end_old;
+  wire        [            3:0] miss_old;
+  wire                          tracked_old;
+  wire        [   SYMNUM_W-1:0] desc_end_old;
+  wire                          release_old;
+  wire        [            3:0] miss_limit;
+  wire        [            3:0] miss_inc;
+  wire                          uw_end_now;
+  reg         [            1:0] state_new;
+  reg         [   SYMNUM_W-1:0] uw_end_new;
+  reg         [            3:0] miss_new;
+  reg                           tracked_new;
+  reg                           ev_verify_found;
+  reg                           ev_lock_found;
+  reg                           ev_lock_miss;
+  reg                           ev_loss;
+  reg                           ev_track;
+  reg                           ev_verify_miss;
+  reg                           ev_hit;
+  wire                          desc_update;
+  wire        [   SYMNUM_W-1:0] frame_offset;
+  wire        [   SYMNUM_W-1:0] payload_len;
+  wire                          payload;
+  reg         [    TRACK_W-1:0] track_wr_reg;
+  reg         [       EV_W-1:0] event_reg          [10:DEPTH-1];
+  wire        [       EV_W-1:0] ev15;
+  reg         [   2*NUM_CH-1:0] state_vec_reg;
+  wire                          live10;
+  wire                          live15;
+  wire                          live16;
 
   // Posts and estimates of the last unique word
-  reg                        row_wr_reg;
-  reg         [   ROW_W-1:0] row_wr_data_reg;
-  reg         [    CH_W-1:0] post_ch_reg;
-  reg                        post_epoch_reg;
-  reg                        post_valid_reg;
+  reg                           row_wr_reg;
+  reg         [      ROW_W-1:0] row_wr_data_reg;
+  reg         [       CH_W-1:0] post_ch_reg;
+  reg                           post_epoch_reg;
+  reg                           post_valid_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [        15:0] step_rot_full;
+  wire        [           15:0] step_rot_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        [   ROW_W-1:0] row_rd_data;
-  wire                       unused_row_fresh;
-  wire                       row_slip;
-  wire        [   ROT_W-1:0] row_rot;
-  wire        [        15:0] row_amp;
-  wire        [        15:0] row_noise;
-  wire                       amp_update;
+  wire        [      ROW_W-1:0] row_rd_data;
+  wire                          unused_row_fresh;
+  wire                          row_slip;
+  wire        [      ROT_W-1:0] row_rot;
+  wire        [           15:0] row_amp;
+  wire        [           15:0] row_noise;
+  wire                          amp_update;
 
   // Register the slot; only on-time outputs are seen here
   always @(posedge clk) begin
@@ -256,14 +281,52 @@ module ipk_frame_sync #(
     symnum_reg[1] <= s_sy_symnum;
     sym_i_reg[1]  <= s_sy_i;
     sym_q_reg[1]  <= s_sy_q;
-    for (stage = 2; stage < DEPTH; stage = stage + 1) begin
-      ch_reg[stage]     <= ch_reg[stage-1];
-      epoch_reg[stage]  <= epoch_reg[stage-1];
+    for (stage = 2; stage <= 3; stage = stage + 1) begin
+      sym_i_reg[stage] <= sym_i_reg[stage-1];
+      sym_q_reg[stage] <= sym_q_reg[stage-1];
+    end
+    for (stage = 2; stage <= 4; stage = stage + 1) begin
       symnum_reg[stage] <= symnum_reg[stage-1];
-      sym_i_reg[stage]  <= sym_i_reg[stage-1];
-      sym_q_reg[stage]  <= sym_q_reg[stage-1];
+    end
+    note_tag10_reg <= symnum9[NOTE_W-1:0];
+    for (stage = 2; stage <= 10; stage = stage + 1) begin
+      epoch_reg[stage] <= epoch_reg[stage-1];
+    end
+    for (stage = 2; stage < DEPTH - 1; stage = stage + 1) begin
+      ch_reg[stage] <= ch_reg[stage-1];
     end
   end
+
+  // Write the cycle-3 slot into the side ring and read it back 11 cycles
+  // later. Both ports run in every cycle, so the read address never meets the
+  // write address and the data equals a 12-stage delay.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_wr_addr_reg <= {SIDE_ADDR_W{1'b0}};
+    end else begin
+      side_wr_addr_reg <= side_wr_addr_reg + 1'b1;
+    end
+  end
+
+  assign side_rd_addr = side_wr_addr_reg - SIDE_LAG;
+  assign side_wr_data = {epoch_reg[3], ch_reg[3], symnum_reg[3], sym_q_reg[3], sym_i_reg[3]};
+
+  ipk_ram_1r1w #(
+      .WIDTH (SIDE_W),
+      .DEPTH (SIDE_DEPTH),
+      .ADDR_W(SIDE_ADDR_W)
+  ) u_side (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(side_rd_addr),
+      .rd_data(side_rd_data),
+      .wr_en  (1'b1),
+      .wr_addr(side_wr_addr_reg),
+      .wr_mask({SIDE_W{1'b1}}),
+      .wr_data(side_wr_data)
+  );
+
+  assign {epoch15, ch15, symnum15, sym_q15, sym_i15} = side_rd_data;
 
   // Write MODE, FRAME, UW0, UW1 and THRESH into one row per channel
   always @(*) begin
@@ -326,23 +389,39 @@ module ipk_frame_sync #(
   assign uw_len3 = cfg_now[CFG_NLEN+:7];
   assign frame_len3 = cfg_now[CFG_FLEN+:FRAME_W];
 
-  // Carry only the fields that later stages use
   always @(posedge clk) begin
     cfg_row_reg <= cfg_now;
-    late_reg[5] <= {
-      cfg_row_reg[CFG_NLEN+:7],
-      cfg_row_reg[CFG_FLEN+:FRAME_W],
-      cfg_row_reg[CFG_MISS+:4],
-      cfg_row_reg[CFG_LLR+:2],
-      cfg_row_reg[CFG_MOD+:2]
-    };
-    for (stage = 6; stage <= 9; stage = stage + 1) begin
-      late_reg[stage] <= late_reg[stage-1];
-    end
   end
 
-  assign uw_len9 = late_reg[9][LATE_NLEN+:7];
-  assign frame_len9 = late_reg[9][LATE_FLEN+:FRAME_W];
+  // Carry the number and the fields that the state window uses from cycle 4
+  // to cycle 9 in the late ring, which runs like the side ring
+  assign late_wr_data = {
+    symnum_reg[4],
+    cfg_row_reg[CFG_NLEN+:7],
+    cfg_row_reg[CFG_FLEN+:FRAME_W],
+    cfg_row_reg[CFG_MISS+:4],
+    cfg_row_reg[CFG_LLR+:2],
+    cfg_row_reg[CFG_MOD+:2]
+  };
+
+  ipk_ram_1r1w #(
+      .WIDTH (LATE_RING_W),
+      .DEPTH (SIDE_DEPTH),
+      .ADDR_W(SIDE_ADDR_W)
+  ) u_late (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(side_wr_addr_reg - LATE_LAG),
+      .rd_data(late_rd_data),
+      .wr_en  (1'b1),
+      .wr_addr(side_wr_addr_reg),
+      .wr_mask({LATE_RING_W{1'b1}}),
+      .wr_data(late_wr_data)
+  );
+
+  assign {symnum9, late9} = late_rd_data;
+  assign uw_len9 = late9[LATE_NLEN+:7];
+  assign frame_len9 = late9[LATE_FLEN+:FRAME_W];
 
   // Square the symbol ahead of the accumulation window
   always @(posedge clk) begin
@@ -455,7 +534,7 @@ module ipk_frame_sync #(
       .rst_n        (rst_n),
       .post_valid   (note_post),
       .post_ch      (ch_reg[10]),
-      .post_data    (symnum_reg[10][NOTE_W-1:0]),
+      .post_data    (note_tag10_reg),
       .look_valid   (valid_reg[2]),
       .look_ch      (ch_reg[2]),
       .look_full    (note_full),
@@ -533,9 +612,9 @@ module ipk_frame_sync #(
   assign tracked_old  = track_rd_data[SYMNUM_W+1];
   assign desc_end_old = track_rd_data[SYMNUM_W:1];
   assign release_old  = track_rd_data[0];
-  assign miss_limit   = late_reg[9][LATE_MISS+:4];
+  assign miss_limit   = late9[LATE_MISS+:4];
   assign miss_inc     = miss_old + 4'd1;
-  assign uw_end_now   = (symnum_reg[9] == uw_end_old);
+  assign uw_end_now   = (symnum9 == uw_end_old);
 
   always @(*) begin
     state_new       = state_old;
@@ -585,7 +664,7 @@ module ipk_frame_sync #(
       default: begin
         if (hit) begin
           state_new  = FS_VERIFY;
-          uw_end_new = symnum_reg[9] + {3'd0, frame_len9};
+          uw_end_new = symnum9 + {3'd0, frame_len9};
           ev_hit     = 1'b1;
         end
       end
@@ -594,7 +673,7 @@ module ipk_frame_sync #(
 
   // Release the payload that follows a unique word in LOCK
   assign desc_update  = ev_verify_found || ev_lock_found || ev_lock_miss || ev_loss;
-  assign frame_offset = symnum_reg[9] - desc_end_old;
+  assign frame_offset = symnum9 - desc_end_old;
   assign payload_len  = {3'd0, frame_len9} - {9'd0, uw_len9};
   assign payload      = release_old && (frame_offset != 16'd0) && (frame_offset <= payload_len);
 
@@ -604,7 +683,7 @@ module ipk_frame_sync #(
       uw_end_new,
       miss_new,
       tracked_new,
-      desc_update ? symnum_reg[9] : desc_end_old,
+      desc_update ? symnum9 : desc_end_old,
       desc_update ? (ev_lock_found || ev_lock_miss) : release_old
     };
     event_reg[10] <= {EV_W{1'b0}};
@@ -619,8 +698,8 @@ module ipk_frame_sync #(
       frame_offset < {11'd0, STEP_MARGIN[4:0]},
       frame_offset == 16'd1,
       payload,
-      late_reg[9][LATE_LLR+:2],
-      late_reg[9][LATE_MOD+:2]
+      late9[LATE_LLR+:2],
+      late9[LATE_MOD+:2]
     };
     for (stage = 11; stage < DEPTH; stage = stage + 1) begin
       event_reg[stage] <= event_reg[stage-1];
@@ -630,7 +709,7 @@ module ipk_frame_sync #(
 
   // Drop slots of an old epoch at each write stage
   assign live10 = valid_reg[10] && (epoch_reg[10] == epoch_vec[ch_reg[10][IDX_W-1:0]]);
-  assign live15 = valid_reg[15] && (epoch_reg[15] == epoch_vec[ch_reg[15][IDX_W-1:0]]);
+  assign live15 = valid_reg[15] && (epoch15 == epoch_vec[ch15[IDX_W-1:0]]);
   assign live16 = post_valid_reg && (post_epoch_reg == epoch_vec[post_ch_reg[IDX_W-1:0]]);
 
   // Publish the state of every channel
@@ -678,15 +757,15 @@ module ipk_frame_sync #(
   assign step_rot_full = lock_phase + 16'd32;
 
   always @(posedge clk) begin
-    post_ch_reg <= ch_reg[15];
-    post_epoch_reg <= epoch_reg[15];
-    cstep_ch <= ch_reg[15];
-    cstep_symnum <= symnum_reg[15] + STEP_OFFSET;
+    post_ch_reg <= ch15;
+    post_epoch_reg <= epoch15;
+    cstep_ch <= ch15;
+    cstep_symnum <= symnum15 + STEP_OFFSET;
     cstep_phase <= ev15[EV_VERIFY_FOUND] ? verify_phase : (ev15[EV_LOSS] ? 16'd0 : lock_phase);
     cstep_freq <= ev15[EV_VERIFY_FOUND] ? verify_freq : 24'd0;
     cstep_clear <= ev15[EV_LOSS];
-    cmode_ch <= ch_reg[15];
-    cmode_symnum <= symnum_reg[15] + STEP_OFFSET;
+    cmode_ch <= ch15;
+    cmode_symnum <= symnum15 + STEP_OFFSET;
     if (ev15[EV_VERIFY_FOUND]) begin
       cmode_mode <= CMODE_PHASE_ACQ;
     end else if (ev15[EV_TRACK]) begin
@@ -697,8 +776,8 @@ module ipk_frame_sync #(
       cmode_mode <= CMODE_FREQ;
     end
     cmode_clear <= ev15[EV_LOSS];
-    tgear_ch <= ch_reg[15];
-    tgear_symnum <= symnum_reg[15] + STEP_OFFSET;
+    tgear_ch <= ch15;
+    tgear_symnum <= symnum15 + STEP_OFFSET;
     tgear_acq <= ev15[EV_LOSS];
     row_wr_data_reg <= {
       ev15[EV_LOCK_FOUND] && slip,
@@ -741,10 +820,10 @@ module ipk_frame_sync #(
   end
 
   always @(posedge clk) begin
-    m_fs_ch        <= ch_reg[15];
-    m_fs_epoch     <= epoch_reg[15];
-    m_fs_i         <= sym_i_reg[15];
-    m_fs_q         <= sym_q_reg[15];
+    m_fs_ch        <= ch15;
+    m_fs_epoch     <= epoch15;
+    m_fs_i         <= sym_i15;
+    m_fs_q         <= sym_q15;
     m_fs_mod       <= rel_reg[15][REL_MOD+:2];
     m_fs_llr_shift <= rel_reg[15][REL_LLR+:2];
     m_fs_sof       <= rel_reg[15][REL_SOF];
