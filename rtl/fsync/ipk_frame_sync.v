@@ -185,7 +185,12 @@ module ipk_frame_sync #(
   reg         [     SEEN_W-1:0] seen_reg;
   reg signed  [      ACC_W-1:0] acc_reg            [       0:7];
   reg         [    POWER_W-1:0] power_reg;
-  reg         [   SYMNUM_W-1:0] win_end_reg;
+  reg         [     UW_MAX-1:0] hist_i_new;
+  reg         [     UW_MAX-1:0] hist_q_new;
+  reg         [     SEEN_W-1:0] seen_new;
+  reg signed  [      ACC_W-1:0] acc_kept           [       0:7];
+  reg         [   SYMNUM_W-1:0] win_end_new;
+  wire                          accum_live3;
   reg                           note_take_reg;
   wire signed [      ACC_W-1:0] sym_i_ext;
   wire signed [      ACC_W-1:0] sym_q_ext;
@@ -236,20 +241,18 @@ module ipk_frame_sync #(
   wire        [   SYMNUM_W-1:0] frame_offset;
   wire        [   SYMNUM_W-1:0] payload_len;
   wire                          payload;
-  reg         [    TRACK_W-1:0] track_wr_reg;
+  wire        [    TRACK_W-1:0] track_wr_data;
+  reg         [            1:0] state10_reg;
   reg         [       EV_W-1:0] event_reg          [10:DEPTH-1];
   wire        [       EV_W-1:0] ev15;
   reg         [   2*NUM_CH-1:0] state_vec_reg;
+  wire                          live9;
   wire                          live10;
   wire                          live15;
-  wire                          live16;
 
   // Posts and estimates of the last unique word
-  reg                           row_wr_reg;
-  reg         [      ROW_W-1:0] row_wr_data_reg;
-  reg         [       CH_W-1:0] post_ch_reg;
-  reg                           post_epoch_reg;
-  reg                           post_valid_reg;
+  wire                          row_wr_valid;
+  wire        [      ROW_W-1:0] row_wr_data;
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [           15:0] step_rot_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -432,9 +435,10 @@ module ipk_frame_sync #(
 
   // Accumulation window: history, quarter sums, power and unique word end
   ipk_ctx_pipe #(
-      .WIDTH (ACCUM_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (ACCUM_W),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(0)
   ) u_accum_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -442,13 +446,14 @@ module ipk_frame_sync #(
       .rd_ch        (ch_reg[2]),
       .rd_data      (accum_rd_data),
       .rd_fresh     (unused_accum_fresh),
-      .wr_valid     (accum_live),
-      .wr_ch        (ch_reg[4]),
+      .wr_valid     (accum_live3),
+      .wr_ch        (ch_reg[3]),
       .wr_data      (accum_wr_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
 
+  assign accum_live3 = valid_reg[3] && (epoch_reg[3] == epoch_vec[ch_reg[3][IDX_W-1:0]]);
   assign accum_live = valid_reg[4] && (epoch_reg[4] == epoch_vec[ch_reg[4][IDX_W-1:0]]);
   assign hist_i_old = accum_rd_data[ACCUM_W-1-:UW_MAX];
   assign hist_q_old = accum_rd_data[ACCUM_W-1-UW_MAX-:UW_MAX];
@@ -490,39 +495,50 @@ module ipk_frame_sync #(
   // hit, the first one sure to see it, so no result depends on slot spacing.
   assign note_take = note_full && (symnum_reg[3][NOTE_W-1:0] == note_tag);
 
-  always @(posedge clk) begin
-    hist_i_reg <= {hist_i_old[UW_MAX-2:0], sym_i_reg[3][SYM_W-1]};
-    hist_q_reg <= {hist_q_old[UW_MAX-2:0], sym_q_reg[3][SYM_W-1]};
-    seen_reg   <= (seen_old == UW_MAX[SEEN_W-1:0]) ? seen_old : seen_old + 1'b1;
+  // Form the next window state, write it back in this cycle and keep it for
+  // the search and the evaluation
+  always @(*) begin
+    hist_i_new = {hist_i_old[UW_MAX-2:0], sym_i_reg[3][SYM_W-1]};
+    hist_q_new = {hist_q_old[UW_MAX-2:0], sym_q_reg[3][SYM_W-1]};
+    seen_new   = (seen_old == UW_MAX[SEEN_W-1:0]) ? seen_old : seen_old + 1'b1;
     for (stage = 0; stage < 8; stage = stage + 1) begin
-      acc_reg[stage] <= in_uw ? acc_new[stage] : acc_old[stage];
+      acc_kept[stage] = in_uw ? acc_new[stage] : acc_old[stage];
     end
-    power_reg <= power_new;
     if (note_take) begin
-      win_end_reg <= symnum_reg[3] - NOTE_DELAY + {{FRAME_W_EXT{1'b0}}, frame_len3};
+      win_end_new = symnum_reg[3] - NOTE_DELAY + {{FRAME_W_EXT{1'b0}}, frame_len3};
     end else if (symnum_reg[3] == win_end_old) begin
-      win_end_reg <= win_end_old + {{FRAME_W_EXT{1'b0}}, frame_len3};
+      win_end_new = win_end_old + {{FRAME_W_EXT{1'b0}}, frame_len3};
     end else begin
-      win_end_reg <= win_end_old;
+      win_end_new = win_end_old;
     end
-    note_take_reg <= note_take;
   end
 
   assign accum_wr_data = {
-    hist_i_reg,
-    hist_q_reg,
-    seen_reg,
-    acc_reg[0],
-    acc_reg[1],
-    acc_reg[2],
-    acc_reg[3],
-    acc_reg[4],
-    acc_reg[5],
-    acc_reg[6],
-    acc_reg[7],
-    power_reg,
-    win_end_reg
+    hist_i_new,
+    hist_q_new,
+    seen_new,
+    acc_kept[0],
+    acc_kept[1],
+    acc_kept[2],
+    acc_kept[3],
+    acc_kept[4],
+    acc_kept[5],
+    acc_kept[6],
+    acc_kept[7],
+    power_new,
+    win_end_new
   };
+
+  always @(posedge clk) begin
+    hist_i_reg <= hist_i_new;
+    hist_q_reg <= hist_q_new;
+    seen_reg   <= seen_new;
+    for (stage = 0; stage < 8; stage = stage + 1) begin
+      acc_reg[stage] <= acc_kept[stage];
+    end
+    power_reg     <= power_new;
+    note_take_reg <= note_take;
+  end
 
   // Pass each search hit back to the accumulation window
   ipk_mailbox #(
@@ -589,9 +605,10 @@ module ipk_frame_sync #(
 
   // State window: lock state, next unique word end and the released frame
   ipk_ctx_pipe #(
-      .WIDTH (TRACK_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (TRACK_W),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(0)
   ) u_track_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -599,9 +616,9 @@ module ipk_frame_sync #(
       .rd_ch        (ch_reg[8]),
       .rd_data      (track_rd_data),
       .rd_fresh     (unused_track_fresh),
-      .wr_valid     (live10),
-      .wr_ch        (ch_reg[10]),
-      .wr_data      (track_wr_reg),
+      .wr_valid     (live9),
+      .wr_ch        (ch_reg[9]),
+      .wr_data      (track_wr_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
@@ -672,20 +689,22 @@ module ipk_frame_sync #(
   end
 
   // Release the payload that follows a unique word in LOCK
-  assign desc_update  = ev_verify_found || ev_lock_found || ev_lock_miss || ev_loss;
+  assign desc_update = ev_verify_found || ev_lock_found || ev_lock_miss || ev_loss;
   assign frame_offset = symnum9 - desc_end_old;
-  assign payload_len  = {3'd0, frame_len9} - {9'd0, uw_len9};
-  assign payload      = release_old && (frame_offset != 16'd0) && (frame_offset <= payload_len);
+  assign payload_len = {3'd0, frame_len9} - {9'd0, uw_len9};
+  assign payload = release_old && (frame_offset != 16'd0) && (frame_offset <= payload_len);
+
+  assign track_wr_data = {
+    state_new,
+    uw_end_new,
+    miss_new,
+    tracked_new,
+    desc_update ? symnum9 : desc_end_old,
+    desc_update ? (ev_lock_found || ev_lock_miss) : release_old
+  };
 
   always @(posedge clk) begin
-    track_wr_reg <= {
-      state_new,
-      uw_end_new,
-      miss_new,
-      tracked_new,
-      desc_update ? symnum9 : desc_end_old,
-      desc_update ? (ev_lock_found || ev_lock_miss) : release_old
-    };
+    state10_reg <= state_new;
     event_reg[10] <= {EV_W{1'b0}};
     event_reg[10][EV_TRACK] <= ev_track;
     event_reg[10][EV_LOSS] <= ev_loss;
@@ -708,9 +727,9 @@ module ipk_frame_sync #(
   end
 
   // Drop slots of an old epoch at each write stage
+  assign live9  = valid_reg[9] && (epoch_reg[9] == epoch_vec[ch_reg[9][IDX_W-1:0]]);
   assign live10 = valid_reg[10] && (epoch_reg[10] == epoch_vec[ch_reg[10][IDX_W-1:0]]);
   assign live15 = valid_reg[15] && (epoch15 == epoch_vec[ch15[IDX_W-1:0]]);
-  assign live16 = post_valid_reg && (post_epoch_reg == epoch_vec[post_ch_reg[IDX_W-1:0]]);
 
   // Publish the state of every channel
   always @(posedge clk) begin
@@ -721,7 +740,7 @@ module ipk_frame_sync #(
         if (restart_valid && (restart_ch[IDX_W-1:0] == ch_idx[IDX_W-1:0])) begin
           state_vec_reg[2*ch_idx+:2] <= FS_SEARCH;
         end else if (live10 && (ch_reg[10][IDX_W-1:0] == ch_idx[IDX_W-1:0])) begin
-          state_vec_reg[2*ch_idx+:2] <= track_wr_reg[TRACK_W-1-:2];
+          state_vec_reg[2*ch_idx+:2] <= state10_reg;
         end
       end
     end
@@ -737,28 +756,21 @@ module ipk_frame_sync #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cstep_valid    <= 1'b0;
-      cmode_valid    <= 1'b0;
-      tgear_valid    <= 1'b0;
-      row_wr_reg     <= 1'b0;
-      post_valid_reg <= 1'b0;
+      cstep_valid <= 1'b0;
+      cmode_valid <= 1'b0;
+      tgear_valid <= 1'b0;
     end else begin
       cstep_valid <= live15 && (ev15[EV_VERIFY_FOUND] || (ev15[EV_LOCK_FOUND] && lock_post) ||
                                 ev15[EV_LOSS]);
       cmode_valid <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOSS] || ev15[EV_TRACK] ||
                                 ev15[EV_VERIFY_MISS] || ev15[EV_HIT]);
       tgear_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_TRACK]);
-      row_wr_reg <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
-                               ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
-      post_valid_reg <= valid_reg[15];
     end
   end
 
   assign step_rot_full = lock_phase + 16'd32;
 
   always @(posedge clk) begin
-    post_ch_reg <= ch15;
-    post_epoch_reg <= epoch15;
     cstep_ch <= ch15;
     cstep_symnum <= symnum15 + STEP_OFFSET;
     cstep_phase <= ev15[EV_VERIFY_FOUND] ? verify_phase : (ev15[EV_LOSS] ? 16'd0 : lock_phase);
@@ -779,19 +791,24 @@ module ipk_frame_sync #(
     tgear_ch <= ch15;
     tgear_symnum <= symnum15 + STEP_OFFSET;
     tgear_acq <= ev15[EV_LOSS];
-    row_wr_data_reg <= {
-      ev15[EV_LOCK_FOUND] && slip,
-      (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}},
-      amp_update ? amp : row_amp,
-      amp_update ? noise : row_noise
-    };
   end
+
+  // Write the estimates back in the release cycle
+  assign row_wr_valid = live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
+                                   ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
+  assign row_wr_data = {
+    ev15[EV_LOCK_FOUND] && slip,
+    (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}},
+    amp_update ? amp : row_amp,
+    amp_update ? noise : row_noise
+  };
 
   // Rotation, slip flag and estimates of the last unique word
   ipk_ctx_pipe #(
-      .WIDTH (ROW_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (ROW_W),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(0)
   ) u_est_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -799,9 +816,9 @@ module ipk_frame_sync #(
       .rd_ch        (ch_reg[14]),
       .rd_data      (row_rd_data),
       .rd_fresh     (unused_row_fresh),
-      .wr_valid     (row_wr_reg && live16),
-      .wr_ch        (post_ch_reg),
-      .wr_data      (row_wr_data_reg),
+      .wr_valid     (row_wr_valid),
+      .wr_ch        (ch15),
+      .wr_data      (row_wr_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );

@@ -18,8 +18,7 @@ module ipk_frame_sync_search (
   integer                      r;
 
   reg        [            4:0] quarter_len_reg[         0:3];
-  reg        [            6:0] uw_len_reg     [         0:3];
-  reg        [            6:0] seen_reg       [         0:3];
+  reg                          ready_reg      [         0:3];
   reg        [           14:0] th_prod_reg;
   reg        [           16:0] th_reg         [         2:4];
 
@@ -66,8 +65,7 @@ module ipk_frame_sync_search (
       pat_reg[m]  <= pattern[offset_pat[m][5:0]+:QUARTER_MAX];
     end
     quarter_len_reg[0] <= quarter_len;
-    uw_len_reg[0]      <= uw_len;
-    seen_reg[0]        <= seen;
+    ready_reg[0]       <= (seen >= uw_len);
     th_prod_reg        <= uw_len * search_th;
   end
 
@@ -96,8 +94,7 @@ module ipk_frame_sync_search (
       count_q_reg[m] <= count_q[m];
     end
     quarter_len_reg[1] <= quarter_len_reg[0];
-    uw_len_reg[1]      <= uw_len_reg[0];
-    seen_reg[1]        <= seen_reg[0];
+    ready_reg[1]       <= ready_reg[0];
     th_reg[2]          <= {1'b0, th_prod_reg, 1'b0} + {2'b00, th_prod_reg};
   end
 
@@ -120,22 +117,20 @@ module ipk_frame_sync_search (
     for (m = 0; m < QUARTERS; m = m + 1) begin
       approx_reg[m] <= approx_sum[m];
     end
-    uw_len_reg[2] <= uw_len_reg[1];
-    seen_reg[2]   <= seen_reg[1];
-    th_reg[3]     <= th_reg[2];
+    ready_reg[2] <= ready_reg[1];
+    th_reg[3]    <= th_reg[2];
   end
 
   always @(posedge clk) begin
     th_reg[4] <= th_reg[3];
     metric_reg    <= ({2'b00, approx_reg[0]} + {2'b00, approx_reg[1]}) +
                      ({2'b00, approx_reg[2]} + {2'b00, approx_reg[3]});
-    uw_len_reg[3] <= uw_len_reg[2];
-    seen_reg[3] <= seen_reg[2];
+    ready_reg[3] <= ready_reg[2];
   end
 
   // Compare 2 Lambda * 256 with 3 N SEARCH_TH, once N symbols are in
   always @(posedge clk) begin
-    hit <= (seen_reg[3] >= uw_len_reg[3]) && ({metric_reg, 8'd0} >= th_reg[4]);
+    hit <= ready_reg[3] && ({metric_reg, 8'd0} >= th_reg[4]);
   end
 
 endmodule
