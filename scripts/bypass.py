@@ -87,10 +87,10 @@ BYPASSES = [
         what="only the centre tap summed",
         edits=[
             ("rtl/mfilt/ipk_matched_filter.v",
-             "part_i[node*SUM_W+:SUM_W] = level1_i[2*node] + level1_i[2*node+1];",
+             "part_i[node*SUM_W+:SUM_W] = level2_i[2*node] + level2_i[2*node+1];",
              "part_i[node*SUM_W+:SUM_W] = {SUM_W{1'b0}};"),
             ("rtl/mfilt/ipk_matched_filter.v",
-             "part_q[node*SUM_W+:SUM_W] = level1_q[2*node] + level1_q[2*node+1];",
+             "part_q[node*SUM_W+:SUM_W] = level2_q[2*node] + level2_q[2*node+1];",
              "part_q[node*SUM_W+:SUM_W] = {SUM_W{1'b0}};"),
         ],
     ),
