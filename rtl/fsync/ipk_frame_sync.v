@@ -143,7 +143,8 @@ module ipk_frame_sync #(
   reg         [      CFG_W-1:0] cfg_wr_mask;
   reg         [      CFG_W-1:0] cfg_wr_data;
   wire        [      CFG_W-1:0] cfg_now;
-  reg         [      CFG_W-1:0] cfg_row_reg;
+  reg         [     LATE_W-1:0] late4_reg;
+  reg         [            7:0] verify_th4_reg;
   wire        [LATE_RING_W-1:0] late_wr_data;
   wire        [LATE_RING_W-1:0] late_rd_data;
   wire        [     LATE_W-1:0] late9;
@@ -180,9 +181,6 @@ module ipk_frame_sync #(
   reg signed  [      ACC_W-1:0] acc_old            [       0:7];
   reg signed  [      ACC_W-1:0] acc_new            [       0:7];
   reg         [    POWER_W-1:0] power_new;
-  reg         [     UW_MAX-1:0] hist_i_reg;
-  reg         [     UW_MAX-1:0] hist_q_reg;
-  reg         [     SEEN_W-1:0] seen_reg;
   reg signed  [      ACC_W-1:0] acc_reg            [       0:7];
   reg         [    POWER_W-1:0] power_reg;
   reg         [     UW_MAX-1:0] hist_i_new;
@@ -203,7 +201,8 @@ module ipk_frame_sync #(
   wire                          note_take;
 
   // Search and evaluation
-  wire                          hit;
+  wire                          hit8;
+  reg                           hit_reg;
   wire                          found;
   reg                           found_d9_reg;
   wire signed [           15:0] verify_phase;
@@ -392,20 +391,21 @@ module ipk_frame_sync #(
   assign uw_len3 = cfg_now[CFG_NLEN+:7];
   assign frame_len3 = cfg_now[CFG_FLEN+:FRAME_W];
 
+  // Keep the fields that the evaluation and the state window use
   always @(posedge clk) begin
-    cfg_row_reg <= cfg_now;
+    late4_reg <= {
+      cfg_now[CFG_NLEN+:7],
+      cfg_now[CFG_FLEN+:FRAME_W],
+      cfg_now[CFG_MISS+:4],
+      cfg_now[CFG_LLR+:2],
+      cfg_now[CFG_MOD+:2]
+    };
+    verify_th4_reg <= cfg_now[CFG_VTH+:8];
   end
 
   // Carry the number and the fields that the state window uses from cycle 4
   // to cycle 9 in the late ring, which runs like the side ring
-  assign late_wr_data = {
-    symnum_reg[4],
-    cfg_row_reg[CFG_NLEN+:7],
-    cfg_row_reg[CFG_FLEN+:FRAME_W],
-    cfg_row_reg[CFG_MISS+:4],
-    cfg_row_reg[CFG_LLR+:2],
-    cfg_row_reg[CFG_MOD+:2]
-  };
+  assign late_wr_data = {symnum_reg[4], late4_reg};
 
   ipk_ram_1r1w #(
       .WIDTH (LATE_RING_W),
@@ -530,9 +530,6 @@ module ipk_frame_sync #(
   };
 
   always @(posedge clk) begin
-    hist_i_reg <= hist_i_new;
-    hist_q_reg <= hist_q_new;
-    seen_reg   <= seen_new;
     for (stage = 0; stage < 8; stage = stage + 1) begin
       acc_reg[stage] <= acc_kept[stage];
     end
@@ -563,43 +560,47 @@ module ipk_frame_sync #(
 
   assign note_post = live10 && event_reg[10][EV_HIT];
 
-  // Search the hard decisions and evaluate the soft correlation
+  // Search the hard decisions and evaluate the soft correlation. The search
+  // starts from the window's next state in cycle 3, one cycle ahead of the
+  // evaluation, so its hit is delayed by one cycle.
   ipk_frame_sync_search u_search (
       .clk      (clk),
-      .hist_i   (hist_i_reg),
-      .hist_q   (hist_q_reg),
-      .seen     (seen_reg),
-      .pattern  (cfg_row_reg[CFG_UW+:UW_MAX]),
-      .uw_len   (cfg_row_reg[CFG_NLEN+:7]),
-      .search_th(cfg_row_reg[CFG_STH+:8]),
-      .hit      (hit)
+      .hist_i   (hist_i_new),
+      .hist_q   (hist_q_new),
+      .seen     (seen_new),
+      .pattern  (pattern3),
+      .uw_len   (uw_len3),
+      .search_th(cfg_now[CFG_STH+:8]),
+      .hit      (hit8)
   );
 
   ipk_frame_sync_eval u_eval (
-      .clk         (clk),
-      .p0_re       (acc_reg[0]),
-      .p0_im       (acc_reg[1]),
-      .p1_re       (acc_reg[2]),
-      .p1_im       (acc_reg[3]),
-      .p2_re       (acc_reg[4]),
-      .p2_im       (acc_reg[5]),
-      .p3_re       (acc_reg[6]),
-      .p3_im       (acc_reg[7]),
-      .power       (power_reg),
-      .uw_len      (cfg_row_reg[CFG_NLEN+:7]),
-      .verify_th   (cfg_row_reg[CFG_VTH+:8]),
-      .mod         (cfg_row_reg[CFG_MOD+:2]),
-      .found       (found),
-      .verify_phase(verify_phase),
-      .verify_freq (verify_freq),
-      .lock_phase  (lock_phase),
-      .lock_post   (lock_post),
-      .slip        (slip),
-      .amp         (amp),
-      .noise       (noise)
+      .clk             (clk),
+      .p0_re           (acc_reg[0]),
+      .p0_im           (acc_reg[1]),
+      .p1_re           (acc_reg[2]),
+      .p1_im           (acc_reg[3]),
+      .p2_re           (acc_reg[4]),
+      .p2_im           (acc_reg[5]),
+      .p3_re           (acc_reg[6]),
+      .p3_im           (acc_reg[7]),
+      .power           (power_reg),
+      .uw_len          (late4_reg[LATE_NLEN+:7]),
+      .verify_th       (verify_th4_reg),
+      .late_quarter_len(uw_len9[6:2]),
+      .late_mod        (late9[LATE_MOD+:2]),
+      .found           (found),
+      .verify_phase    (verify_phase),
+      .verify_freq     (verify_freq),
+      .lock_phase      (lock_phase),
+      .lock_post       (lock_post),
+      .slip            (slip),
+      .amp             (amp),
+      .noise           (noise)
   );
 
   always @(posedge clk) begin
+    hit_reg      <= hit8;
     found_d9_reg <= found;
   end
 
@@ -679,7 +680,7 @@ module ipk_frame_sync #(
         end
       end
       default: begin
-        if (hit) begin
+        if (hit_reg) begin
           state_new  = FS_VERIFY;
           uw_end_new = symnum9 + {3'd0, frame_len9};
           ev_hit     = 1'b1;

@@ -13,7 +13,8 @@ module ipk_frame_sync_eval (
     input  wire        [29:0] power,
     input  wire        [ 6:0] uw_len,
     input  wire        [ 7:0] verify_th,
-    input  wire        [ 1:0] mod,
+    input  wire        [ 4:0] late_quarter_len,
+    input  wire        [ 1:0] late_mod,
     output reg                found,
     output wire signed [15:0] verify_phase,
     output reg signed  [23:0] verify_freq,
@@ -64,9 +65,9 @@ module ipk_frame_sync_eval (
   reg         [             14:0] vtn_reg;
   reg         [             16:0] power13_reg;
   reg         [             17:0] power12_reg;
-  reg         [              1:0] mod_reg           [ 1:8];
+  reg         [              1:0] mod_reg           [ 6:8];
 
-  reg         [              4:0] quarter_len_reg   [ 1:9];
+  reg         [              4:0] quarter_len_reg   [ 6:9];
   wire        [             15:0] power_scale;
   wire        [             15:0] amp_scale;
   wire        [             15:0] freq_scale;
@@ -190,12 +191,16 @@ module ipk_frame_sync_eval (
     vtn_reg <= uw_len * verify_th;
     power13_reg <= power[29:13];
     power12_reg <= power[29:12];
-    mod_reg[1] <= mod;
-    quarter_len_reg[1] <= uw_len[6:2];
-    for (stage = 2; stage <= 8; stage = stage + 1) begin
+  end
+
+  // Take the modulation and quarter length from the state window's copy
+  always @(posedge clk) begin
+    mod_reg[6] <= late_mod;
+    quarter_len_reg[6] <= late_quarter_len;
+    for (stage = 7; stage <= 8; stage = stage + 1) begin
       mod_reg[stage] <= mod_reg[stage-1];
     end
-    for (stage = 2; stage <= 9; stage = stage + 1) begin
+    for (stage = 7; stage <= 9; stage = stage + 1) begin
       quarter_len_reg[stage] <= quarter_len_reg[stage-1];
     end
   end
