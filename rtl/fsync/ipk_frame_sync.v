@@ -67,6 +67,13 @@ module ipk_frame_sync #(
   localparam integer ROW_W = 1 + ROT_W + 16 + 16;
   localparam [SYMNUM_W-1:0] STEP_OFFSET = STEP_MARGIN[SYMNUM_W-1:0];
 
+  // Side ring of the slot's symbol, number, channel and epoch
+  localparam integer SIDE_DEPTH = 64;
+  localparam integer SIDE_ADDR_W = 6;
+  localparam integer SIDE_W = 2 * SYM_W + SYMNUM_W + CH_W + 1;
+  localparam [SIDE_ADDR_W-1:0] SIDE_LAG = 6'd11;
+  localparam [SIDE_ADDR_W-1:0] LATE_LAG = 6'd4;
+
   // Event vector fields
   localparam integer EV_TRACK = 0;
   localparam integer EV_LOSS = 1;
@@ -95,6 +102,7 @@ module ipk_frame_sync #(
   localparam integer LATE_FLEN = 8;
   localparam integer LATE_NLEN = 21;
   localparam integer LATE_W = 28;
+  localparam integer LATE_RING_W = SYMNUM_W + LATE_W;
 
   // Fields carried from the state window to the release stage
   localparam integer REL_MOD = 0;
@@ -104,137 +112,156 @@ module ipk_frame_sync #(
   localparam integer REL_ROT = 6;
   localparam integer REL_W = 7;
 
-  integer                    stage;
-  integer                    ch_idx;
+  integer                       stage;
+  integer                       ch_idx;
 
-  // Slot pipeline, index k holds the slot in cycle k after the port
-  reg                        valid_reg          [ 1:DEPTH-1];
-  reg         [    CH_W-1:0] ch_reg             [ 1:DEPTH-1];
-  reg                        epoch_reg          [ 1:DEPTH-1];
-  reg         [SYMNUM_W-1:0] symnum_reg         [ 1:DEPTH-1];
-  reg signed  [   SYM_W-1:0] sym_i_reg          [ 1:DEPTH-1];
-  reg signed  [   SYM_W-1:0] sym_q_reg          [ 1:DEPTH-1];
+  // Slot pipeline, index k holds the slot in cycle k after the port. Each
+  // field is kept only as far as its last use: the symbol to cycle 3, the
+  // number to cycle 4, the epoch to cycle 10 and the channel to cycle 14. The
+  // late ring returns the number in cycle 9 and the side ring returns the
+  // symbol, number, channel and epoch in cycle 15.
+  reg                           valid_reg          [ 1:DEPTH-1];
+  reg         [       CH_W-1:0] ch_reg             [ 1:DEPTH-2];
+  reg                           epoch_reg          [      1:10];
+  reg         [   SYMNUM_W-1:0] symnum_reg         [       1:4];
+  reg         [     NOTE_W-1:0] note_tag10_reg;
+  wire        [   SYMNUM_W-1:0] symnum9;
+  reg signed  [      SYM_W-1:0] sym_i_reg          [       1:3];
+  reg signed  [      SYM_W-1:0] sym_q_reg          [       1:3];
+  reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
+  wire        [SIDE_ADDR_W-1:0] side_rd_addr;
+  wire        [     SIDE_W-1:0] side_wr_data;
+  wire        [     SIDE_W-1:0] side_rd_data;
+  wire        [       CH_W-1:0] ch15;
+  wire                          epoch15;
+  wire        [   SYMNUM_W-1:0] symnum15;
+  wire signed [      SYM_W-1:0] sym_i15;
+  wire signed [      SYM_W-1:0] sym_q15;
 
   // Configuration row and its carried fields
-  reg                        cfg_wr_valid;
-  reg         [   CFG_W-1:0] cfg_wr_mask;
-  reg         [   CFG_W-1:0] cfg_wr_data;
-  wire        [   CFG_W-1:0] cfg_now;
-  reg         [   CFG_W-1:0] cfg_row_reg;
-  reg         [  LATE_W-1:0] late_reg           [       5:9];
-  reg         [   REL_W-1:0] rel_reg            [10:DEPTH-1];
-  wire                       unused_cfg_bits;
-  wire        [  UW_MAX-1:0] pattern3;
-  wire        [         6:0] uw_len3;
-  wire        [ FRAME_W-1:0] frame_len3;
-  wire        [         6:0] uw_len9;
-  wire        [ FRAME_W-1:0] frame_len9;
+  reg                           cfg_wr_valid;
+  reg         [      CFG_W-1:0] cfg_wr_mask;
+  reg         [      CFG_W-1:0] cfg_wr_data;
+  wire        [      CFG_W-1:0] cfg_now;
+  reg         [     LATE_W-1:0] late4_reg;
+  reg         [            7:0] verify_th4_reg;
+  wire        [LATE_RING_W-1:0] late_wr_data;
+  wire        [LATE_RING_W-1:0] late_rd_data;
+  wire        [     LATE_W-1:0] late9;
+  reg         [      REL_W-1:0] rel_reg            [10:DEPTH-1];
+  wire                          unused_cfg_bits;
+  wire        [     UW_MAX-1:0] pattern3;
+  wire        [            6:0] uw_len3;
+  wire        [    FRAME_W-1:0] frame_len3;
+  wire        [            6:0] uw_len9;
+  wire        [    FRAME_W-1:0] frame_len9;
 
   // Accumulation window
-  reg         [        22:0] sq_i_reg;
-  reg         [        22:0] sq_q_reg;
-  reg         [ POWER_W-1:0] sym_power_reg;
-  wire        [SYMNUM_W-1:0] offset;
-  wire                       in_uw;
-  wire                       first;
-  wire        [         1:0] quarter;
-  wire                       uw_neg;
-  wire        [ ACCUM_W-1:0] accum_rd_data;
-  wire                       unused_accum_fresh;
-  wire                       accum_live;
+  reg         [           22:0] sq_i_reg;
+  reg         [           22:0] sq_q_reg;
+  reg         [    POWER_W-1:0] sym_power_reg;
+  wire        [   SYMNUM_W-1:0] offset;
+  wire                          in_uw;
+  wire                          first;
+  wire        [            1:0] quarter;
+  wire                          uw_neg;
+  wire        [    ACCUM_W-1:0] accum_rd_data;
+  wire                          unused_accum_fresh;
+  wire                          accum_live;
   // The oldest history bit and the rounded-off phase bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [  UW_MAX-1:0] hist_i_old;
+  wire        [     UW_MAX-1:0] hist_i_old;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [  UW_MAX-1:0] hist_q_old;
+  wire        [     UW_MAX-1:0] hist_q_old;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        [  SEEN_W-1:0] seen_old;
-  wire        [ POWER_W-1:0] power_old;
-  wire        [SYMNUM_W-1:0] win_end_old;
-  reg signed  [   ACC_W-1:0] acc_old            [       0:7];
-  reg signed  [   ACC_W-1:0] acc_new            [       0:7];
-  reg         [ POWER_W-1:0] power_new;
-  reg         [  UW_MAX-1:0] hist_i_reg;
-  reg         [  UW_MAX-1:0] hist_q_reg;
-  reg         [  SEEN_W-1:0] seen_reg;
-  reg signed  [   ACC_W-1:0] acc_reg            [       0:7];
-  reg         [ POWER_W-1:0] power_reg;
-  reg         [SYMNUM_W-1:0] win_end_reg;
-  reg                        note_take_reg;
-  wire signed [   ACC_W-1:0] sym_i_ext;
-  wire signed [   ACC_W-1:0] sym_q_ext;
-  wire        [ ACCUM_W-1:0] accum_wr_data;
+  wire        [     SEEN_W-1:0] seen_old;
+  wire        [    POWER_W-1:0] power_old;
+  wire        [   SYMNUM_W-1:0] win_end_old;
+  reg signed  [      ACC_W-1:0] acc_old            [       0:7];
+  reg signed  [      ACC_W-1:0] acc_new            [       0:7];
+  reg         [    POWER_W-1:0] power_new;
+  reg signed  [      ACC_W-1:0] acc_reg            [       0:7];
+  reg         [    POWER_W-1:0] power_reg;
+  reg         [     UW_MAX-1:0] hist_i_new;
+  reg         [     UW_MAX-1:0] hist_q_new;
+  reg         [     SEEN_W-1:0] seen_new;
+  reg signed  [      ACC_W-1:0] acc_kept           [       0:7];
+  reg         [   SYMNUM_W-1:0] win_end_new;
+  wire                          accum_live3;
+  reg                           note_take_reg;
+  wire signed [      ACC_W-1:0] sym_i_ext;
+  wire signed [      ACC_W-1:0] sym_q_ext;
+  wire        [    ACCUM_W-1:0] accum_wr_data;
 
   // Hit notes from the state window
-  wire                       note_post;
-  wire                       note_full;
-  wire        [  NOTE_W-1:0] note_tag;
-  wire                       note_take;
+  wire                          note_post;
+  wire                          note_full;
+  wire        [     NOTE_W-1:0] note_tag;
+  wire                          note_take;
 
   // Search and evaluation
-  wire                       hit;
-  wire                       found;
-  reg                        found_d9_reg;
-  wire signed [        15:0] verify_phase;
-  wire signed [        23:0] verify_freq;
-  wire signed [        15:0] lock_phase;
-  wire                       lock_post;
-  wire                       slip;
-  wire        [        15:0] amp;
-  wire        [        15:0] noise;
+  wire                          hit8;
+  reg                           hit_reg;
+  wire                          found;
+  reg                           found_d9_reg;
+  wire signed [           15:0] verify_phase;
+  wire signed [           23:0] verify_freq;
+  wire signed [           15:0] lock_phase;
+  wire                          lock_post;
+  wire                          slip;
+  wire        [           15:0] amp;
+  wire        [           15:0] noise;
 
   // State window
-  wire        [ TRACK_W-1:0] track_rd_data;
-  wire                       unused_track_fresh;
-  wire        [         1:0] state_old;
-  wire        [SYMNUM_W-1:0] uw_end_old;
-  wire        [         3:0] miss_old;
-  wire                       tracked_old;
-  wire        [SYMNUM_W-1:0] desc_end_old;
-  wire                       release_old;
-  wire        [         3:0] miss_limit;
-  wire        [         3:0] miss_inc;
-  wire                       uw_end_now;
-  reg         [         1:0] state_new;
-  reg         [SYMNUM_W-1:0] uw_end_new;
-  reg         [         3:0] miss_new;
-  reg                        tracked_new;
-  reg                        ev_verify_found;
-  reg                        ev_lock_found;
-  reg                        ev_lock_miss;
-  reg                        ev_loss;
-  reg                        ev_track;
-  reg                        ev_verify_miss;
-  reg                        ev_hit;
-  wire                       desc_update;
-  wire        [SYMNUM_W-1:0] frame_offset;
-  wire        [SYMNUM_W-1:0] payload_len;
-  wire                       payload;
-  reg         [ TRACK_W-1:0] track_wr_reg;
-  reg         [    EV_W-1:0] event_reg          [10:DEPTH-1];
-  wire        [    EV_W-1:0] ev15;
-  reg         [2*NUM_CH-1:0] state_vec_reg;
-  wire                       live10;
-  wire                       live15;
-  wire                       live16;
+  wire        [    TRACK_W-1:0] track_rd_data;
+  wire                          unused_track_fresh;
+  wire        [            1:0] state_old;
+  wire        [   SYMNUM_W-1:0] uw_end_old;
+  wire        [            3:0] miss_old;
+  wire                          tracked_old;
+  wire        [   SYMNUM_W-1:0] desc_end_old;
+  wire                          release_old;
+  wire        [            3:0] miss_limit;
+  wire        [            3:0] miss_inc;
+  wire                          uw_end_now;
+  reg         [            1:0] state_new;
+  reg         [   SYMNUM_W-1:0] uw_end_new;
+  reg         [            3:0] miss_new;
+  reg                           tracked_new;
+  reg                           ev_verify_found;
+  reg                           ev_lock_found;
+  reg                           ev_lock_miss;
+  reg                           ev_loss;
+  reg                           ev_track;
+  reg                           ev_verify_miss;
+  reg                           ev_hit;
+  wire                          desc_update;
+  wire        [   SYMNUM_W-1:0] frame_offset;
+  wire        [   SYMNUM_W-1:0] payload_len;
+  wire                          payload;
+  wire        [    TRACK_W-1:0] track_wr_data;
+  reg         [            1:0] state10_reg;
+  reg         [       EV_W-1:0] event_reg          [10:DEPTH-1];
+  wire        [       EV_W-1:0] ev15;
+  reg         [   2*NUM_CH-1:0] state_vec_reg;
+  wire                          live9;
+  wire                          live10;
+  wire                          live15;
 
   // Posts and estimates of the last unique word
-  reg                        row_wr_reg;
-  reg         [   ROW_W-1:0] row_wr_data_reg;
-  reg         [    CH_W-1:0] post_ch_reg;
-  reg                        post_epoch_reg;
-  reg                        post_valid_reg;
+  wire                          row_wr_valid;
+  wire        [      ROW_W-1:0] row_wr_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [        15:0] step_rot_full;
+  wire        [           15:0] step_rot_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        [   ROW_W-1:0] row_rd_data;
-  wire                       unused_row_fresh;
-  wire                       row_slip;
-  wire        [   ROT_W-1:0] row_rot;
-  wire        [        15:0] row_amp;
-  wire        [        15:0] row_noise;
-  wire                       amp_update;
+  wire        [      ROW_W-1:0] row_rd_data;
+  wire                          unused_row_fresh;
+  wire                          row_slip;
+  wire        [      ROT_W-1:0] row_rot;
+  wire        [           15:0] row_amp;
+  wire        [           15:0] row_noise;
+  wire                          amp_update;
 
   // Register the slot; only on-time outputs are seen here
   always @(posedge clk) begin
@@ -256,14 +283,52 @@ module ipk_frame_sync #(
     symnum_reg[1] <= s_sy_symnum;
     sym_i_reg[1]  <= s_sy_i;
     sym_q_reg[1]  <= s_sy_q;
-    for (stage = 2; stage < DEPTH; stage = stage + 1) begin
-      ch_reg[stage]     <= ch_reg[stage-1];
-      epoch_reg[stage]  <= epoch_reg[stage-1];
+    for (stage = 2; stage <= 3; stage = stage + 1) begin
+      sym_i_reg[stage] <= sym_i_reg[stage-1];
+      sym_q_reg[stage] <= sym_q_reg[stage-1];
+    end
+    for (stage = 2; stage <= 4; stage = stage + 1) begin
       symnum_reg[stage] <= symnum_reg[stage-1];
-      sym_i_reg[stage]  <= sym_i_reg[stage-1];
-      sym_q_reg[stage]  <= sym_q_reg[stage-1];
+    end
+    note_tag10_reg <= symnum9[NOTE_W-1:0];
+    for (stage = 2; stage <= 10; stage = stage + 1) begin
+      epoch_reg[stage] <= epoch_reg[stage-1];
+    end
+    for (stage = 2; stage < DEPTH - 1; stage = stage + 1) begin
+      ch_reg[stage] <= ch_reg[stage-1];
     end
   end
+
+  // Write the cycle-3 slot into the side ring and read it back 11 cycles
+  // later. Both ports run in every cycle, so the read address never meets the
+  // write address and the data equals a 12-stage delay.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_wr_addr_reg <= {SIDE_ADDR_W{1'b0}};
+    end else begin
+      side_wr_addr_reg <= side_wr_addr_reg + 1'b1;
+    end
+  end
+
+  assign side_rd_addr = side_wr_addr_reg - SIDE_LAG;
+  assign side_wr_data = {epoch_reg[3], ch_reg[3], symnum_reg[3], sym_q_reg[3], sym_i_reg[3]};
+
+  ipk_ram_1r1w #(
+      .WIDTH (SIDE_W),
+      .DEPTH (SIDE_DEPTH),
+      .ADDR_W(SIDE_ADDR_W)
+  ) u_side (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(side_rd_addr),
+      .rd_data(side_rd_data),
+      .wr_en  (1'b1),
+      .wr_addr(side_wr_addr_reg),
+      .wr_mask({SIDE_W{1'b1}}),
+      .wr_data(side_wr_data)
+  );
+
+  assign {epoch15, ch15, symnum15, sym_q15, sym_i15} = side_rd_data;
 
   // Write MODE, FRAME, UW0, UW1 and THRESH into one row per channel
   always @(*) begin
@@ -326,23 +391,40 @@ module ipk_frame_sync #(
   assign uw_len3 = cfg_now[CFG_NLEN+:7];
   assign frame_len3 = cfg_now[CFG_FLEN+:FRAME_W];
 
-  // Carry only the fields that later stages use
+  // Keep the fields that the evaluation and the state window use
   always @(posedge clk) begin
-    cfg_row_reg <= cfg_now;
-    late_reg[5] <= {
-      cfg_row_reg[CFG_NLEN+:7],
-      cfg_row_reg[CFG_FLEN+:FRAME_W],
-      cfg_row_reg[CFG_MISS+:4],
-      cfg_row_reg[CFG_LLR+:2],
-      cfg_row_reg[CFG_MOD+:2]
+    late4_reg <= {
+      cfg_now[CFG_NLEN+:7],
+      cfg_now[CFG_FLEN+:FRAME_W],
+      cfg_now[CFG_MISS+:4],
+      cfg_now[CFG_LLR+:2],
+      cfg_now[CFG_MOD+:2]
     };
-    for (stage = 6; stage <= 9; stage = stage + 1) begin
-      late_reg[stage] <= late_reg[stage-1];
-    end
+    verify_th4_reg <= cfg_now[CFG_VTH+:8];
   end
 
-  assign uw_len9 = late_reg[9][LATE_NLEN+:7];
-  assign frame_len9 = late_reg[9][LATE_FLEN+:FRAME_W];
+  // Carry the number and the fields that the state window uses from cycle 4
+  // to cycle 9 in the late ring, which runs like the side ring
+  assign late_wr_data = {symnum_reg[4], late4_reg};
+
+  ipk_ram_1r1w #(
+      .WIDTH (LATE_RING_W),
+      .DEPTH (SIDE_DEPTH),
+      .ADDR_W(SIDE_ADDR_W)
+  ) u_late (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(side_wr_addr_reg - LATE_LAG),
+      .rd_data(late_rd_data),
+      .wr_en  (1'b1),
+      .wr_addr(side_wr_addr_reg),
+      .wr_mask({LATE_RING_W{1'b1}}),
+      .wr_data(late_wr_data)
+  );
+
+  assign {symnum9, late9} = late_rd_data;
+  assign uw_len9 = late9[LATE_NLEN+:7];
+  assign frame_len9 = late9[LATE_FLEN+:FRAME_W];
 
   // Square the symbol ahead of the accumulation window
   always @(posedge clk) begin
@@ -353,9 +435,10 @@ module ipk_frame_sync #(
 
   // Accumulation window: history, quarter sums, power and unique word end
   ipk_ctx_pipe #(
-      .WIDTH (ACCUM_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (ACCUM_W),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(0)
   ) u_accum_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -363,13 +446,14 @@ module ipk_frame_sync #(
       .rd_ch        (ch_reg[2]),
       .rd_data      (accum_rd_data),
       .rd_fresh     (unused_accum_fresh),
-      .wr_valid     (accum_live),
-      .wr_ch        (ch_reg[4]),
+      .wr_valid     (accum_live3),
+      .wr_ch        (ch_reg[3]),
       .wr_data      (accum_wr_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
 
+  assign accum_live3 = valid_reg[3] && (epoch_reg[3] == epoch_vec[ch_reg[3][IDX_W-1:0]]);
   assign accum_live = valid_reg[4] && (epoch_reg[4] == epoch_vec[ch_reg[4][IDX_W-1:0]]);
   assign hist_i_old = accum_rd_data[ACCUM_W-1-:UW_MAX];
   assign hist_q_old = accum_rd_data[ACCUM_W-1-UW_MAX-:UW_MAX];
@@ -411,39 +495,47 @@ module ipk_frame_sync #(
   // hit, the first one sure to see it, so no result depends on slot spacing.
   assign note_take = note_full && (symnum_reg[3][NOTE_W-1:0] == note_tag);
 
-  always @(posedge clk) begin
-    hist_i_reg <= {hist_i_old[UW_MAX-2:0], sym_i_reg[3][SYM_W-1]};
-    hist_q_reg <= {hist_q_old[UW_MAX-2:0], sym_q_reg[3][SYM_W-1]};
-    seen_reg   <= (seen_old == UW_MAX[SEEN_W-1:0]) ? seen_old : seen_old + 1'b1;
+  // Form the next window state, write it back in this cycle and keep it for
+  // the search and the evaluation
+  always @(*) begin
+    hist_i_new = {hist_i_old[UW_MAX-2:0], sym_i_reg[3][SYM_W-1]};
+    hist_q_new = {hist_q_old[UW_MAX-2:0], sym_q_reg[3][SYM_W-1]};
+    seen_new   = (seen_old == UW_MAX[SEEN_W-1:0]) ? seen_old : seen_old + 1'b1;
     for (stage = 0; stage < 8; stage = stage + 1) begin
-      acc_reg[stage] <= in_uw ? acc_new[stage] : acc_old[stage];
+      acc_kept[stage] = in_uw ? acc_new[stage] : acc_old[stage];
     end
-    power_reg <= power_new;
     if (note_take) begin
-      win_end_reg <= symnum_reg[3] - NOTE_DELAY + {{FRAME_W_EXT{1'b0}}, frame_len3};
+      win_end_new = symnum_reg[3] - NOTE_DELAY + {{FRAME_W_EXT{1'b0}}, frame_len3};
     end else if (symnum_reg[3] == win_end_old) begin
-      win_end_reg <= win_end_old + {{FRAME_W_EXT{1'b0}}, frame_len3};
+      win_end_new = win_end_old + {{FRAME_W_EXT{1'b0}}, frame_len3};
     end else begin
-      win_end_reg <= win_end_old;
+      win_end_new = win_end_old;
     end
-    note_take_reg <= note_take;
   end
 
   assign accum_wr_data = {
-    hist_i_reg,
-    hist_q_reg,
-    seen_reg,
-    acc_reg[0],
-    acc_reg[1],
-    acc_reg[2],
-    acc_reg[3],
-    acc_reg[4],
-    acc_reg[5],
-    acc_reg[6],
-    acc_reg[7],
-    power_reg,
-    win_end_reg
+    hist_i_new,
+    hist_q_new,
+    seen_new,
+    acc_kept[0],
+    acc_kept[1],
+    acc_kept[2],
+    acc_kept[3],
+    acc_kept[4],
+    acc_kept[5],
+    acc_kept[6],
+    acc_kept[7],
+    power_new,
+    win_end_new
   };
+
+  always @(posedge clk) begin
+    for (stage = 0; stage < 8; stage = stage + 1) begin
+      acc_reg[stage] <= acc_kept[stage];
+    end
+    power_reg     <= power_new;
+    note_take_reg <= note_take;
+  end
 
   // Pass each search hit back to the accumulation window
   ipk_mailbox #(
@@ -455,7 +547,7 @@ module ipk_frame_sync #(
       .rst_n        (rst_n),
       .post_valid   (note_post),
       .post_ch      (ch_reg[10]),
-      .post_data    (symnum_reg[10][NOTE_W-1:0]),
+      .post_data    (note_tag10_reg),
       .look_valid   (valid_reg[2]),
       .look_ch      (ch_reg[2]),
       .look_full    (note_full),
@@ -468,51 +560,56 @@ module ipk_frame_sync #(
 
   assign note_post = live10 && event_reg[10][EV_HIT];
 
-  // Search the hard decisions and evaluate the soft correlation
+  // Search the hard decisions and evaluate the soft correlation. The search
+  // starts from the window's next state in cycle 3, one cycle ahead of the
+  // evaluation, so its hit is delayed by one cycle.
   ipk_frame_sync_search u_search (
       .clk      (clk),
-      .hist_i   (hist_i_reg),
-      .hist_q   (hist_q_reg),
-      .seen     (seen_reg),
-      .pattern  (cfg_row_reg[CFG_UW+:UW_MAX]),
-      .uw_len   (cfg_row_reg[CFG_NLEN+:7]),
-      .search_th(cfg_row_reg[CFG_STH+:8]),
-      .hit      (hit)
+      .hist_i   (hist_i_new),
+      .hist_q   (hist_q_new),
+      .seen     (seen_new),
+      .pattern  (pattern3),
+      .uw_len   (uw_len3),
+      .search_th(cfg_now[CFG_STH+:8]),
+      .hit      (hit8)
   );
 
   ipk_frame_sync_eval u_eval (
-      .clk         (clk),
-      .p0_re       (acc_reg[0]),
-      .p0_im       (acc_reg[1]),
-      .p1_re       (acc_reg[2]),
-      .p1_im       (acc_reg[3]),
-      .p2_re       (acc_reg[4]),
-      .p2_im       (acc_reg[5]),
-      .p3_re       (acc_reg[6]),
-      .p3_im       (acc_reg[7]),
-      .power       (power_reg),
-      .uw_len      (cfg_row_reg[CFG_NLEN+:7]),
-      .verify_th   (cfg_row_reg[CFG_VTH+:8]),
-      .mod         (cfg_row_reg[CFG_MOD+:2]),
-      .found       (found),
-      .verify_phase(verify_phase),
-      .verify_freq (verify_freq),
-      .lock_phase  (lock_phase),
-      .lock_post   (lock_post),
-      .slip        (slip),
-      .amp         (amp),
-      .noise       (noise)
+      .clk             (clk),
+      .p0_re           (acc_reg[0]),
+      .p0_im           (acc_reg[1]),
+      .p1_re           (acc_reg[2]),
+      .p1_im           (acc_reg[3]),
+      .p2_re           (acc_reg[4]),
+      .p2_im           (acc_reg[5]),
+      .p3_re           (acc_reg[6]),
+      .p3_im           (acc_reg[7]),
+      .power           (power_reg),
+      .uw_len          (late4_reg[LATE_NLEN+:7]),
+      .verify_th       (verify_th4_reg),
+      .late_quarter_len(uw_len9[6:2]),
+      .late_mod        (late9[LATE_MOD+:2]),
+      .found           (found),
+      .verify_phase    (verify_phase),
+      .verify_freq     (verify_freq),
+      .lock_phase      (lock_phase),
+      .lock_post       (lock_post),
+      .slip            (slip),
+      .amp             (amp),
+      .noise           (noise)
   );
 
   always @(posedge clk) begin
+    hit_reg      <= hit8;
     found_d9_reg <= found;
   end
 
   // State window: lock state, next unique word end and the released frame
   ipk_ctx_pipe #(
-      .WIDTH (TRACK_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (TRACK_W),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(0)
   ) u_track_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -520,9 +617,9 @@ module ipk_frame_sync #(
       .rd_ch        (ch_reg[8]),
       .rd_data      (track_rd_data),
       .rd_fresh     (unused_track_fresh),
-      .wr_valid     (live10),
-      .wr_ch        (ch_reg[10]),
-      .wr_data      (track_wr_reg),
+      .wr_valid     (live9),
+      .wr_ch        (ch_reg[9]),
+      .wr_data      (track_wr_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
@@ -533,9 +630,9 @@ module ipk_frame_sync #(
   assign tracked_old  = track_rd_data[SYMNUM_W+1];
   assign desc_end_old = track_rd_data[SYMNUM_W:1];
   assign release_old  = track_rd_data[0];
-  assign miss_limit   = late_reg[9][LATE_MISS+:4];
+  assign miss_limit   = late9[LATE_MISS+:4];
   assign miss_inc     = miss_old + 4'd1;
-  assign uw_end_now   = (symnum_reg[9] == uw_end_old);
+  assign uw_end_now   = (symnum9 == uw_end_old);
 
   always @(*) begin
     state_new       = state_old;
@@ -583,9 +680,9 @@ module ipk_frame_sync #(
         end
       end
       default: begin
-        if (hit) begin
+        if (hit_reg) begin
           state_new  = FS_VERIFY;
-          uw_end_new = symnum_reg[9] + {3'd0, frame_len9};
+          uw_end_new = symnum9 + {3'd0, frame_len9};
           ev_hit     = 1'b1;
         end
       end
@@ -593,20 +690,22 @@ module ipk_frame_sync #(
   end
 
   // Release the payload that follows a unique word in LOCK
-  assign desc_update  = ev_verify_found || ev_lock_found || ev_lock_miss || ev_loss;
-  assign frame_offset = symnum_reg[9] - desc_end_old;
-  assign payload_len  = {3'd0, frame_len9} - {9'd0, uw_len9};
-  assign payload      = release_old && (frame_offset != 16'd0) && (frame_offset <= payload_len);
+  assign desc_update = ev_verify_found || ev_lock_found || ev_lock_miss || ev_loss;
+  assign frame_offset = symnum9 - desc_end_old;
+  assign payload_len = {3'd0, frame_len9} - {9'd0, uw_len9};
+  assign payload = release_old && (frame_offset != 16'd0) && (frame_offset <= payload_len);
+
+  assign track_wr_data = {
+    state_new,
+    uw_end_new,
+    miss_new,
+    tracked_new,
+    desc_update ? symnum9 : desc_end_old,
+    desc_update ? (ev_lock_found || ev_lock_miss) : release_old
+  };
 
   always @(posedge clk) begin
-    track_wr_reg <= {
-      state_new,
-      uw_end_new,
-      miss_new,
-      tracked_new,
-      desc_update ? symnum_reg[9] : desc_end_old,
-      desc_update ? (ev_lock_found || ev_lock_miss) : release_old
-    };
+    state10_reg <= state_new;
     event_reg[10] <= {EV_W{1'b0}};
     event_reg[10][EV_TRACK] <= ev_track;
     event_reg[10][EV_LOSS] <= ev_loss;
@@ -619,8 +718,8 @@ module ipk_frame_sync #(
       frame_offset < {11'd0, STEP_MARGIN[4:0]},
       frame_offset == 16'd1,
       payload,
-      late_reg[9][LATE_LLR+:2],
-      late_reg[9][LATE_MOD+:2]
+      late9[LATE_LLR+:2],
+      late9[LATE_MOD+:2]
     };
     for (stage = 11; stage < DEPTH; stage = stage + 1) begin
       event_reg[stage] <= event_reg[stage-1];
@@ -629,9 +728,9 @@ module ipk_frame_sync #(
   end
 
   // Drop slots of an old epoch at each write stage
+  assign live9  = valid_reg[9] && (epoch_reg[9] == epoch_vec[ch_reg[9][IDX_W-1:0]]);
   assign live10 = valid_reg[10] && (epoch_reg[10] == epoch_vec[ch_reg[10][IDX_W-1:0]]);
-  assign live15 = valid_reg[15] && (epoch_reg[15] == epoch_vec[ch_reg[15][IDX_W-1:0]]);
-  assign live16 = post_valid_reg && (post_epoch_reg == epoch_vec[post_ch_reg[IDX_W-1:0]]);
+  assign live15 = valid_reg[15] && (epoch15 == epoch_vec[ch15[IDX_W-1:0]]);
 
   // Publish the state of every channel
   always @(posedge clk) begin
@@ -642,7 +741,7 @@ module ipk_frame_sync #(
         if (restart_valid && (restart_ch[IDX_W-1:0] == ch_idx[IDX_W-1:0])) begin
           state_vec_reg[2*ch_idx+:2] <= FS_SEARCH;
         end else if (live10 && (ch_reg[10][IDX_W-1:0] == ch_idx[IDX_W-1:0])) begin
-          state_vec_reg[2*ch_idx+:2] <= track_wr_reg[TRACK_W-1-:2];
+          state_vec_reg[2*ch_idx+:2] <= state10_reg;
         end
       end
     end
@@ -658,35 +757,28 @@ module ipk_frame_sync #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cstep_valid    <= 1'b0;
-      cmode_valid    <= 1'b0;
-      tgear_valid    <= 1'b0;
-      row_wr_reg     <= 1'b0;
-      post_valid_reg <= 1'b0;
+      cstep_valid <= 1'b0;
+      cmode_valid <= 1'b0;
+      tgear_valid <= 1'b0;
     end else begin
       cstep_valid <= live15 && (ev15[EV_VERIFY_FOUND] || (ev15[EV_LOCK_FOUND] && lock_post) ||
                                 ev15[EV_LOSS]);
       cmode_valid <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOSS] || ev15[EV_TRACK] ||
                                 ev15[EV_VERIFY_MISS] || ev15[EV_HIT]);
       tgear_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_TRACK]);
-      row_wr_reg <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
-                               ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
-      post_valid_reg <= valid_reg[15];
     end
   end
 
   assign step_rot_full = lock_phase + 16'd32;
 
   always @(posedge clk) begin
-    post_ch_reg <= ch_reg[15];
-    post_epoch_reg <= epoch_reg[15];
-    cstep_ch <= ch_reg[15];
-    cstep_symnum <= symnum_reg[15] + STEP_OFFSET;
+    cstep_ch <= ch15;
+    cstep_symnum <= symnum15 + STEP_OFFSET;
     cstep_phase <= ev15[EV_VERIFY_FOUND] ? verify_phase : (ev15[EV_LOSS] ? 16'd0 : lock_phase);
     cstep_freq <= ev15[EV_VERIFY_FOUND] ? verify_freq : 24'd0;
     cstep_clear <= ev15[EV_LOSS];
-    cmode_ch <= ch_reg[15];
-    cmode_symnum <= symnum_reg[15] + STEP_OFFSET;
+    cmode_ch <= ch15;
+    cmode_symnum <= symnum15 + STEP_OFFSET;
     if (ev15[EV_VERIFY_FOUND]) begin
       cmode_mode <= CMODE_PHASE_ACQ;
     end else if (ev15[EV_TRACK]) begin
@@ -697,22 +789,27 @@ module ipk_frame_sync #(
       cmode_mode <= CMODE_FREQ;
     end
     cmode_clear <= ev15[EV_LOSS];
-    tgear_ch <= ch_reg[15];
-    tgear_symnum <= symnum_reg[15] + STEP_OFFSET;
+    tgear_ch <= ch15;
+    tgear_symnum <= symnum15 + STEP_OFFSET;
     tgear_acq <= ev15[EV_LOSS];
-    row_wr_data_reg <= {
-      ev15[EV_LOCK_FOUND] && slip,
-      (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}},
-      amp_update ? amp : row_amp,
-      amp_update ? noise : row_noise
-    };
   end
+
+  // Write the estimates back in the release cycle
+  assign row_wr_valid = live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
+                                   ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
+  assign row_wr_data = {
+    ev15[EV_LOCK_FOUND] && slip,
+    (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}},
+    amp_update ? amp : row_amp,
+    amp_update ? noise : row_noise
+  };
 
   // Rotation, slip flag and estimates of the last unique word
   ipk_ctx_pipe #(
-      .WIDTH (ROW_W),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (ROW_W),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(0)
   ) u_est_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -720,9 +817,9 @@ module ipk_frame_sync #(
       .rd_ch        (ch_reg[14]),
       .rd_data      (row_rd_data),
       .rd_fresh     (unused_row_fresh),
-      .wr_valid     (row_wr_reg && live16),
-      .wr_ch        (post_ch_reg),
-      .wr_data      (row_wr_data_reg),
+      .wr_valid     (row_wr_valid),
+      .wr_ch        (ch15),
+      .wr_data      (row_wr_data),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
@@ -741,10 +838,10 @@ module ipk_frame_sync #(
   end
 
   always @(posedge clk) begin
-    m_fs_ch        <= ch_reg[15];
-    m_fs_epoch     <= epoch_reg[15];
-    m_fs_i         <= sym_i_reg[15];
-    m_fs_q         <= sym_q_reg[15];
+    m_fs_ch        <= ch15;
+    m_fs_epoch     <= epoch15;
+    m_fs_i         <= sym_i15;
+    m_fs_q         <= sym_q15;
     m_fs_mod       <= rel_reg[15][REL_MOD+:2];
     m_fs_llr_shift <= rel_reg[15][REL_LLR+:2];
     m_fs_sof       <= rel_reg[15][REL_SOF];
