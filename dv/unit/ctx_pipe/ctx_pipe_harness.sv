@@ -1,14 +1,15 @@
 // Context pipe stimulus and reference model
 
 module ctx_pipe_harness #(
-    parameter string      NAME        = "ctx_pipe",
-    parameter integer     WIDTH       = 32,
-    parameter integer     NUM_CH      = 64,
-    parameter integer     CH_W        = 6,
-    parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}},
-    parameter integer     SEED        = 1,
-    parameter integer     PHASES      = 48,
-    parameter integer     PHASE_LEN   = 1200
+    parameter string              NAME        = "ctx_pipe",
+    parameter integer             WIDTH       = 32,
+    parameter integer             NUM_CH      = 64,
+    parameter integer             CH_W        = 6,
+    parameter         [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}},
+    parameter integer             SEED        = 1,
+    parameter integer             PHASES      = 48,
+    parameter integer             PHASE_LEN   = 1200,
+    parameter integer             FORWARD     = 1
 ) (
     input  logic clk,
     output logic done
@@ -43,7 +44,8 @@ module ctx_pipe_harness #(
       .WIDTH      (WIDTH),
       .NUM_CH     (NUM_CH),
       .CH_W       (CH_W),
-      .RESET_VALUE(RESET_VALUE)
+      .RESET_VALUE(RESET_VALUE),
+      .FORWARD    (FORWARD)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -59,48 +61,52 @@ module ctx_pipe_harness #(
   );
 
   // Reference model
-  logic [WIDTH-1:0] model_data [NUM_CH];
-  logic             model_fresh[NUM_CH];
+  logic        [WIDTH-1:0] model_data               [ NUM_CH];
+  logic                    model_fresh              [ NUM_CH];
 
   // Read in flight
-  logic             check_valid;
-  logic [ CH_W-1:0] check_ch;
-  logic [WIDTH-1:0] check_data;
-  logic             check_fresh;
+  logic                    check_valid;
+  logic        [ CH_W-1:0] check_ch;
+  logic        [WIDTH-1:0] check_data;
+  logic                    check_fresh;
 
   // Write-back pipe of visited channels
-  logic             lag_valid[MAX_LAG];
-  logic [ CH_W-1:0] lag_ch   [MAX_LAG];
+  logic                    lag_valid                [MAX_LAG];
+  logic        [ CH_W-1:0] lag_ch                   [MAX_LAG];
 
   // Phase settings
-  int unsigned      pattern;
-  int unsigned      lag;
-  int unsigned      restart_rate;
-  int unsigned      idle_rate;
-  int unsigned      hot_size;
-  logic [ CH_W-1:0] hot_ch   [4];
-  logic [ CH_W-1:0] anchor_ch;
-  int unsigned      distance;
-  int unsigned      rr_ch;
+  int unsigned             pattern;
+  int unsigned             lag;
+  int unsigned             restart_rate;
+  int unsigned             idle_rate;
+  int unsigned             hot_size;
+  logic        [ CH_W-1:0] hot_ch                   [      4];
+  logic        [ CH_W-1:0] anchor_ch;
+  int unsigned             distance;
+  int unsigned             rr_ch;
 
-  int unsigned      rng;
-  int               cycle;
-  int               phase;
-  int               phase_cycle;
-  int               reset_left;
+  int unsigned             rng;
+  int                      cycle;
+  int                      phase;
+  int                      phase_cycle;
+  int                      reset_left;
 
   // Case counters
-  int unsigned      reads_checked;
-  int unsigned      fresh_reads;
-  int unsigned      same_cycle_forwards;
-  int unsigned      distance1_reads;
-  int unsigned      distance2_reads;
-  int unsigned      restart_reads;
-  int unsigned      restart_write_collisions;
-  int unsigned      mid_run_resets;
+  int unsigned             reads_checked;
+  int unsigned             fresh_reads;
+  int unsigned             same_cycle_forwards;
+  int unsigned             distance1_reads;
+  int unsigned             distance2_reads;
+  int unsigned             restart_reads;
+  int unsigned             restart_write_collisions;
+  int unsigned             mid_run_resets;
 
-  logic             prev_wr_valid[2];
-  logic [ CH_W-1:0] prev_wr_ch   [2];
+  logic                    prev_wr_valid            [      2];
+  logic        [ CH_W-1:0] prev_wr_ch               [      2];
+
+  // Last visit, for pipes without forwarding
+  logic                    last_visit_valid;
+  logic        [ CH_W-1:0] last_visit_ch;
 
   function automatic int unsigned next_random();
     rng = rng ^ (rng << 13);
@@ -119,7 +125,8 @@ module ctx_pipe_harness #(
 
   function automatic logic [WIDTH-1:0] random_data();
     logic [WIDTH+31:0] value;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) value[bit_index+:32] = next_random();
+    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32)
+    value[bit_index+:32] = next_random();
     // Write the reset value now and then so that only rd_fresh tells the cases apart
     if (pick(16) == 0) return RESET_VALUE;
     return value[WIDTH-1:0];
@@ -127,8 +134,10 @@ module ctx_pipe_harness #(
 
   // Choose the slot pattern and write lag of one phase
   task automatic start_phase();
-    pattern      = pick(NUM_PATTERNS);
-    lag          = pick(MAX_LAG + 1);
+    pattern = pick(NUM_PATTERNS);
+    lag     = pick(MAX_LAG + 1);
+    // Write one cycle after the read, as the design does for a pipe without forwarding
+    if (FORWARD == 0) lag = 1;
     // A restart rate of 0 turns restarts off
     restart_rate = (pick(3) == 0) ? 0 : (pick(2) == 0) ? 8 : 64;
     idle_rate    = pick(4);
@@ -138,8 +147,16 @@ module ctx_pipe_harness #(
     distance  = 1 + pick(6);
     rr_ch     = pick(NUM_CH);
     if ($test$plusargs("verbose"))
-      $display("%s: phase %0d pattern %0d lag %0d restart rate %0d hot %0d distance %0d", NAME, phase,
-             pattern, lag, restart_rate, hot_size, distance);
+      $display(
+          "%s: phase %0d pattern %0d lag %0d restart rate %0d hot %0d distance %0d",
+          NAME,
+          phase,
+          pattern,
+          lag,
+          restart_rate,
+          hot_size,
+          distance
+      );
   endtask
 
   // Channel visited in this slot, or none
@@ -170,6 +187,11 @@ module ctx_pipe_harness #(
       PAT_FIXED_DISTANCE: ch = CH_W'((int'(anchor_ch) + phase_cycle % distance) % NUM_CH);
       default: ch = anchor_ch;
     endcase
+
+    // Keep the input rule for a pipe without forwarding: no channel in two consecutive slots
+    if (FORWARD == 0 && last_visit_valid && ch == last_visit_ch) valid = 1'b0;
+    last_visit_valid = valid;
+    last_visit_ch    = ch;
   endtask
 
   // Drive idle inputs
@@ -188,16 +210,18 @@ module ctx_pipe_harness #(
       lag_valid[i] = 1'b0;
       lag_ch[i]    = '0;
     end
+    last_visit_valid = 1'b0;
+    last_visit_ch    = '0;
   endtask
 
   // Drive the next cycle's read, write and restart
   task automatic drive_slot();
-    logic             visit_valid;
-    logic [ CH_W-1:0] visit_ch;
-    logic             next_wr_valid;
-    logic [ CH_W-1:0] next_wr_ch;
-    logic             next_restart_valid;
-    logic [ CH_W-1:0] next_restart_ch;
+    logic            visit_valid;
+    logic [CH_W-1:0] visit_ch;
+    logic            next_wr_valid;
+    logic [CH_W-1:0] next_wr_ch;
+    logic            next_restart_valid;
+    logic [CH_W-1:0] next_restart_ch;
 
     pick_visit(visit_valid, visit_ch);
 
@@ -218,7 +242,9 @@ module ctx_pipe_harness #(
 
     // Restart the written, the read or any channel
     next_restart_valid = restart_rate != 0 && pick(restart_rate) == 0;
-    case (pick(4))
+    case (pick(
+        4
+    ))
       0, 1:    next_restart_ch = next_wr_ch;
       2:       next_restart_ch = visit_ch;
       default: next_restart_ch = random_ch();
@@ -289,33 +315,36 @@ module ctx_pipe_harness #(
 
   // Require every forwarding case to have been reached
   task automatic report();
-    $display("%s: %0d reads checked, %0d fresh, %0d same-cycle forwards, %0d at distance 1, %0d at distance 2, %0d restart reads, %0d restart-write collisions, %0d resets",
-             NAME, reads_checked, fresh_reads, same_cycle_forwards, distance1_reads,
-             distance2_reads, restart_reads, restart_write_collisions, mid_run_resets);
-    if (fresh_reads == 0 || same_cycle_forwards == 0 || distance1_reads == 0 ||
+    $display(
+        "%s: %0d reads checked, %0d fresh, %0d same-cycle forwards, %0d at distance 1, %0d at distance 2, %0d restart reads, %0d restart-write collisions, %0d resets",
+        NAME, reads_checked, fresh_reads, same_cycle_forwards, distance1_reads, distance2_reads,
+        restart_reads, restart_write_collisions, mid_run_resets);
+    if (fresh_reads == 0 || (FORWARD != 0 && same_cycle_forwards == 0) || distance1_reads == 0 ||
         distance2_reads == 0 || restart_reads == 0 || restart_write_collisions == 0 ||
         mid_run_resets == 0 || reads_checked < PHASES * PHASE_LEN / 4)
       $fatal(1, "%s: a forwarding case was not reached", NAME);
+    if (FORWARD == 0 && same_cycle_forwards != 0)
+      $fatal(1, "%s: a read met a write of its channel in a pipe without forwarding", NAME);
   endtask
 
   initial begin
     rng = SEED;
     for (int i = 0; i < 8; i++) void'(next_random());
-    rst_n       = 1'b0;
-    done        = 1'b0;
-    cycle       = 0;
-    phase       = 0;
-    phase_cycle = 0;
-    reset_left  = 4;
-    check_valid = 1'b0;
-    reads_checked = 0;
-    fresh_reads = 0;
-    same_cycle_forwards = 0;
-    distance1_reads = 0;
-    distance2_reads = 0;
-    restart_reads = 0;
+    rst_n                    = 1'b0;
+    done                     = 1'b0;
+    cycle                    = 0;
+    phase                    = 0;
+    phase_cycle              = 0;
+    reset_left               = 4;
+    check_valid              = 1'b0;
+    reads_checked            = 0;
+    fresh_reads              = 0;
+    same_cycle_forwards      = 0;
+    distance1_reads          = 0;
+    distance2_reads          = 0;
+    restart_reads            = 0;
     restart_write_collisions = 0;
-    mid_run_resets = 0;
+    mid_run_resets           = 0;
     drive_idle();
     model_reset();
     start_phase();

@@ -6,8 +6,59 @@ module tb_ctx_pipe;
 
   localparam integer NUM_CONFIGS = 8;
 
+  // Context widths of the large build, with their forwarding
+  localparam integer NUM_DESIGN = 21;
+  localparam integer DESIGN_WIDTH[NUM_DESIGN] = '{
+      2,
+      10,
+      17,
+      21,
+      26,
+      29,
+      32,
+      34,
+      39,
+      40,
+      40,
+      43,
+      44,
+      52,
+      57,
+      90,
+      145,
+      223,
+      241,
+      317,
+      433
+  };
+  localparam integer DESIGN_FORWARD[NUM_DESIGN] = '{
+      1,
+      1,
+      1,
+      1,
+      0,
+      0,
+      1,
+      1,
+      1,
+      1,
+      0,
+      0,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      0,
+      1
+  };
+
   logic                   clk = 1'b0;
   logic [NUM_CONFIGS-1:0] done;
+  logic [ NUM_DESIGN-1:0] design_done;
+  logic                   line_done;
 
   always #1 clk = ~clk;
 
@@ -115,11 +166,44 @@ module tb_ctx_pipe;
       .done(done[7])
   );
 
+  // Every context width of the large build on its own tiles, 64 channels
+  for (genvar index = 0; index < NUM_DESIGN; index++) begin : g_design
+    localparam integer WIDTH = DESIGN_WIDTH[index];
+
+    ctx_pipe_harness #(
+        .NAME       ($sformatf("design_w%0d_f%0d", WIDTH, DESIGN_FORWARD[index])),
+        .WIDTH      (WIDTH),
+        .NUM_CH     (64),
+        .CH_W       (6),
+        .RESET_VALUE({WIDTH{1'b1}} >> (index % 3)),
+        .SEED       (100 + index),
+        .FORWARD    (DESIGN_FORWARD[index])
+    ) u_harness (
+        .clk (clk),
+        .done(design_done[index])
+    );
+  end
+
+  // Matched-filter delay line, widest context, without forwarding
+  ctx_pipe_harness #(
+      .NAME       ("design_w768_f0"),
+      .WIDTH      (768),
+      .NUM_CH     (64),
+      .CH_W       (6),
+      .RESET_VALUE('0),
+      .SEED       (130),
+      .FORWARD    (0)
+  ) u_line (
+      .clk (clk),
+      .done(line_done)
+  );
+
   // Finish when every configuration has passed
   initial begin
-    wait (&done);
+    wait (&done && &design_done && line_done);
     @(posedge clk);
-    $display("PASS tb_ctx_pipe: %0d configurations", NUM_CONFIGS);
+    $display("PASS tb_ctx_pipe: %0d configurations and %0d context widths of the large build",
+             NUM_CONFIGS, NUM_DESIGN + 1);
     $finish;
   end
 
