@@ -21,11 +21,11 @@ SEED = "icterine-psk mutants"
 
 # Units, their RTL folders and the unit tests that exercise them
 UNITS = {
-    "ingress": ("rtl/ingress", "ingress"),
+    "ingress": ("rtl/ingress", "ingress lane_row"),
     "decimator": ("rtl/decim", "decimator"),
     "timing": ("rtl/timing", "timing_front timing_back"),
     "carrier_front": ("rtl/carrier/ipk_carrier_front.v", "carrier_front"),
-    "carrier_back": ("rtl/carrier/ipk_carrier_back", "carrier_back"),
+    "carrier_back": ("rtl/carrier/ipk_carrier_back", "carrier_back carrier_mailbox"),
     "matched_filter": ("rtl/mfilt", "matched_filter"),
     "frame_sync": ("rtl/fsync", "frame_sync"),
     "demapper": ("rtl/demap", "demapper"),
@@ -185,9 +185,11 @@ def draw(args):
                                   "old": text.strip(), "new": new.strip(), "test": UNITS[unit][1]})
                     have[kind] += 1
                     break
-    rows = existing + picks
-    for index, row in enumerate(rows, start=1):
+    # Number new rows after the highest id ever drawn, so ids stay stable
+    last = max([int(row["id"][1:]) for row in existing] + [0])
+    for index, row in enumerate(picks, start=last + 1):
         row["id"] = f"M{index:02d}"
+    rows = existing + picks
     write_table(rows)
     print(f"mutants: table holds {len(rows)} rows")
 
