@@ -40,6 +40,10 @@ and its own register writes.
 - Unique-word search, verification and lock with loss-of-lock, noise estimate
   and max-log LLRs.
 - Per-channel output FIFOs with drop to the next frame on overflow.
+- Every per-channel array of more than 1,024 bits in ASAP7 `fakeregfile_64x64`
+  and `fakeregfile_128x64` register-file tiles behind one RAM wrapper with a bit
+  write mask, and every context read and written through one context pipe with
+  exact forwarding.
 - APB4 registers with shadow copies applied by a restart of the channel.
 
 The interface, registers and algorithms are specified in
@@ -55,16 +59,16 @@ and for synthesis the OpenROAD flow scripts with ASAP7 (`FLOW_HOME`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint test elab mutants` | The continuous-integration checks (this is the test command, run by `.ci/run`) |
+| `make lint test elab formal mutants` | The continuous-integration checks (this is the test command, run by `.ci/run`) |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Unit tests and top-level tests |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make unit UNIT=timing_front` | One unit testbench |
 | `make sim BUILD=large TEST=qpsk_sps4 SEED=1` | One top-level test |
 | `make ber BUILD=large SCEN=scen/qpsk_sps4.txt` | Per channel: SER against theory, acquisition time, rms phase and timing error |
-| `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv` against the unit tests |
-| `make formal` | SymbiYosys proofs at 4 channels (not part of continuous integration yet) |
-| `make synth` | Synthesis of the large build and timing at the slow and fast corners |
+| `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs applied to a copy) against the unit tests |
+| `make formal` | SymbiYosys proofs at 4 channels |
+| `make synth` | Synthesis of the large build with its units kept as modules, timing at the slow and fast corners, and cells, flip-flops and tile use per unit (`build/orfs_large/units.rpt`) |
 
 Scenario files live in `dv/tests/cases/scen/`. The software register header is
 `sw/ipk_regs.h`.
