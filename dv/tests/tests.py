@@ -150,6 +150,16 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="mixmod8",
+        scen="scen/mixmod8.txt",
+        build="small",
+        seed=88,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
         name="iso8",
         scen="scen/iso8.txt",
         alone="scen/iso8_alone.txt",
@@ -182,6 +192,16 @@ TESTS = [
         check_args=["--delivery"],
         ci=False,
         known_issue="ch 43 locks four frames after the model, whose VERIFY at symbol 2098 passes by 3 %",
+    ),
+    dict(
+        name="mixmod64",
+        scen="scen/mixmod64.txt",
+        build="large",
+        seed=65,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=False,
     ),
     dict(
         name="full64",

@@ -76,23 +76,33 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 ## Results
 
 Results are listed only where they were measured, with the command that
-measured them. Targets 2 to 4 of the requirements are not measured yet (see
-the known issues).
+measured them. Target 4 is measured in the reference model only, and targets 2
+and 3 are not met or not measured yet (see the known issues).
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
 | Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
-| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 75 register-file macros, small build 12 | `make elab` |
-| One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 1.99e-3 against 1.56e-3 theory, lock at symbol 5,166, 99.98% bit agreement and 0.19 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
-| The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 38 model frames delivered, lock at symbol 5,164, 100% bit agreement and 0.22 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
+| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 96 register-file tiles, small build 50 | `make elab` |
+| One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 1.99e-3 against 1.56e-3 theory, lock at symbol 6,190, 100% bit agreement and 0.14 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
+| The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 38 model frames delivered, lock at symbol 5,164, 100% bit agreement and 0.21 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
+| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | 100% bit agreement, 0.39 and 0.21 steps mean LLR difference, SER within the specification's bound of theory | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
+| Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 171,310 of 171,310 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
 | A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 39 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
-| Continuous-integration list | 12 unit tests and 9 top-level tests pass | `make test` |
-| Bypass study, one unit removed or one loop opened at a time | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail; the ingress AGC bypass does not (run before the last change to the control unit's apply timing) | `python3 scripts/bypass.py run` |
-| Mutants | 27 of 30 killed by their unit tests, M22 proved equivalent with eqy, M06 and M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
-| Proofs at 4 channels | Forwarding, isolation, output order and output progress proved unbounded; drop count bounded to depth 15 | `make formal` |
-| Synthesis of the large build (this RTL before the last change to the control unit's apply timing) | 579,722 cells (70,381 flip-flops), 75 register-file macros, area 94,547 um2, worst setup slack +228.6 ps at the slow corner with ideal clock and wires, worst hold slack -102.0 ps at the fast corner before clock tree and hold repair | `make synth` |
+| A channel on every second slot restarted after lock under random backpressure | The new session's 5,676 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
 | Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 342,337 of 342,337 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
-| Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
+@@ISO64@@
+| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state, and 24 top-level tests pass | `make test` |
+| Bypass study, one unit removed or one loop opened at a time (run on the RTL before per-channel state moved into register-file tiles) | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail; the ingress AGC bypass does not | `python3 scripts/bypass.py run` |
+| Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
+| Proofs at 4 channels | Forwarding (flop and tile storage), isolation, output order, drop count and output progress proved unbounded | `make formal` |
+| Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
+| Target 4 in the reference model, Es/N0 20 dB, BLT 0.002 | rms phase error 0.28, 0.30 and 0.40 degrees and rms timing error 1.12%, 1.10% and 1.14% of a symbol for BPSK, QPSK and 8PSK | `make ber BUILD=large SCEN=scen/track_qpsk.txt` (and `track_bpsk`, `track_8psk`) |
+@@SYNTH@@
+
+`make synth` keeps the eleven units as modules so that it can count them, which
+costs about 7% in cells against a flat synthesis of the same RTL.
+
+@@UNITS@@
 
 ## Known issues
 
