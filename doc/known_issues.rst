@@ -49,8 +49,8 @@ Missed targets
        and -29 dBFS. The register defaults are not changed yet, because the
        lock also depends on the input level (see the weaknesses).
    * - Target 4, tracking at Es/N0 20 dB and BLT 0.002.
-     - Met in the reference model only: rms phase error 0.28, 0.30 and 0.40
-       degrees and rms timing error 1.12%, 1.10% and 1.14% of a symbol for
+     - Met in the reference model only: rms phase error 0.27, 0.30 and 0.39
+       degrees and rms timing error 1.12%, 1.11% and 1.14% of a symbol for
        BPSK, QPSK and 8PSK (``make ber BUILD=large SCEN=scen/track_qpsk.txt``
        and the same for ``track_bpsk`` and ``track_8psk``).
      - The RTL's phase and timing errors cannot be seen at the ports. The RTL
@@ -61,15 +61,20 @@ Missed targets
        theory at 4.0, 3.7, 6, 12 and 24 samples per symbol on short runs.
      - The 200,000-symbol points per ratio and modulation are not run yet.
    * - Flip-flop budget of 20,000 for the large build.
-     - @@FLOPS@@
+     - 21,241 flip-flops after synthesis with the units kept as modules
+       (``make synth``), down from 70,381 before per-channel state moved into
+       register-file tiles, after two passes over every unit.
      - The four coefficient sets, the pipelines of the matched filter and the
        frame sync's unique-word evaluation hold most of the rest.
    * - Cell count. The architecture expects about 55,000 cells and 70
        register-file tiles for the large build.
-     - @@CELLS@@
+     - 336,948 cells and 96 register-file tiles, 66.1% of the tile bits used
+       (``make synth``, units kept as modules).
      - The multipliers are not yet shared or narrowed.
    * - Timing at 333 MHz after layout.
-     - @@TIMING@@
+     - Worst setup slack +824.5 ps at the slow corner after synthesis, with
+       ideal clock and wires; worst hold slack -102.3 ps at tile write pins at
+       the fast corner before clock tree and hold repair (``make synth``).
      - No placement or routing has been run.
 
 Failing tests
@@ -126,10 +131,19 @@ Weaknesses
        that the apply sends the carrier words in order.
    * - The ingress lane rows and the carrier back's mailbox row are built on
        the RAM wrapper with their own held write and forwarding, not on
-       ``ipk_ctx_pipe``.
+       ``ipk_ctx_pipe``, and the two modules solve the same problem twice.
      - The context pipe has no write mask. Both are checked by bound checkers
        and unit tests of their own (``lane_row``, ``carrier_mailbox``) but
        have no formal proof.
+   * - The matched filter's delay line, gain and power contexts and the frame
+       sync's window, state and estimate contexts are built without
+       forwarding.
+     - Their write follows their read by one stage, so a read can only meet a
+       write of its channel if the channel has beats in two consecutive
+       cycles, which the input rule forbids. The context pipe checker asserts
+       this in every simulation and the ``ctx_pipe`` unit test runs these
+       widths under the rule, but the forwarding proof covers only pipes with
+       forwarding.
    * - The frame sync's unique-word window takes each search hit from a note
        on the fourth symbol after the hit, identified by the two low bits of
        its symbol number.

@@ -90,19 +90,35 @@ and 3 are not met or not measured yet (see the known issues).
 | A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 39 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
 | A channel on every second slot restarted after lock under random backpressure | The new session's 5,676 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
 | Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 342,337 of 342,337 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
-@@ISO64@@
-| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state, and 24 top-level tests pass | `make test` |
+| Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
+| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state, and 25 top-level tests pass | `make test` |
 | Bypass study, one unit removed or one loop opened at a time (run on the RTL before per-channel state moved into register-file tiles) | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail; the ingress AGC bypass does not | `python3 scripts/bypass.py run` |
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
-| Target 4 in the reference model, Es/N0 20 dB, BLT 0.002 | rms phase error 0.28, 0.30 and 0.40 degrees and rms timing error 1.12%, 1.10% and 1.14% of a symbol for BPSK, QPSK and 8PSK | `make ber BUILD=large SCEN=scen/track_qpsk.txt` (and `track_bpsk`, `track_8psk`) |
-@@SYNTH@@
+| Target 4 in the reference model, Es/N0 20 dB, BLT 0.002 | rms phase error 0.27, 0.30 and 0.39 degrees and rms timing error 1.12%, 1.11% and 1.14% of a symbol for BPSK, QPSK and 8PSK | `make ber BUILD=large SCEN=scen/track_qpsk.txt` (and `track_bpsk`, `track_8psk`) |
+| Synthesis of the large build at 333 MHz, units kept as modules | 336,948 cells (21,241 flip-flops), 96 register-file tiles with 66.1% of their bits used, area 65,403 um2, worst setup slack +824.5 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 
 `make synth` keeps the eleven units as modules so that it can count them, which
 costs about 7% in cells against a flat synthesis of the same RTL.
 
-@@UNITS@@
+The per-unit figures of the same run (`make synth`, `build/orfs_large/units.rpt`):
+
+| Unit | Cells | Flip-flops | Tiles | Tile bits | Bits used | Used |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: |
+| ingress | 12,992 | 1,418 | 4 | 16,384 | 7,744 | 47.3% |
+| decimator | 34,490 | 3,760 | 21 | 86,016 | 80,128 | 93.2% |
+| timing_front | 35,745 | 1,343 | 13 | 86,016 | 49,088 | 57.1% |
+| carrier_front | 26,435 | 1,416 | 11 | 77,824 | 33,984 | 43.7% |
+| matched_filter | 77,214 | 4,179 | 14 | 57,344 | 52,672 | 91.9% |
+| timing_back | 24,877 | 1,032 | 4 | 16,384 | 10,816 | 66.0% |
+| carrier_back | 27,823 | 1,960 | 4 | 16,384 | 9,792 | 59.8% |
+| frame_sync | 62,531 | 3,454 | 11 | 45,056 | 38,336 | 85.1% |
+| demapper | 20,357 | 989 | 0 | 0 | 0 | - |
+| output | 7,438 | 813 | 8 | 65,536 | 22,528 | 34.4% |
+| control | 7,038 | 877 | 6 | 28,672 | 22,528 | 78.6% |
+| top level | 8 | 0 | 0 | 0 | 0 | - |
+| block | 336,948 | 21,241 | 96 | 495,616 | 327,616 | 66.1% |
 
 ## Known issues
 
