@@ -92,6 +92,15 @@ Failing tests
        RTL's frames, so the RTL's fixed-point result falls on the other side
        of the threshold. Every other channel passes.
 
+   * - ``mixmod64`` (not in continuous integration). Channel 2 (8PSK at 3.7
+       samples per symbol, 16 dB, offset 0.040) releases its first frame three
+       frames after the model, and channel 54 (QPSK, roll-off 0.05, 10 dB) has
+       33 symbol errors in 5,868 symbols against the bound of 31.8
+       (``make sim BUILD=large TEST=mixmod64 SEED=65``).
+     - Not analysed yet. Channel 54 agrees with the model in 99.98% of its
+       bits, so its error rate is the algorithm's at roll-off 0.05 (see the
+       Gardner weakness below). The other 62 channels pass.
+
 Weaknesses
 ==========
 

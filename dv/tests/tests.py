@@ -202,6 +202,8 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
+        known_issue="an 8PSK channel locks three frames after the model and a roll-off 0.05 "
+                    "channel exceeds the SER bound",
     ),
     dict(
         name="full64",
