@@ -624,7 +624,8 @@ Register map
 ============
 
 All registers are 32 bits. Addresses are byte addresses. Unmapped addresses,
-and writes to read-only registers, are refused with ``PSLVERR`` and read as zero.
+writes to read-only registers and writes with a partial ``PSTRB`` are refused
+with ``PSLVERR`` and change nothing. A refused or unmapped read returns 0.
 
 Global registers
 ----------------
@@ -651,12 +652,12 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - Reserved for the interrupt events
+     - ``[0]`` CHANNEL (read only, see below), ``[1]`` DISCARD, ``[2]`` REFUSED
    * - 0x000C
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Reserved for the interrupt enables
+     - ``[0]`` CHANNEL, ``[1]`` DISCARD, ``[2]`` REFUSED
    * - 0x0010
      - ``IN_ACCEPTED``
      - RO
@@ -672,11 +673,26 @@ Global registers
      - RO
      - 0
      - Output beats transferred, wraps
+   * - 0x001C
+     - ``IRQ_CHANNELS0``
+     - RO
+     - 0
+     - Bit ``c`` is 1 when channel ``c`` (0 to 31) has an enabled event pending
+   * - 0x0020
+     - ``IRQ_CHANNELS1``
+     - RO
+     - 0
+     - The same for channels 32 to 63
    * - 0x1000 + 0x80 s + 4 t
      - ``COEF[s][t]``
      - RW
      - 0
      - Matched-filter set ``s`` (0 to 3), tap ``t`` (0 to 16), ``[15:0]`` Q1.15
+
+``DISCARD`` is set by every input beat that the ingress discards, and
+``REFUSED`` by every transfer that ends with ``PSLVERR``. ``CHANNEL`` reads 1
+while any channel has an event that is pending in its ``IRQ_STATUS`` and
+enabled in its ``IRQ_ENABLE``. Writing 1 to ``CHANNEL`` has no effect.
 
 Channel registers
 -----------------
@@ -751,9 +767,108 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
      - ``STATUS``
      - RO
      - 0
-     - ``[1:0]`` frame sync state (0 SEARCH, 1 VERIFY, 2 LOCK), ``[3]`` COMMIT_PENDING, ``[4]`` RESTART_BUSY
+     - ``[1:0]`` frame sync state (0 SEARCH, 1 VERIFY, 2 LOCK), ``[3]`` COMMIT_PENDING, ``[4]`` RESTART_BUSY,
+       ``[9:8]`` carrier mode (0 frequency, 1 phase acquisition, 2 phase tracking, 3 hold)
+   * - 0x44
+     - ``FREQ``
+     - RO
+     - 0
+     - Carrier loop integrator ``I``, cycles per symbol, signed, ``[23:0]`` in units of 2^-24, sign-extended
+   * - 0x48
+     - ``NOISE``
+     - RO
+     - 0
+     - Noise variance ``sigma2`` of the last unique word found, unsigned, ``[15:0]`` in units of ``A_ref^2`` / 2^12
+   * - 0x4C
+     - ``AGC_GAIN``
+     - RO
+     - 0
+     - AGC gain ``G``, signed, ``[10:0]`` in units of 1/64, sign-extended
+   * - 0x50
+     - ``DROP_FRAMES``
+     - RO
+     - 0
+     - Frames cut by an output FIFO overflow, wraps
+   * - 0x54
+     - ``DROP_SYMBOLS``
+     - RO
+     - 0
+     - Symbols dropped by overflow or flushed by a restart, wraps
+   * - 0x58
+     - ``SLIPS``
+     - RO
+     - 0
+     - Cycle slips found at a unique word, wraps
+   * - 0x5C
+     - ``UW_MISSES``
+     - RO
+     - 0
+     - Unique words missed in LOCK, wraps
+   * - 0x60
+     - ``LOSSES``
+     - RO
+     - 0
+     - Returns from LOCK to SEARCH, wraps
+   * - 0x64
+     - ``SYMBOLS_OUT``
+     - RO
+     - 0
+     - Symbols of the channel transferred on ``m_axis``, wraps
+   * - 0x68
+     - ``CH_IRQ_STATUS``
+     - W1C
+     - 0
+     - ``[0]`` LOCK, ``[1]`` LOSS, ``[2]`` SLIP, ``[3]`` DROP
+   * - 0x6C
+     - ``CH_IRQ_ENABLE``
+     - RW
+     - 0
+     - ``[0]`` LOCK, ``[1]`` LOSS, ``[2]`` SLIP, ``[3]`` DROP
 
 Shadow registers read back what was written. Reserved bits read as written.
+
+The status registers ``STATUS``, ``FREQ``, ``NOISE`` and ``AGC_GAIN`` follow the
+channel's state with a delay of a few cycles, and a restart returns them to 0.
+
+Counters and interrupts
+-----------------------
+
+Every counter is 32 bits wide, counts up, wraps to 0 and is cleared by reset
+only. A restart does not clear the channel's counters. Counters are read only,
+so no write can meet a hardware update. A read returns the count at some cycle
+between the start of the setup phase and the end of the transfer, and the
+32 bits of a read always come from the same cycle.
+
+The channel's events set these bits of ``CH_IRQ_STATUS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+     - Counter
+   * - LOCK
+     - The frame sync enters LOCK
+     - none
+   * - LOSS
+     - ``MISS_LIMIT`` consecutive misses return the frame sync to SEARCH
+     - ``LOSSES``
+   * - SLIP
+     - A cycle slip is found at a unique word in LOCK
+     - ``SLIPS``
+   * - DROP
+     - The output FIFO is full and a symbol is dropped, which starts a cut frame
+     - ``DROP_FRAMES``
+
+``UW_MISSES`` counts every unique word missed in LOCK, ``DROP_SYMBOLS`` every
+symbol dropped while a frame is cut and every symbol flushed by a restart, and
+``SYMBOLS_OUT`` every transferred beat of the channel. A restart flush counts
+in ``DROP_SYMBOLS`` only and raises no event.
+
+An event bit stays set until software writes 1 to it. An event in the cycle of
+a write of 1 to its bit leaves the bit set. ``irq`` is high while ``IRQ_STATUS
+& IRQ_ENABLE`` is nonzero, one to three cycles after the cause, and low during
+reset.
 
 Requests that meet
 ==================
