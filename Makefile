@@ -5,6 +5,7 @@ TEST ?= qpsk_sps4
 SEED ?= 1
 SCEN ?= scen/qpsk_single.txt
 UNIT ?= ctx_pipe
+JOBS ?= 4
 PYTHON ?= python3
 VERILATOR ?= verilator
 YOSYS ?= yosys
@@ -13,7 +14,7 @@ PARAMS_large := -GNUM_CH=64 -GMAX_SPS=32
 PARAMS_small := -GNUM_CH=8 -GMAX_SPS=16
 RTL_F := dv/lint/waivers.vlt -f rtl/ipk.f -f rtl/ipk_macros.f
 
-.PHONY: all lint elab test unit sim ber synth mutants formal clean
+.PHONY: all lint elab test coverage unit sim ber synth mutants formal clean
 
 all: lint test elab
 
@@ -31,7 +32,10 @@ unit:
 	@bash scripts/unit.sh $(UNIT)
 
 test:
-	@$(PYTHON) dv/run.py test
+	@$(PYTHON) dv/run.py test --coverage --jobs $(JOBS)
+
+coverage:
+	@$(PYTHON) scripts/coverage.py
 
 sim:
 	@$(PYTHON) dv/run.py sim --build $(BUILD) --test $(TEST) --seed $(SEED)

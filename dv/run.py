@@ -2,9 +2,11 @@
 # Demodulator test runner
 
 import argparse
+import concurrent.futures
 import glob
 import hashlib
 import json
+import multiprocessing
 import os
 import shutil
 import subprocess
@@ -27,6 +29,7 @@ VERILATOR_ARGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "--top-module", "tb_top",
 ]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 BUILD_TIMEOUT = 3600
 UNIT_TIMEOUT = 1800
 # Exit code of scripts/unit.sh when only the run from random initial state fails
@@ -50,8 +53,24 @@ class StepFailed(Exception):
     pass
 
 
+# Collect line and branch coverage in a separate build and test tree. The large
+# build is left out because its instrumented model takes far longer to compile.
+COVERAGE = False
+COVERAGE_BUILDS = ("small",)
+# Lines of a test run in a worker process, printed as one block when it ends
+BUFFER = None
+
+
 def say(text):
-    print(text, flush=True)
+    if BUFFER is not None:
+        BUFFER.append(text)
+    else:
+        print(text, flush=True)
+
+
+def build_root(build=None):
+    covered = COVERAGE and (build is None or build in COVERAGE_BUILDS)
+    return os.path.join("build", "cov") if covered else "build"
 
 
 def run_logged(command, log_path, timeout, echo=True):
@@ -151,9 +170,10 @@ def build_tb(build):
 
 def verilate(build):
     params = BUILDS[build]
-    out_dir = os.path.join("build", f"tb_{build}")
+    out_dir = os.path.join(build_root(build), f"tb_{build}")
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
-    command = (["verilator"] + VERILATOR_ARGS
+    covered = build_root(build) != "build"
+    command = (["verilator"] + VERILATOR_ARGS + (COVERAGE_ARGS if covered else [])
                + [f"-G{name}={value}" for name, value in params.items()]
                + tb_sources()
                + ["-Mdir", os.path.join(out_dir, "obj"), "-o", "tb_top"])
@@ -277,6 +297,8 @@ def simulate(binary, test, test_dir, init, log_name):
         command.append(f"+reset_at={test['reset_at']}")
     if "stall" in test:
         command += [f"+stall_from={test['stall'][0]}", f"+stall_until={test['stall'][1]}"]
+    if build_root(test["build"]) != "build":
+        command.append("+verilator+coverage+file+" + os.path.join(ROOT, test_dir, f"coverage_{init[0]}.dat"))
     log_path = os.path.join(ROOT, test_dir, log_name)
     say(f"  tb: {stimulus_cycles} stimulus cycles, budget {budget}, {init[0]} initial state")
     start = time.time()
@@ -297,7 +319,7 @@ def run_test(test, build, seed, ber=False):
     """Generate, simulate and check one test; return (result, reason, seconds)."""
     test = dict(test, build=build, seed=seed)
     tag = f"{test['name']}_{build}_s{seed}"
-    test_dir = os.path.join("build", "tests", tag)
+    test_dir = os.path.join(build_root(build), "tests", tag)
     say(f"test {tag}")
     start = time.time()
     try:
@@ -361,7 +383,7 @@ def run_test(test, build, seed, ber=False):
             result, reason, _ = run_test(alone, build, seed)
             if result != "PASS":
                 raise StepFailed(f"run alone failed: {reason}")
-            alone_dir = os.path.join("build", "tests", f"{alone['name']}_{build}_s{seed}")
+            alone_dir = os.path.join(build_root(build), "tests", f"{alone['name']}_{build}_s{seed}")
             session_args = ["--session", str(test["session"])] if "session" in test else []
             python_step("isolation", ["dv.isolation", "--channel", str(test["channel"])]
                         + session_args + [test_dir, alone_dir], test_dir)
@@ -388,9 +410,12 @@ def unit_names():
 
 def run_unit(name):
     say(f"unit {name}")
-    os.makedirs(os.path.join(ROOT, "build", "unit", name), exist_ok=True)
+    unit_dir = os.path.join(ROOT, build_root(), "unit", name)
+    os.makedirs(unit_dir, exist_ok=True)
     start = time.time()
-    log_path = os.path.join(ROOT, "build", "unit", name, "unit.log")
+    log_path = os.path.join(unit_dir, "unit.log")
+    if COVERAGE:
+        os.environ["IPK_COVERAGE"] = "1"
     code = run_logged(["bash", "scripts/unit.sh", name], log_path, UNIT_TIMEOUT)
     result = "PASS" if code == 0 else "FAIL"
     reason = "" if code == 0 else f"unit.sh exited with {code}"
@@ -422,27 +447,83 @@ def print_summary(rows):
     say(f"{counts.get('PASS', 0) + counts.get('XPASS', 0)} passed, {counts.get('FAIL', 0)} failed")
 
 
-def command_test(args):
-    rows = []
-    units = unit_names()
-    tests = [test for test in test_list.TESTS if test.get("ci")]
-    say(f"make test: {len(units)} unit tests, {len(tests)} top-level tests")
-
-    for name in units:
-        result, reason, elapsed = run_unit(name)
-        rows.append((f"unit/{name}", "-", "-", result, elapsed, reason))
-
-    for test in tests:
-        result, reason, elapsed = run_test(test, test["build"], test["seed"])
-        issue = test.get("known_issue")
+def run_job(job):
+    """Run one unit or top-level test in a worker and return its row and printed lines."""
+    global BUFFER
+    BUFFER = []
+    kind, item = job
+    if kind == "unit":
+        result, reason, elapsed = run_unit(item)
+        row = (f"unit/{item}", "-", "-", result, elapsed, reason)
+    else:
+        result, reason, elapsed = run_test(item, item["build"], item["seed"])
+        issue = item.get("known_issue")
         if issue and result == "FAIL":
             result, reason = "XFAIL", issue
         elif issue:
             result, reason = "XPASS", "listed as known issue: " + issue
-        rows.append((test["name"], test["build"], test["seed"], result, elapsed, reason))
+        row = (item["name"], item["build"], item["seed"], result, elapsed, reason)
+    lines, BUFFER = BUFFER, None
+    return row, lines
+
+
+def command_test(args):
+    global COVERAGE
+    COVERAGE = args.coverage
+    units = unit_names()
+    tests = [test for test in test_list.TESTS if test.get("ci")]
+    say(f"make test: {len(units)} unit tests, {len(tests)} top-level tests, {args.jobs} at a time"
+        + (", with coverage" if COVERAGE else ""))
+
+    # Build each testbench once before the workers start, both builds at once
+    builds = sorted({test["build"] for test in tests})
+    with concurrent.futures.ThreadPoolExecutor(len(builds)) as pool:
+        list(pool.map(build_tb_noraise, builds))
+
+    # Run every job in a worker; the summary keeps the list order
+    jobs = [("unit", name) for name in units] + [("test", test) for test in tests]
+    rows = [None] * len(jobs)
+    context = concurrent.futures.ProcessPoolExecutor(
+        args.jobs, mp_context=multiprocessing.get_context("fork"))
+    with context as pool:
+        futures = {pool.submit(run_job, job): index for index, job in enumerate(jobs)}
+        for future in concurrent.futures.as_completed(futures):
+            row, lines = future.result()
+            for line in lines:
+                say(line)
+            rows[futures[future]] = row
 
     print_summary(rows)
+    if COVERAGE:
+        write_manifest(units, tests)
     return 1 if any(row[3] == "FAIL" for row in rows) else 0
+
+
+def write_manifest(units, tests):
+    """List the coverage data that make coverage must read, the main run of each test at least."""
+    paths = []
+    for name in units:
+        for init in ("zeros", "random"):
+            paths.append(os.path.join(build_root(), "unit", name, f"coverage_{init}.dat"))
+    for test in tests:
+        if test["build"] not in COVERAGE_BUILDS:
+            continue
+        tag = f"{test['name']}_{test['build']}_s{test['seed']}"
+        paths.append(os.path.join(build_root(), "tests", tag, "coverage_random.dat"))
+        for extra in sorted(glob.glob(os.path.join(ROOT, build_root(), "tests", tag + "*", "coverage_*.dat"))):
+            extra = os.path.relpath(extra, ROOT)
+            if extra not in paths:
+                paths.append(extra)
+    with open(os.path.join(ROOT, build_root(), "manifest.txt"), "w") as handle:
+        handle.write("\n".join(paths) + "\n")
+    say(f"coverage: {len(paths)} data files listed in {os.path.join(build_root(), 'manifest.txt')}")
+
+
+def build_tb_noraise(build):
+    try:
+        build_tb(build)
+    except StepFailed as error:
+        say(f"build {build}: {error}")
 
 
 def command_sim(args):
@@ -465,7 +546,10 @@ def command_ber(args):
 def main():
     parser = argparse.ArgumentParser(description="Build and run the demodulator tests.")
     commands = parser.add_subparsers(dest="command", required=True)
-    commands.add_parser("test", help="run the CI list")
+    test = commands.add_parser("test", help="run the CI list")
+    test.add_argument("--jobs", type=int, default=1, help="tests run at once")
+    test.add_argument("--coverage", action="store_true",
+                      help="build with line and branch coverage under build/cov")
     sim = commands.add_parser("sim", help="run one test")
     sim.add_argument("--build", choices=sorted(BUILDS), default="large")
     sim.add_argument("--test", required=True)

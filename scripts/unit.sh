@@ -5,6 +5,11 @@ unit="$1"
 seed="${UNIT_SEED:-1}"
 dir="dv/unit/$unit"
 out="build/unit/$unit"
+coverage=()
+if [ "${IPK_COVERAGE:-0}" = 1 ]; then
+  out="build/cov/unit/$unit"
+  coverage=(--coverage-line --coverage-user)
+fi
 [ -f "$dir/tb_$unit.sv" ] || { echo "unit $unit: missing $dir/tb_$unit.sv"; exit 1; }
 rm -rf "$out/vectors" "$out/zeros" "$out/random"
 mkdir -p "$out/vectors"
@@ -18,7 +23,7 @@ fi
 # Build once for both initial states
 echo "unit $unit: building"
 verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -j 2 \
+  -Wno-fatal -Wno-lint -Wno-style -j 2 "${coverage[@]}" \
   +incdir+rtl +incdir+rtl/decim -f "$dir/files.f" "$dir/tb_$unit.sv" \
   --top-module "tb_$unit" -Mdir "$out/obj" -o "tb_$unit" >"$out/build.log" 2>&1 \
   || { tail -30 "$out/build.log"; echo "unit $unit: build failed"; exit 1; }
@@ -31,7 +36,8 @@ run() {
   local start=$SECONDS status=0
   cp -r "$out/vectors" "$out/$init"
   echo "unit $unit: running from $init initial state"
-  (cd "$out/$init" && "../obj/tb_$unit" +out="$PWD" "+verilator+rand+reset+$reset" "+verilator+seed+$seed") \
+  (cd "$out/$init" && "../obj/tb_$unit" +out="$PWD" "+verilator+rand+reset+$reset" "+verilator+seed+$seed" \
+    "+verilator+coverage+file+$PWD/../coverage_$init.dat") \
     2>&1 | tee "$out/run_$init.log" || status=$?
   if [ "$status" -ne 0 ] || ! grep -q "^PASS" "$out/run_$init.log"; then
     echo "unit $unit: FAIL from $init initial state (exit $status)"
