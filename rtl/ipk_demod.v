@@ -57,6 +57,21 @@ module ipk_demod #(
   wire [      CH_W-1:0] drop_flush_ch;
   wire [           4:0] drop_flush_count;
   wire [  2*NUM_CH-1:0] fs_state_vec;
+  wire                  fs_event_valid;
+  wire [      CH_W-1:0] fs_event_ch;
+  wire                  fs_event_lock;
+  wire                  fs_event_loss;
+  wire                  fs_event_slip;
+  wire                  fs_event_miss;
+  wire                  fs_noise_valid;
+  wire [          15:0] fs_noise_value;
+  wire                  carrier_valid;
+  wire [      CH_W-1:0] carrier_ch;
+  wire [           1:0] carrier_mode;
+  wire [    FREQ_W-1:0] carrier_freq;
+  wire                  agc_valid;
+  wire [      CH_W-1:0] agc_ch;
+  wire [          11:0] agc_gain;
 
   // Ingress to decimator
   wire                  smp0_valid;
@@ -197,7 +212,24 @@ module ipk_demod #(
       .drop_flush_valid (drop_flush_valid),
       .drop_flush_ch    (drop_flush_ch),
       .drop_flush_count (drop_flush_count),
-      .fs_state_vec     (fs_state_vec)
+      .fs_state_vec     (fs_state_vec),
+      .fs_event_valid   (fs_event_valid),
+      .fs_event_ch      (fs_event_ch),
+      .fs_event_lock    (fs_event_lock),
+      .fs_event_loss    (fs_event_loss),
+      .fs_event_slip    (fs_event_slip),
+      .fs_event_miss    (fs_event_miss),
+      .fs_noise_valid   (fs_noise_valid),
+      .fs_noise         (fs_noise_value),
+      .beat_valid       (m_axis_tvalid && m_axis_tready),
+      .beat_ch          (m_axis_tuser[5:0]),
+      .carrier_valid    (carrier_valid),
+      .carrier_ch       (carrier_ch),
+      .carrier_mode     (carrier_mode),
+      .carrier_freq     (carrier_freq),
+      .agc_valid        (agc_valid),
+      .agc_ch           (agc_ch),
+      .agc_gain         (agc_gain)
   );
 
   ipk_ingress #(
@@ -225,7 +257,10 @@ module ipk_demod #(
       .m_smp_epoch  (smp0_epoch),
       .m_smp_tag    (smp0_tag),
       .m_smp_i      (smp0_i),
-      .m_smp_q      (smp0_q)
+      .m_smp_q      (smp0_q),
+      .agc_valid    (agc_valid),
+      .agc_ch       (agc_ch),
+      .agc_gain     (agc_gain)
   );
 
   ipk_decimator #(
@@ -416,7 +451,11 @@ module ipk_demod #(
       .cring_wr_valid(cring_wr_valid),
       .cring_wr_ch   (cring_wr_ch),
       .cring_wr_idx  (cring_wr_idx),
-      .cring_wr_data (cring_wr_data)
+      .cring_wr_data (cring_wr_data),
+      .status_valid  (carrier_valid),
+      .status_ch     (carrier_ch),
+      .status_mode   (carrier_mode),
+      .status_freq   (carrier_freq)
   );
 
   ipk_frame_sync #(
@@ -465,7 +504,15 @@ module ipk_demod #(
       .m_fs_rot      (fs_rot),
       .m_fs_amp      (fs_amp),
       .m_fs_noise    (fs_noise),
-      .m_fs_llr_shift(fs_llr_shift)
+      .m_fs_llr_shift(fs_llr_shift),
+      .event_valid   (fs_event_valid),
+      .event_ch      (fs_event_ch),
+      .event_lock    (fs_event_lock),
+      .event_loss    (fs_event_loss),
+      .event_slip    (fs_event_slip),
+      .event_miss    (fs_event_miss),
+      .noise_valid   (fs_noise_valid),
+      .noise_value   (fs_noise_value)
   );
 
   ipk_demapper #(

@@ -66,12 +66,15 @@ localparam [4:0] CFGW_THRESH = 5'd10;
 localparam [4:0] CFGW_STATUS = 5'd16;
 localparam [4:0] CFGW_FREQ = 5'd17;
 localparam [4:0] CFGW_NOISE = 5'd18;
+localparam [4:0] CFGW_AGC_GAIN = 5'd19;
 localparam [4:0] CFGW_CNT_DROP_FRAMES = 5'd20;
 localparam [4:0] CFGW_CNT_DROP_SYMBOLS = 5'd21;
 localparam [4:0] CFGW_CNT_SLIPS = 5'd22;
 localparam [4:0] CFGW_CNT_UW_MISSES = 5'd23;
 localparam [4:0] CFGW_CNT_LOSS_OF_LOCK = 5'd24;
 localparam [4:0] CFGW_CNT_SYMBOLS_OUT = 5'd25;
+localparam [4:0] CFGW_CH_IRQ_STATUS = 5'd26;
+localparam [4:0] CFGW_CH_IRQ_ENABLE = 5'd27;
 
 // Register reset values
 localparam [31:0] RST_MODE = 32'h0000_3301;

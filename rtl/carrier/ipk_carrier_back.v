@@ -27,7 +27,11 @@ module ipk_carrier_back #(
     output reg               cring_wr_valid,
     output reg  [       5:0] cring_wr_ch,
     output reg  [       3:0] cring_wr_idx,
-    output reg  [      23:0] cring_wr_data
+    output reg  [      23:0] cring_wr_data,
+    output wire              status_valid,
+    output wire [       5:0] status_ch,
+    output wire [       1:0] status_mode,
+    output wire [      23:0] status_freq
 );
 
   // The shared header declares constants this module does not use
@@ -161,7 +165,7 @@ module ipk_carrier_back #(
   reg         [               7:0] int_mantissa;
   reg         [               4:0] int_exponent;
   reg         [               3:0] int_boost;
-  reg         [               1:0] mode_d_reg         [                 6:7];
+  reg         [               1:0] mode_d_reg         [                6:10];
   reg         [               7:0] prop_mantissa_reg  [                 6:7];
   reg         [               7:0] int_mantissa_reg   [                 6:7];
   reg         [               5:0] prop_shift_reg     [                 6:7];
@@ -520,6 +524,9 @@ module ipk_carrier_back #(
     for (stage = 7; stage <= 9; stage = stage + 1) begin
       clear_d_reg[stage] <= clear_d_reg[stage-1];
     end
+    for (stage = 8; stage <= 10; stage = stage + 1) begin
+      mode_d_reg[stage] <= mode_d_reg[stage-1];
+    end
   end
 
   assign err_sel = (mode_d_reg[7] == CMODE_FREQ) ? efreq_reg : ephase_reg[7];
@@ -597,5 +604,11 @@ module ipk_carrier_back #(
     cring_wr_idx   = ring_idx_reg[10];
     cring_wr_data  = freq_reg;
   end
+
+  // Report the mode and the new integrator for the registers
+  assign status_valid = live10;
+  assign status_ch    = ch_reg[10];
+  assign status_mode  = mode_d_reg[10];
+  assign status_freq  = int_next_reg[ACC_W-1-:FREQ_W];
 
 endmodule

@@ -1,2 +1,7 @@
 rtl/ctrl/ipk_restart_table.v
+rtl/ctrl/ipk_count_bank.v
+rtl/ctrl/ipk_counters.v
+rtl/ctrl/ipk_status_mirror.v
+rtl/ctrl/ipk_status.v
+rtl/ctrl/ipk_irq.v
 rtl/ctrl/ipk_control.v

@@ -41,7 +41,24 @@ module ipk_control #(
     drop_flush_valid,
     drop_flush_ch,
     drop_flush_count,
-    fs_state_vec
+    fs_state_vec,
+    fs_event_valid,
+    fs_event_ch,
+    fs_event_lock,
+    fs_event_loss,
+    fs_event_slip,
+    fs_event_miss,
+    fs_noise_valid,
+    fs_noise,
+    beat_valid,
+    beat_ch,
+    carrier_valid,
+    carrier_ch,
+    carrier_mode,
+    carrier_freq,
+    agc_valid,
+    agc_ch,
+    agc_gain
 );
 
   // Each module uses only some of the shared constants
@@ -71,13 +88,15 @@ module ipk_control #(
   localparam [1:0] KIND_GLOBAL = 2'd1;
   localparam [1:0] KIND_COEF = 2'd2;
   localparam [1:0] KIND_CHAN = 2'd3;
-  localparam [2:0] GW_ID = 3'd0;
-  localparam [2:0] GW_BUILD = 3'd1;
-  localparam [2:0] GW_IRQ_STATUS = 3'd2;
-  localparam [2:0] GW_IRQ_ENABLE = 3'd3;
-  localparam [2:0] GW_IN_ACCEPTED = 3'd4;
-  localparam [2:0] GW_IN_DISCARDED = 3'd5;
-  localparam [2:0] GW_OUT_SYMBOLS = 3'd6;
+  localparam [3:0] GW_ID = 4'd0;
+  localparam [3:0] GW_BUILD = 4'd1;
+  localparam [3:0] GW_IRQ_STATUS = 4'd2;
+  localparam [3:0] GW_IRQ_ENABLE = 4'd3;
+  localparam [3:0] GW_IN_ACCEPTED = 4'd4;
+  localparam [3:0] GW_IN_DISCARDED = 4'd5;
+  localparam [3:0] GW_OUT_SYMBOLS = 4'd6;
+  localparam [3:0] GW_IRQ_CHANNELS0 = 4'd7;
+  localparam [3:0] GW_IRQ_CHANNELS1 = 4'd8;
 
   // CTRL and STATUS fields
   localparam integer CTRL_ENABLE = 0;
@@ -136,8 +155,6 @@ module ipk_control #(
   input wire in_accept;
   input wire in_discard;
   input wire out_symbol;
-  // Drop events have no register in this map yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire drop_symbol_valid;
   input wire [CH_W-1:0] drop_symbol_ch;
   input wire drop_frame_valid;
@@ -145,8 +162,24 @@ module ipk_control #(
   input wire drop_flush_valid;
   input wire [CH_W-1:0] drop_flush_ch;
   input wire [4:0] drop_flush_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [2*NUM_CH-1:0] fs_state_vec;
+  input wire fs_event_valid;
+  input wire [CH_W-1:0] fs_event_ch;
+  input wire fs_event_lock;
+  input wire fs_event_loss;
+  input wire fs_event_slip;
+  input wire fs_event_miss;
+  input wire fs_noise_valid;
+  input wire [15:0] fs_noise;
+  input wire beat_valid;
+  input wire [CH_W-1:0] beat_ch;
+  input wire carrier_valid;
+  input wire [CH_W-1:0] carrier_ch;
+  input wire [1:0] carrier_mode;
+  input wire [FREQ_W-1:0] carrier_freq;
+  input wire agc_valid;
+  input wire [CH_W-1:0] agc_ch;
+  input wire [11:0] agc_gain;
 
   // Setup-phase decode; only read in the access phase that follows, so it needs no reset
   reg [1:0] dec_kind_reg;
@@ -184,6 +217,11 @@ module ipk_control #(
   reg [31:0] out_symbols_reg;
   reg irq_reg;
   wire [31:0] irq_events;
+  wire [63:0] irq_channels;
+  wire [31:0] count_value;
+  wire [31:0] status_value;
+  wire [31:0] irq_value;
+  wire chan_read;
   wire [ROW_W-1:0] shadow_ram_row;
   wire [ROW_W-1:0] shadow_row;
   reg [ROW_W-1:0] shadow_row_next;
@@ -226,12 +264,13 @@ module ipk_control #(
   // Classify the address in the setup phase
   always @(*) begin
     kind_next = KIND_NONE;
-    if ((s_apb_paddr[15:5] == 11'd0) && (s_apb_paddr[4:2] <= GW_OUT_SYMBOLS)) begin
+    if ((s_apb_paddr[15:6] == 10'd0) && (s_apb_paddr[5:2] <= GW_IRQ_CHANNELS1)) begin
       kind_next = KIND_GLOBAL;
     end else if ((s_apb_paddr[15:9] == 7'b0001_000) && (addr_word < TAP_LIMIT)) begin
       kind_next = KIND_COEF;
     end else if ((s_apb_paddr[15:13] == 3'b001) && ({1'b0, addr_ch} < CH_LIMIT) &&
-                 ((addr_word <= CFGW_THRESH) || (addr_word == CFGW_STATUS))) begin
+                 ((addr_word <= CFGW_THRESH) ||
+                  ((addr_word >= CFGW_STATUS) && (addr_word <= CFGW_CH_IRQ_ENABLE)))) begin
       kind_next = KIND_CHAN;
     end
   end
@@ -331,10 +370,10 @@ module ipk_control #(
     read_only = 1'b0;
     case (dec_kind_reg)
       KIND_GLOBAL: begin
-        read_only = (dec_word_reg[2:0] != GW_IRQ_STATUS) && (dec_word_reg[2:0] != GW_IRQ_ENABLE);
+        read_only = (dec_word_reg[3:0] != GW_IRQ_STATUS) && (dec_word_reg[3:0] != GW_IRQ_ENABLE);
       end
       KIND_CHAN: begin
-        read_only = (dec_word_reg == CFGW_STATUS);
+        read_only = (dec_word_reg >= CFGW_STATUS) && (dec_word_reg <= CFGW_CNT_SYMBOLS_OUT);
       end
       default: begin
         read_only = 1'b0;
@@ -357,7 +396,7 @@ module ipk_control #(
     read_value = 32'd0;
     case (dec_kind_reg)
       KIND_GLOBAL: begin
-        case (dec_word_reg[2:0])
+        case (dec_word_reg[3:0])
           GW_ID: read_value = ID_VALUE;
           GW_BUILD: read_value = BUILD_VALUE;
           GW_IRQ_STATUS: read_value = irq_events;
@@ -365,6 +404,8 @@ module ipk_control #(
           GW_IN_ACCEPTED: read_value = in_accepted_reg;
           GW_IN_DISCARDED: read_value = in_discarded_reg;
           GW_OUT_SYMBOLS: read_value = out_symbols_reg;
+          GW_IRQ_CHANNELS0: read_value = irq_channels[31:0];
+          GW_IRQ_CHANNELS1: read_value = irq_channels[63:32];
           default: read_value = 32'd0;
         endcase
       end
@@ -384,6 +425,11 @@ module ipk_control #(
         read_value = 32'd0;
       end
     endcase
+
+    // Merge the status, counter and interrupt words of the channel block
+    if (dec_kind_reg == KIND_CHAN) begin
+      read_value = read_value | status_value | count_value | irq_value;
+    end
   end
 
   assign s_apb_pready = rst_n && complete;
@@ -418,7 +464,7 @@ module ipk_control #(
       if (commit_write && (dec_kind_reg == KIND_COEF)) begin
         coef_written_reg[coef_slot] <= 1'b1;
       end
-      if (commit_write && (dec_kind_reg == KIND_GLOBAL) && (dec_word_reg[2:0] == GW_IRQ_ENABLE)) begin
+      if (commit_write && (dec_kind_reg == KIND_GLOBAL) && (dec_word_reg[3:0] == GW_IRQ_ENABLE)) begin
         irq_enable_reg <= dec_wdata_reg;
       end
     end
@@ -514,8 +560,88 @@ module ipk_control #(
     end
   end
 
-  // No interrupt sources exist yet
-  assign irq_events = 32'd0;
+  // Read status and counter copies in the setup phase of a channel access
+  assign chan_read = setup && (kind_next == KIND_CHAN);
+
+  ipk_counters #(
+      .NUM_CH(NUM_CH)
+  ) u_counters (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .restart_valid    (restart_valid_reg),
+      .restart_ch       (apply_ch_reg),
+      .fs_event_valid   (fs_event_valid),
+      .fs_event_ch      (fs_event_ch),
+      .fs_event_slip    (fs_event_slip),
+      .fs_event_miss    (fs_event_miss),
+      .fs_event_loss    (fs_event_loss),
+      .fs_noise_valid   (fs_noise_valid),
+      .fs_noise         (fs_noise),
+      .drop_symbol_valid(drop_symbol_valid),
+      .drop_symbol_ch   (drop_symbol_ch),
+      .drop_frame_valid (drop_frame_valid),
+      .drop_flush_valid (drop_flush_valid),
+      .drop_flush_ch    (drop_flush_ch),
+      .drop_flush_count (drop_flush_count),
+      .beat_valid       (beat_valid),
+      .beat_ch          (beat_ch),
+      .rd_valid         (chan_read),
+      .rd_ch            (addr_ch),
+      .rd_word          (addr_word),
+      .dec_ch           (dec_ch_reg),
+      .dec_word         (dec_word_reg),
+      .rd_value         (count_value)
+  );
+
+  ipk_status #(
+      .NUM_CH(NUM_CH)
+  ) u_status (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart_valid(restart_valid_reg),
+      .restart_ch   (apply_ch_reg),
+      .carrier_valid(carrier_valid),
+      .carrier_ch   (carrier_ch),
+      .carrier_mode (carrier_mode),
+      .carrier_freq (carrier_freq),
+      .agc_valid    (agc_valid),
+      .agc_ch       (agc_ch),
+      .agc_gain     (agc_gain),
+      .rd_valid     (chan_read),
+      .rd_ch        (addr_ch),
+      .dec_word     (dec_word_reg),
+      .rd_value     (status_value)
+  );
+
+  // Interrupt events, W1C clears and enables
+  ipk_irq #(
+      .NUM_CH(NUM_CH)
+  ) u_irq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fs_event_valid(fs_event_valid),
+      .fs_event_ch(fs_event_ch),
+      .fs_event_lock(fs_event_lock),
+      .fs_event_loss(fs_event_loss),
+      .fs_event_slip(fs_event_slip),
+      .drop_frame_valid(drop_frame_valid),
+      .drop_frame_ch(drop_frame_ch),
+      .discard_event(in_discard),
+      .refused_event(s_apb_pslverr),
+      .global_clear_valid(commit_write && (dec_kind_reg == KIND_GLOBAL) &&
+                          (dec_word_reg[3:0] == GW_IRQ_STATUS)),
+      .ch_clear_valid    (commit_write && (dec_kind_reg == KIND_CHAN) &&
+                          (dec_word_reg == CFGW_CH_IRQ_STATUS)),
+      .ch_enable_valid   (commit_write && (dec_kind_reg == KIND_CHAN) &&
+                          (dec_word_reg == CFGW_CH_IRQ_ENABLE)),
+      .write_ch(dec_ch_reg),
+      .write_data(dec_wdata_reg),
+      .dec_ch(dec_ch_reg),
+      .dec_word(dec_word_reg),
+      .rd_value(irq_value),
+      .channels(irq_channels),
+      .events(irq_events)
+  );
 
   assign irq = irq_reg && rst_n;
   assign cfg_valid = cfg_valid_reg;

@@ -46,7 +46,15 @@ module ipk_frame_sync #(
     output reg  [         9:0] m_fs_rot,
     output reg  [        15:0] m_fs_amp,
     output reg  [        15:0] m_fs_noise,
-    output reg  [         1:0] m_fs_llr_shift
+    output reg  [         1:0] m_fs_llr_shift,
+    output wire                event_valid,
+    output wire [         5:0] event_ch,
+    output wire                event_lock,
+    output wire                event_loss,
+    output wire                event_slip,
+    output wire                event_miss,
+    output wire                noise_valid,
+    output wire [        15:0] noise_value
 );
 
   // The shared header declares constants this module does not use
@@ -803,6 +811,16 @@ module ipk_frame_sync #(
     amp_update ? amp : row_amp,
     amp_update ? noise : row_noise
   };
+
+  // Report unique-word events and the new noise estimate for the registers
+  assign event_valid = row_wr_valid;
+  assign event_ch = ch15;
+  assign event_lock = ev15[EV_VERIFY_FOUND];
+  assign event_loss = ev15[EV_LOSS];
+  assign event_slip = ev15[EV_LOCK_FOUND] && slip;
+  assign event_miss = ev15[EV_LOCK_MISS] || ev15[EV_LOSS];
+  assign noise_valid = amp_update;
+  assign noise_value = noise;
 
   // Rotation, slip flag and estimates of the last unique word
   ipk_ctx_pipe #(

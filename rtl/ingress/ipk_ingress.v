@@ -25,7 +25,10 @@ module ipk_ingress #(
     output wire              m_smp_epoch,
     output wire [       2:0] m_smp_tag,
     output wire [      11:0] m_smp_i,
-    output wire [      11:0] m_smp_q
+    output wire [      11:0] m_smp_q,
+    output reg               agc_valid,
+    output reg  [       5:0] agc_ch,
+    output reg  [      11:0] agc_gain
 );
 
   // Each unit uses only some of the shared constants
@@ -394,6 +397,20 @@ module ipk_ingress #(
   assign gain_clamped = (gain_sum < GAIN_MIN) ? GAIN_MIN[GAIN_W-1:0]
       : (gain_sum > GAIN_MAX) ? GAIN_MAX[GAIN_W-1:0] : gain_sum[GAIN_W-1:0];
   assign gain_next = box_take ? gain_clamped : gain_stored;
+
+  // Report each gain update for the registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      agc_valid <= 1'b0;
+    end else begin
+      agc_valid <= box_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    agc_ch   <= gain_ch_reg;
+    agc_gain <= gain_clamped;
+  end
 
   // Advance the block position
   assign count_next = gain_count + 1'b1;
