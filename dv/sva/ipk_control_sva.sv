@@ -11,6 +11,8 @@ module ipk_control_sva #(
     input logic [31:0] s_apb_prdata,
     input logic s_apb_pslverr,
     input logic irq,
+    input logic [31:0] irq_events,
+    input logic [31:0] irq_enable,
     input logic cfg_valid,
     input logic coef_valid,
     input logic [NUM_CH-1:0] enable_vec,
@@ -48,8 +50,9 @@ module ipk_control_sva #(
   a_data_with_ready :
   assert property (!s_apb_pready |-> s_apb_prdata == 32'd0);
 
-  a_no_irq :
-  assert property (!irq);
+  // The interrupt follows the enabled events one cycle later
+  a_irq_follows :
+  assert property ($past(rst_n) |-> irq == $past(|(irq_events & irq_enable)));
 
   // An apply stalls the transfer for 16 cycles and holds the input off for the 16 cycles after its
   // first access cycle
@@ -110,6 +113,8 @@ bind ipk_control ipk_control_sva #(
     .s_apb_prdata (s_apb_prdata),
     .s_apb_pslverr(s_apb_pslverr),
     .irq          (irq),
+    .irq_events   (irq_events),
+    .irq_enable   (irq_enable_reg),
     .cfg_valid    (cfg_valid),
     .coef_valid   (coef_valid),
     .enable_vec   (enable_vec),

@@ -51,6 +51,7 @@ module ipk_control #(
     fs_noise_valid,
     fs_noise,
     beat_valid,
+    beat_ready,
     beat_ch,
     carrier_valid,
     carrier_ch,
@@ -172,6 +173,7 @@ module ipk_control #(
   input wire fs_noise_valid;
   input wire [15:0] fs_noise;
   input wire beat_valid;
+  input wire beat_ready;
   input wire [CH_W-1:0] beat_ch;
   input wire carrier_valid;
   input wire [CH_W-1:0] carrier_ch;
@@ -584,6 +586,7 @@ module ipk_control #(
       .drop_flush_ch    (drop_flush_ch),
       .drop_flush_count (drop_flush_count),
       .beat_valid       (beat_valid),
+      .beat_ready       (beat_ready),
       .beat_ch          (beat_ch),
       .rd_valid         (chan_read),
       .rd_ch            (addr_ch),

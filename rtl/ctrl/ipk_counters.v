@@ -21,6 +21,7 @@ module ipk_counters #(
     input  wire [ 5:0] drop_flush_ch,
     input  wire [ 4:0] drop_flush_count,
     input  wire        beat_valid,
+    input  wire        beat_ready,
     input  wire [ 5:0] beat_ch,
     input  wire        rd_valid,
     input  wire [ 5:0] rd_ch,
@@ -58,8 +59,6 @@ module ipk_counters #(
   wire [  CH_W-1:0] fs_wr_ch;
   reg               noise_load_reg;
   reg  [NUM_CH-1:0] noise_valid_reg;
-  reg               beat_valid_reg;
-  reg  [  CH_W-1:0] beat_ch_reg;
   wire [     127:0] unused_fs_row;
   wire              unused_drop_wr_valid;
   wire [  CH_W-1:0] unused_drop_wr_ch;
@@ -155,19 +154,8 @@ module ipk_counters #(
       .wr_row  (unused_flush_row)
   );
 
-  // Register transferred beats off the output port
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beat_valid_reg <= 1'b0;
-    end else begin
-      beat_valid_reg <= beat_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    beat_ch_reg <= beat_ch;
-  end
-
+  // Read the count of every beat on offer and add TREADY, so that a beat
+  // taken in the cycle before a setup phase is counted by the read
   ipk_count_bank #(
       .NUM_CH (NUM_CH),
       .CH_W   (CH_W),
@@ -177,9 +165,9 @@ module ipk_counters #(
   ) u_beat_bank (
       .clk     (clk),
       .rst_n   (rst_n),
-      .ev_valid(beat_valid_reg),
-      .ev_ch   (beat_ch_reg),
-      .ev_inc  (1'b1),
+      .ev_valid(beat_valid),
+      .ev_ch   (beat_ch),
+      .ev_inc  (beat_ready),
       .ev_load (1'b0),
       .ev_value(32'd0),
       .rd_valid(rd_valid),

@@ -67,6 +67,32 @@ module control_env #(
   logic out_symbol = 1'b0;
   logic [2*NUM_CH-1:0] fs_state_vec = '0;
 
+  // Event and status sources
+  logic fs_event_valid = 1'b0;
+  logic [5:0] fs_event_ch = '0;
+  logic fs_event_lock = 1'b0;
+  logic fs_event_loss = 1'b0;
+  logic fs_event_slip = 1'b0;
+  logic fs_event_miss = 1'b0;
+  logic fs_noise_valid = 1'b0;
+  logic [15:0] fs_noise = '0;
+  logic drop_symbol_valid = 1'b0;
+  logic [5:0] drop_symbol_ch = '0;
+  logic drop_frame_valid = 1'b0;
+  logic drop_flush_valid = 1'b0;
+  logic [5:0] drop_flush_ch = '0;
+  logic [4:0] drop_flush_count = '0;
+  logic beat_valid = 1'b0;
+  logic beat_ready = 1'b0;
+  logic [5:0] beat_ch = '0;
+  logic carrier_valid = 1'b0;
+  logic [5:0] carrier_ch = '0;
+  logic [1:0] carrier_mode = '0;
+  logic [23:0] carrier_freq = '0;
+  logic agc_valid = 1'b0;
+  logic [5:0] agc_ch = '0;
+  logic [11:0] agc_gain = '0;
+
   ipk_control #(
       .NUM_CH (NUM_CH),
       .MAX_SPS(MAX_SPS),
@@ -101,15 +127,192 @@ module control_env #(
       .in_accept        (in_accept),
       .in_discard       (in_discard),
       .out_symbol       (out_symbol),
-      .drop_symbol_valid(1'b0),
-      .drop_symbol_ch   (6'd0),
-      .drop_frame_valid (1'b0),
-      .drop_frame_ch    (6'd0),
-      .drop_flush_valid (1'b0),
-      .drop_flush_ch    (6'd0),
-      .drop_flush_count (5'd0),
-      .fs_state_vec     (fs_state_vec)
+      .drop_symbol_valid(drop_symbol_valid),
+      .drop_symbol_ch   (drop_symbol_ch),
+      .drop_frame_valid (drop_frame_valid),
+      .drop_frame_ch    (drop_symbol_ch),
+      .drop_flush_valid (drop_flush_valid),
+      .drop_flush_ch    (drop_flush_ch),
+      .drop_flush_count (drop_flush_count),
+      .fs_state_vec     (fs_state_vec),
+      .fs_event_valid   (fs_event_valid),
+      .fs_event_ch      (fs_event_ch),
+      .fs_event_lock    (fs_event_lock),
+      .fs_event_loss    (fs_event_loss),
+      .fs_event_slip    (fs_event_slip),
+      .fs_event_miss    (fs_event_miss),
+      .fs_noise_valid   (fs_noise_valid),
+      .fs_noise         (fs_noise),
+      .beat_valid       (beat_valid),
+      .beat_ready       (beat_ready),
+      .beat_ch          (beat_ch),
+      .carrier_valid    (carrier_valid),
+      .carrier_ch       (carrier_ch),
+      .carrier_mode     (carrier_mode),
+      .carrier_freq     (carrier_freq),
+      .agc_valid        (agc_valid),
+      .agc_ch           (agc_ch),
+      .agc_gain         (agc_gain)
   );
+
+  // Counter, status and interrupt model, updated from the sources and the bus
+  localparam int W_STATUS = 16;
+  localparam int W_FREQ = 17;
+  localparam int W_NOISE = 18;
+  localparam int W_AGC_GAIN = 19;
+  localparam int W_DROP_FRAMES = 20;
+  localparam int W_DROP_SYMBOLS = 21;
+  localparam int W_SLIPS = 22;
+  localparam int W_UW_MISSES = 23;
+  localparam int W_LOSSES = 24;
+  localparam int W_SYMBOLS_OUT = 25;
+  localparam int W_CH_IRQ_STATUS = 26;
+  localparam int W_CH_IRQ_ENABLE = 27;
+
+  logic [31:0] cnt_drop_frames[NUM_CH];
+  logic [31:0] cnt_drop_symbols[NUM_CH];
+  logic [31:0] cnt_slips[NUM_CH];
+  logic [31:0] cnt_misses[NUM_CH];
+  logic [31:0] cnt_losses[NUM_CH];
+  logic [31:0] cnt_symbols_out[NUM_CH];
+  logic [15:0] noise_value[NUM_CH];
+  bit noise_known[NUM_CH];
+  logic [1:0] mode_value[NUM_CH];
+  logic [23:0] freq_value[NUM_CH];
+  bit carrier_known[NUM_CH];
+  logic [11:0] gain_value[NUM_CH];
+  bit gain_known[NUM_CH];
+  logic [3:0] ch_irq_status[NUM_CH];
+  logic [3:0] ch_irq_enable[NUM_CH];
+  bit irq_discard;
+  bit irq_refused;
+  bit irq_model[3];
+  int events_mode = 0;
+  int quiet_ch = -1;
+  int burst_ch = 0;
+  bit w1c_event = 1'b0;
+  int w1c_event_ch = 0;
+  logic [31:0] window[3];
+  int window_checks = 0;
+  int irq_checks = 0;
+
+  task automatic model_clear_registers();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      cnt_drop_frames[ch] = '0;
+      cnt_drop_symbols[ch] = '0;
+      cnt_slips[ch] = '0;
+      cnt_misses[ch] = '0;
+      cnt_losses[ch] = '0;
+      cnt_symbols_out[ch] = '0;
+      noise_known[ch] = 1'b0;
+      carrier_known[ch] = 1'b0;
+      gain_known[ch] = 1'b0;
+      ch_irq_status[ch] = '0;
+      ch_irq_enable[ch] = '0;
+    end
+    irq_discard = 1'b0;
+    irq_refused = 1'b0;
+  endtask
+
+  function automatic bit channel_pending(int ch);
+    return |(ch_irq_status[ch] & ch_irq_enable[ch]);
+  endfunction
+
+  function automatic logic [31:0] channel_summary(int first);
+    logic [31:0] value = '0;
+    for (int ch = first; ch < first + 32 && ch < NUM_CH; ch++) value[ch-first] = channel_pending(ch);
+    return value;
+  endfunction
+
+  function automatic logic [31:0] irq_status_value();
+    bit any = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) any |= channel_pending(ch);
+    return {29'd0, irq_refused, irq_discard, any};
+  endfunction
+
+  // Registers whose value moves while a transfer is in flight
+  function automatic bit moving(logic [15:0] addr);
+    int word = addr[6:2];
+    if (addr == 16'h0008 || addr == 16'h001C || addr == 16'h0020) return 1'b1;
+    return addr >= 16'h2000 && addr < 16'h4000 && addr[12:7] < NUM_CH && word >= W_STATUS &&
+        word <= W_CH_IRQ_STATUS;
+  endfunction
+
+  function automatic logic [31:0] moving_value(logic [15:0] addr);
+    int ch = addr[12:7];
+    if (addr == 16'h0008) return irq_status_value();
+    if (addr == 16'h001C) return channel_summary(0);
+    if (addr == 16'h0020) return channel_summary(32);
+    case (int'(addr[6:2]))
+      W_STATUS: return carrier_known[ch] ? {22'd0, mode_value[ch], 8'd0} : 32'd0;
+      W_FREQ: return carrier_known[ch] ? {{8{freq_value[ch][23]}}, freq_value[ch]} : 32'd0;
+      W_NOISE: return noise_known[ch] ? {16'd0, noise_value[ch]} : 32'd0;
+      W_AGC_GAIN: return gain_known[ch] ? {{20{gain_value[ch][11]}}, gain_value[ch]} : 32'd0;
+      W_DROP_FRAMES: return cnt_drop_frames[ch];
+      W_DROP_SYMBOLS: return cnt_drop_symbols[ch];
+      W_SLIPS: return cnt_slips[ch];
+      W_UW_MISSES: return cnt_misses[ch];
+      W_LOSSES: return cnt_losses[ch];
+      W_SYMBOLS_OUT: return cnt_symbols_out[ch];
+      W_CH_IRQ_STATUS: return {28'd0, ch_irq_status[ch]};
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  // Apply one cycle: W1C clears first, then events, so an event in the cycle of a clear wins
+  task automatic model_cycle();
+    int ch;
+    int word;
+    bit complete = psel && penable && pready;
+    ch = paddr[12:7];
+    word = paddr[6:2];
+    if (complete && pwrite && !pslverr) begin
+      if (paddr == 16'h0008) begin
+        if (pwdata[1]) irq_discard = 1'b0;
+        if (pwdata[2]) irq_refused = 1'b0;
+      end else if (paddr >= 16'h2000 && paddr < 16'h4000 && word == W_CH_IRQ_STATUS) begin
+        ch_irq_status[ch] &= ~pwdata[3:0];
+      end else if (paddr >= 16'h2000 && paddr < 16'h4000 && word == W_CH_IRQ_ENABLE) begin
+        ch_irq_enable[ch] = pwdata[3:0];
+      end
+    end
+    if (complete && pslverr) irq_refused = 1'b1;
+    if (in_discard) irq_discard = 1'b1;
+    if (restart_valid) begin
+      noise_known[restart_ch] = 1'b0;
+      carrier_known[restart_ch] = 1'b0;
+      gain_known[restart_ch] = 1'b0;
+    end
+    if (fs_event_valid) begin
+      ch = fs_event_ch;
+      cnt_slips[ch] += fs_event_slip;
+      cnt_misses[ch] += fs_event_miss;
+      cnt_losses[ch] += fs_event_loss;
+      if (fs_noise_valid) begin
+        noise_value[ch] = fs_noise;
+        noise_known[ch] = 1'b1;
+      end
+      ch_irq_status[ch] |= {1'b0, fs_event_slip, fs_event_loss, fs_event_lock};
+    end
+    if (drop_symbol_valid) begin
+      ch = drop_symbol_ch;
+      cnt_drop_symbols[ch] += 1;
+      cnt_drop_frames[ch] += drop_frame_valid;
+      if (drop_frame_valid) ch_irq_status[ch][3] = 1'b1;
+    end
+    if (drop_flush_valid) cnt_drop_symbols[drop_flush_ch] += drop_flush_count;
+    if (beat_valid && beat_ready) cnt_symbols_out[beat_ch] += 1;
+    if (carrier_valid) begin
+      mode_value[carrier_ch] = carrier_mode;
+      freq_value[carrier_ch] = carrier_freq;
+      carrier_known[carrier_ch] = 1'b1;
+    end
+    if (agc_valid) begin
+      gain_value[agc_ch] = agc_gain;
+      gain_known[agc_ch] = 1'b1;
+    end
+  endtask
+
 
   // Register model
   logic [31:0] shadow[NUM_CH][1:SHADOW_WORDS];
@@ -167,10 +370,93 @@ module control_env #(
           apply_last[ch] = cycle - 1;
         end
       end
-      if (irq) begin
-        $error("%s: irq high", NAME);
+      // The interrupt follows the model within three cycles
+      if (irq !== irq_model[0] && irq !== irq_model[1] && irq !== irq_model[2]) begin
+        $error("%s: irq %0d, model %0d %0d %0d", NAME, irq, irq_model[0], irq_model[1],
+               irq_model[2]);
         errors++;
       end
+      if (irq_model[0] == irq_model[1] && irq_model[1] == irq_model[2] && irq !== irq_model[0])
+      begin
+        $error("%s: irq %0d, model steady at %0d", NAME, irq, irq_model[0]);
+        errors++;
+      end
+      irq_checks++;
+      if (psel && !penable) window[0] = moving_value(paddr);
+      model_cycle();
+      if (psel && !penable) window[1] = moving_value(paddr);
+      if (psel && penable && pready) window[2] = moving_value(paddr);
+      irq_model[2] = irq_model[1];
+      irq_model[1] = irq_model[0];
+      irq_model[0] = |(irq_status_value() & irq_enable[2:0]);
+    end else begin
+      model_clear_registers();
+      irq_model = '{1'b0, 1'b0, 1'b0};
+    end
+  end
+
+  // Drive the event and status sources
+  always @(posedge clk) begin
+    int ch;
+    int kind;
+    fs_event_valid <= 1'b0;
+    drop_symbol_valid <= 1'b0;
+    drop_frame_valid <= 1'b0;
+    drop_flush_valid <= 1'b0;
+    beat_valid <= 1'b0;
+    carrier_valid <= 1'b0;
+    agc_valid <= 1'b0;
+    if (events_mode != 0) begin
+      // Frame sync: lock, found with or without a slip, miss, or loss with its miss
+      ch = (events_mode == 2) ? burst_ch : $urandom_range(0, NUM_CH - 1);
+      if (ch != quiet_ch && (events_mode == 2 || $urandom_range(0, 99) < 30)) begin
+        kind = $urandom_range(0, 3);
+        fs_event_valid <= 1'b1;
+        fs_event_ch    <= 6'(ch);
+        fs_event_lock  <= kind == 0;
+        fs_event_slip  <= kind == 1 && $urandom_range(0, 1);
+        fs_event_miss  <= kind >= 2;
+        fs_event_loss  <= kind == 3;
+        fs_noise_valid <= kind <= 1;
+        fs_noise       <= 16'($urandom);
+      end
+      ch = (events_mode == 2) ? burst_ch : $urandom_range(0, NUM_CH - 1);
+      if (events_mode == 2 || $urandom_range(0, 99) < 30) begin
+        drop_symbol_valid <= 1'b1;
+        drop_symbol_ch    <= 6'(ch);
+        drop_frame_valid  <= $urandom_range(0, 99) < 30;
+      end
+      ch = (events_mode == 2) ? burst_ch : $urandom_range(0, NUM_CH - 1);
+      if ($urandom_range(0, 99) < 5) begin
+        drop_flush_valid <= 1'b1;
+        drop_flush_ch    <= 6'(ch);
+        drop_flush_count <= 5'($urandom_range(1, 16));
+      end
+      ch = (events_mode == 2) ? burst_ch : $urandom_range(0, NUM_CH - 1);
+      if (events_mode == 2 || $urandom_range(0, 99) < 50) begin
+        beat_valid <= 1'b1;
+        beat_ch    <= 6'(ch);
+        beat_ready <= (events_mode == 2) || $urandom_range(0, 99) < 70;
+      end
+      ch = (events_mode == 2) ? burst_ch : $urandom_range(0, NUM_CH - 1);
+      if (ch != quiet_ch && $urandom_range(0, 99) < 40) begin
+        carrier_valid <= 1'b1;
+        carrier_ch    <= 6'(ch);
+        carrier_mode  <= 2'($urandom);
+        carrier_freq  <= 24'($urandom);
+      end
+      ch = (events_mode == 2) ? burst_ch : $urandom_range(0, NUM_CH - 1);
+      if (ch != quiet_ch && $urandom_range(0, 99) < 20) begin
+        agc_valid <= 1'b1;
+        agc_ch    <= 6'(ch);
+        agc_gain  <= 12'($urandom);
+      end
+    end
+    // A frame drop of one channel in the access cycle of a W1C write to it
+    if (w1c_event && psel && !penable) begin
+      drop_symbol_valid <= 1'b1;
+      drop_symbol_ch    <= 6'(w1c_event_ch);
+      drop_frame_valid  <= 1'b1;
     end
   end
 
@@ -246,11 +532,13 @@ module control_env #(
       case (addr[15:2])
         0: value = 32'h4950_4B31;
         1: value = 32'(NUM_CH) | (32'(MAX_SPS) << 8) | (32'(NUM_HB) << 16);
-        2: value = 32'd0;
+        2: value = irq_status_value();
         3: value = irq_enable;
         4: value = count_accept;
         5: value = count_discard;
         6: value = count_out;
+        7: value = channel_summary(0);
+        8: value = channel_summary(32);
         default: err = 1'b1;
       endcase
     end else if (addr < 16'h1200) begin
@@ -265,7 +553,9 @@ module control_env #(
         value = {
           27'd0, (access_cycle - last_apply[ch]) < RESTART_GAP, 2'b00, fs_state_vec[2*ch+:2]
         };
-      end else err = 1'b1;
+      end else if (word >= W_FREQ && word <= W_CH_IRQ_STATUS) value = moving_value(addr);
+      else if (word == W_CH_IRQ_ENABLE) value = {28'd0, ch_irq_enable[ch]};
+      else err = 1'b1;
     end else begin
       err = 1'b1;
     end
@@ -274,13 +564,25 @@ module control_env #(
   task automatic check_read(logic [15:0] addr);
     logic [31:0] got;
     logic [31:0] want;
+    logic [31:0] fixed;
     bit err;
     bit want_err;
+    bit bad;
     int waits;
     apb(1'b0, addr, 32'd0, 4'h0, got, err, waits);
     expect_read(addr, want, want_err);
     checks++;
-    if (err !== want_err || got !== (want_err ? 32'd0 : want) || waits != 0) begin
+    // A moving register may return its value at any cycle of the transfer; only the carrier
+    // mode field of STATUS moves
+    bad = got !== (want_err ? 32'd0 : want);
+    if (!want_err && moving(addr)) begin
+      window_checks++;
+      fixed = (addr[6:2] == W_STATUS) ? ~32'h0000_0300 : 32'd0;
+      bad = ((got ^ want) & fixed) != 0 ||
+          ((got & ~fixed) !== window[0] && (got & ~fixed) !== window[1] &&
+           (got & ~fixed) !== window[2]);
+    end
+    if (err !== want_err || bad || waits != 0) begin
       $error("%s: read %h got %h err %0d waits %0d, model %h err %0d", NAME, addr, got, err, waits,
              want, want_err);
       errors++;
@@ -350,7 +652,9 @@ module control_env #(
     apply = 1'b0;
     if (strb != 4'hF) want_err = 1'b1;
     if (addr < 16'h1000 && addr[15:2] != 2 && addr[15:2] != 3) want_err = 1'b1;
-    if (addr >= 16'h2000 && addr < 16'h4000 && word == 16) want_err = 1'b1;
+    if (addr >= 16'h2000 && addr < 16'h4000 && word >= W_STATUS && word <= W_SYMBOLS_OUT) begin
+      want_err = 1'b1;
+    end
     if (!want_err && addr >= 16'h1000 && addr < 16'h1200) begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (enable[c] && active_set[c] == addr[8:7]) want_err = 1'b1;
@@ -364,7 +668,10 @@ module control_env #(
     restart_chs.delete();
     cfg_events.delete();
     coef_events = 0;
+    // Keep unit events off a channel while it restarts, since a live unit never reports one then
+    if (apply) quiet_ch = ch;
     apb(1'b1, addr, data, strb, unused, err, waits);
+    quiet_ch = -1;
     at = access_cycle;
     if (apply && at - last_apply[ch] < RESTART_GAP) want_err = 1'b1;
     checks++;
@@ -404,7 +711,7 @@ module control_env #(
         $error("%s: CTRL write without apply stalled", NAME);
         errors++;
       end
-    end else begin
+    end else if (word <= SHADOW_WORDS) begin
       shadow[ch][word] = data;
     end
   endtask
@@ -415,11 +722,11 @@ module control_env #(
   endtask
 
   task automatic read_all();
-    for (int a = 0; a < 16'h0020; a += 4) check_read(16'(a));
+    for (int a = 0; a < 16'h0028; a += 4) check_read(16'(a));
     for (int s = 0; s < 4; s++) for (int t = 0; t < 17; t++) check_read(coef_addr(s, t));
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int w = 0; w <= SHADOW_WORDS; w++) check_read(chan_addr(ch, w));
-      check_read(chan_addr(ch, 16));
+      for (int w = W_STATUS; w <= W_CH_IRQ_ENABLE + 1; w++) check_read(chan_addr(ch, w));
     end
   endtask
 
@@ -450,6 +757,7 @@ module control_env #(
 
     $display("tb %s: reset values of every register", NAME);
     read_all();
+    events_mode = 1;
 
     $display("tb %s: write and read back, with refused writes", NAME);
     for (int k = 0; k < 40 * NUM_CH; k++) begin
@@ -539,14 +847,64 @@ module control_env #(
         0: model_write(chan_addr(ch, 0), 32'($urandom_range(0, 7)));
         1: model_write(chan_addr(ch, $urandom_range(1, SHADOW_WORDS)), $urandom);
         2: model_write(coef_addr($urandom_range(0, 3), $urandom_range(0, 16)), $urandom);
-        3: check_read(16'h0010 + 16'(4 * $urandom_range(0, 2)));
-        4: check_read(chan_addr(ch, 16));
-        default: check_read(chan_addr(ch, $urandom_range(0, SHADOW_WORDS)));
+        3: check_read(16'h0008 + 16'(4 * $urandom_range(0, 6)));
+        4: check_read(chan_addr(ch, $urandom_range(W_STATUS, W_CH_IRQ_ENABLE)));
+        5: model_write(chan_addr(ch, $urandom_range(W_CH_IRQ_STATUS, W_CH_IRQ_ENABLE)), $urandom);
+        default: model_write(16'h0008 + 16'(4 * $urandom_range(0, 1)), $urandom);
       endcase
     end
     read_all();
 
+    $display("tb %s: one channel with an event of every source in every cycle", NAME);
+    burst_ch = NUM_CH / 2 + 1;
+    model_write(chan_addr(burst_ch, W_CH_IRQ_ENABLE), 32'hF);
+    model_write(16'h000C, 32'h1);
+    events_mode = 2;
+    begin
+      int moved = 0;
+      for (int k = 0; k < 60; k++) begin
+        check_read(chan_addr(burst_ch, W_NOISE + k % 8));
+        if (window[0] !== window[2]) moved++;
+      end
+      $display("tb %s: %0d of 60 reads met a count that moved during the transfer", NAME, moved);
+      if (moved < 30) begin
+        $error("%s: only %0d reads of a counting channel saw it count", NAME, moved);
+        errors++;
+      end
+    end
+    events_mode = 1;
+    read_all();
+
+    $display("tb %s: a W1C write meets an event of its bit", NAME);
+    ch = 3 % NUM_CH;
+    events_mode = 0;
+    model_write(chan_addr(ch, W_CH_IRQ_ENABLE), 32'hF);
+    model_write(16'h000C, 32'h1);
+    w1c_event_ch = ch;
+    w1c_event = 1'b1;
+    model_write(chan_addr(ch, W_CH_IRQ_STATUS), 32'hF);
+    w1c_event = 1'b0;
+    check_read(chan_addr(ch, W_CH_IRQ_STATUS));
+    if (ch_irq_status[ch] !== 4'b1000) begin
+      $error("%s: DROP of ch %0d not left set by an event in the cycle of its clear", NAME, ch);
+      errors++;
+    end
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b1) begin
+      $error("%s: irq low with DROP of ch %0d pending and enabled", NAME, ch);
+      errors++;
+    end
+    model_write(chan_addr(ch, W_CH_IRQ_STATUS), 32'h8);
+    check_read(chan_addr(ch, W_CH_IRQ_STATUS));
+    if (ch_irq_status[ch] !== 4'b0000) begin
+      $error("%s: DROP of ch %0d not cleared by a W1C write alone", NAME, ch);
+      errors++;
+    end
+    model_write(16'h000C, 32'h0);
+    events_mode = 1;
+
     $display("tb %s: reset during an apply", NAME);
+    events_mode = 0;
     access_at(cycle + 300);
     fork
       model_write(chan_addr(0, 0), 32'h2);
@@ -572,8 +930,12 @@ module control_env #(
     check_read(16'h0010);
     read_all();
     model_write(chan_addr(0, 0), 32'h1);
+    events_mode = 1;
+    repeat (200) @(posedge clk);
+    read_all();
 
-    $display("tb %s: %0d accesses checked", NAME, checks);
+    $display("tb %s: %0d accesses checked, %0d of them on moving registers, irq checked in %0d cycles",
+             NAME, checks, window_checks, irq_checks);
     done = 1'b1;
   end
 
