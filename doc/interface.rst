@@ -773,17 +773,17 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
      - ``FREQ``
      - RO
      - 0
-     - Carrier loop integrator ``I``, cycles per symbol, signed, ``[23:0]`` in units of 2^-24, sign-extended
+     - Carrier loop integrator ``I``, cycles per symbol, signed, ``[23:0]`` in units of 2^-24 (rounded down), sign-extended
    * - 0x48
      - ``NOISE``
      - RO
      - 0
-     - Noise variance ``sigma2`` of the last unique word found, unsigned, ``[15:0]`` in units of ``A_ref^2`` / 2^12
+     - Noise variance ``sigma2`` of the last unique word found, unsigned, ``[15:0]`` in units of ``A_ref^2`` / 2^12, held at 0xFFFF above its range
    * - 0x4C
      - ``AGC_GAIN``
      - RO
      - 0
-     - AGC gain ``G``, signed, ``[10:0]`` in units of 1/64, sign-extended
+     - AGC gain ``G``, signed, ``[11:0]`` in units of 1/64, sign-extended
    * - 0x50
      - ``DROP_FRAMES``
      - RO
@@ -829,6 +829,10 @@ Shadow registers read back what was written. Reserved bits read as written.
 
 The status registers ``STATUS``, ``FREQ``, ``NOISE`` and ``AGC_GAIN`` follow the
 channel's state with a delay of a few cycles, and a restart returns them to 0.
+The carrier mode and ``FREQ`` change at every on-time symbol (the mode that
+symbol was processed in and the integrator after its update), ``NOISE`` at every
+unique word found, and ``AGC_GAIN`` at every block update of the AGC. Until the
+first such update of a session they read 0.
 
 Counters and interrupts
 -----------------------
@@ -892,6 +896,23 @@ Requests that meet
      - The restart wins, the post is lost
    * - Ring read and ring write of one entry in the same cycle
      - Cannot happen: the write leads the read by at least one cycle for any slot pattern
+   * - Events of one channel in consecutive cycles (for example transferred beats)
+     - Each is counted
+   * - Events of several units in the same cycle, for the same or different channels
+     - Each is counted. Every unit has its own counter storage, so no event waits
+   * - An overflow drop of one channel and a restart flush of another in the same cycle
+     - Both are counted in the ``DROP_SYMBOLS`` of their channels
+   * - A counter or status read in the cycle in which the value changes
+     - The read returns the value before or after the change, and the change is neither lost
+       nor delayed
+   * - A write of 1 to a bit of ``CH_IRQ_STATUS`` or ``IRQ_STATUS`` and an event of that bit in
+       the same cycle
+     - The bit stays set
+   * - A status update and a restart of the same channel in the same cycle
+     - The restart wins and the register reads 0; a unit never reports a status update of the
+       old session after the restart
+   * - A write to ``CH_IRQ_ENABLE`` and an event of the channel in the same cycle
+     - The event sets its bit, the enable takes the written value, and ``irq`` follows both
 
 Reset
 =====

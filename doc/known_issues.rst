@@ -19,11 +19,6 @@ Features not yet built
        always reads 0 and no shadow write is refused for a pending commit.
      - The apply tag on the symbol bus and the deterministic upstream switch
        point are not built yet.
-   * - Per-channel counters (dropped frames and symbols, slips, unique-word
-       misses, losses of lock, symbols out) and the interrupt events.
-     - The registers are reserved in the map. The frame sync counts its events
-       internally and the output unit reports its drops and flushes, but the
-       control unit has no counters for them yet. ``irq`` stays low.
    * - A cycle slip inside the unique word is not located by the partial
        correlations. Slips are found from the whole correlation only.
      - Part of the 8PSK work that is not built yet.
@@ -101,6 +96,14 @@ Failing tests
        bits, so its error rate is the algorithm's at roll-off 0.05 (see the
        Gardner weakness below). The other 62 channels pass.
 
+   * - ``reset_apb`` and ``reset_mid``. Reads of ``IRQ_STATUS`` (0x0008),
+       ``IRQ_CHANNELS0`` (0x001C) and ``FREQ`` of channel 0 (0x2044) differ
+       from the expected register values.
+     - The expected values were written while these addresses were unmapped or
+       read as constant 0. ``IRQ_STATUS`` now shows ``DISCARD`` and
+       ``REFUSED`` (0x2 after the first discarded beat, 0x6 at cycle 400), and
+       the other two addresses are now mapped.
+
 Weaknesses
 ==========
 
@@ -176,9 +179,22 @@ Weaknesses
        +-1/32 limit.
      - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel
        had 7 model and 9 RTL symbol errors in 1,736 symbols.
-   * - The restart-under-stall test cannot read per-channel drop counts, so it
-       cannot show that a restarted channel overflowed before its restart.
-     - The per-channel counters are not built yet.
+   * - The restart-under-stall test does not read the per-channel drop
+       counts, so it cannot show that a restarted channel overflowed before its
+       restart. No top-level test reads the per-channel counters, status
+       registers or interrupt registers yet.
+     - The counters, status and interrupt logic is checked by the control unit
+       test, whose events come from the testbench, and by bound checkers in
+       every simulation.
+   * - Every per-channel counter RAM has a second copy that only register reads
+       use, and the copies keep fresh bits of their own beside those of the
+       context pipes (256 flip-flops in the large build). The counters add 10
+       register-file tiles and the status mirrors 2, one of them padded from
+       12 to 17 bits so that it is placed in a tile.
+     - A register read must never take the read port from an event, and the
+       context pipe does not export its fresh bits.
+   * - No test reaches the wrap of a 32-bit counter.
+     - It takes 2^32 events of one channel.
    * - The rounding mutant M06 of the timing front is caught by 3 of 631,476
        samples of its unit test.
      - The x/6 prescale moves by 1/256 of a sample step and rarely crosses a

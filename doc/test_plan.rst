@@ -68,7 +68,11 @@ RAM. Both runs must pass, print the same results and write the same files.
        dropped in every cycle with the drop totals checked
    * - ``control``
      - Register reset values, access types, PSLVERR cases, apply sequencing,
-       restart refusal, coefficient-set refusal
+       restart refusal, coefficient-set refusal, and the per-channel counters,
+       status registers and interrupts against a model, with events of every
+       source in one cycle, events of one channel in every cycle while its
+       counters are read, a W1C write that meets an event of its bit, and a
+       reset in mid-traffic
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output

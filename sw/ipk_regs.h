@@ -13,6 +13,8 @@
 #define IPK_IN_ACCEPTED        0x0010u
 #define IPK_IN_DISCARDED       0x0014u
 #define IPK_OUT_SYMBOLS        0x0018u
+#define IPK_IRQ_CHANNELS0      0x001Cu
+#define IPK_IRQ_CHANNELS1      0x0020u
 
 #define IPK_ID_VALUE           0x49504B31u
 
@@ -22,6 +24,11 @@
 #define IPK_BUILD_MAX_SPS_MASK   0x0000FF00u
 #define IPK_BUILD_NUM_HB_SHIFT   16
 #define IPK_BUILD_NUM_HB_MASK    0x000F0000u
+
+/* IRQ_STATUS (W1C, CHANNEL read only) and IRQ_ENABLE */
+#define IPK_IRQ_CHANNEL        (1u << 0)
+#define IPK_IRQ_DISCARD        (1u << 1)
+#define IPK_IRQ_REFUSED        (1u << 2)
 
 /* Matched-filter coefficient sets */
 #define IPK_COEF_BASE          0x1000u
@@ -48,6 +55,17 @@
 #define IPK_CH_AGC             0x24u
 #define IPK_CH_THRESH          0x28u
 #define IPK_CH_STATUS          0x40u
+#define IPK_CH_FREQ            0x44u
+#define IPK_CH_NOISE           0x48u
+#define IPK_CH_AGC_GAIN        0x4Cu
+#define IPK_CH_DROP_FRAMES     0x50u
+#define IPK_CH_DROP_SYMBOLS    0x54u
+#define IPK_CH_SLIPS           0x58u
+#define IPK_CH_UW_MISSES       0x5Cu
+#define IPK_CH_LOSSES          0x60u
+#define IPK_CH_SYMBOLS_OUT     0x64u
+#define IPK_CH_IRQ_STATUS      0x68u
+#define IPK_CH_IRQ_ENABLE      0x6Cu
 
 /* CTRL */
 #define IPK_CTRL_ENABLE        (1u << 0)
@@ -113,10 +131,31 @@
 #define IPK_STATUS_FS_STATE_MASK    0x00000003u
 #define IPK_STATUS_COMMIT_PENDING   (1u << 3)
 #define IPK_STATUS_RESTART_BUSY     (1u << 4)
+#define IPK_STATUS_CARRIER_SHIFT    8
+#define IPK_STATUS_CARRIER_MASK     0x00000300u
+
+#define IPK_CARRIER_FREQUENCY   0u
+#define IPK_CARRIER_PHASE_ACQ   1u
+#define IPK_CARRIER_PHASE_TRACK 2u
+#define IPK_CARRIER_HOLD        3u
 
 #define IPK_FS_SEARCH          0u
 #define IPK_FS_VERIFY          1u
 #define IPK_FS_LOCK            2u
+
+/* FREQ: signed cycles per symbol in units of 2^-24, sign-extended from bit 23 */
+#define IPK_FREQ_FRAC_BITS     24
+/* NOISE: unsigned, in units of A_ref^2 / 2^12 with A_ref = 512 */
+#define IPK_NOISE_MASK         0x0000FFFFu
+#define IPK_NOISE_FRAC_BITS    12
+/* AGC_GAIN: signed log2 gain in units of 1/64, sign-extended from bit 11 */
+#define IPK_AGC_GAIN_FRAC_BITS 6
+
+/* CH_IRQ_STATUS (W1C) and CH_IRQ_ENABLE */
+#define IPK_CH_IRQ_LOCK        (1u << 0)
+#define IPK_CH_IRQ_LOSS        (1u << 1)
+#define IPK_CH_IRQ_SLIP        (1u << 2)
+#define IPK_CH_IRQ_DROP        (1u << 3)
 
 /* Fixed reset values; TLOOP, CLOOP and ACQ follow the reference model */
 #define IPK_MODE_RESET         0x00003301u
