@@ -545,9 +545,23 @@ error found there is the whole correction, and no part of it is counted twice.
 In VERIFY and LOCK it accumulates, over the expected unique word
 ``E - N + 1 .. E``, the soft quarter correlations ``P_m = sum u_i y_i`` and the
 power ``W = sum |y_i|^2``. At ``E`` it forms ``C = P_0 + P_1 + P_2 + P_3``. The
-unique word is found when ``|C|^2 >= VERIFY_TH * W * N / 256``. Then:
+unique word is found when ``|C|^2 >= VERIFY_TH * W * N / 256``.
 
-* ``A = |C| / N`` and ``sigma2 = W / N - A^2``, both kept for the demapper.
+In LOCK the quarters also locate a phase jump inside the unique word. For each
+quarter boundary ``m`` = 1, 2, 3 the frame sync forms ``D_m = P_m
+conj(P_{m-1})`` and finds a jump at ``m`` when ``2^s |Im D_m| > Re D_m``, with
+``s`` = 0, 1 and 2 for BPSK, QPSK and 8PSK. This is a turn of more than
+``atan(2^-s)`` (45, 26.6 and 14.0 degrees) from one quarter to the next, a
+little more than a quarter of the smallest slip of the modulation. ``J`` is
+the last boundary with a jump, and 0 when there is none. In VERIFY ``J`` is
+always 0. The quarters from ``J`` on give::
+
+   C_J = P_J + ... + P_3          N_J = (4 - J) N / 4
+
+so that ``C_J = C`` and ``N_J = N`` when there is no jump. The found test above
+always uses the whole ``C``. When the unique word is found:
+
+* ``A = |C_J| / N_J`` and ``sigma2 = W / N - A^2``, both kept for the demapper.
   ``sigma2`` is never taken below ``A^2 / 1024``.
 * In VERIFY: the frequency error is ``df = arg(sum_{m=1..3} P_m conj(P_{m-1})) /
   (2 pi N / 4)`` cycles per symbol and the phase at ``E`` is ``ph = arg(C) / (2
@@ -555,14 +569,28 @@ unique word is found when ``|C|^2 >= VERIFY_TH * W * N / 256``. Then:
   with phase ``ph + df * 24`` and frequency ``df``, switches the carrier back to
   phase acquisition mode at ``S`` and moves to LOCK. Because the unique word is
   known data, ``arg(C)`` has no M-fold ambiguity.
-* In LOCK: the residual phase ``ph = arg(C) / (2 pi)`` is rounded to the nearest
-  multiple ``k / M``. A nonzero ``k`` is a cycle slip. The frame sync posts a
-  phase step of ``k / M`` (for 8PSK, of ``ph``) for ``S = E + 24``, and rotates
-  the payload symbols ``E + 1 .. S - 1`` by the same amount itself, since they
-  passed the carrier front before the step. A slip sets the slip flag on the
-  next released frame. At the first unique word found in LOCK the carrier back
-  switches to phase tracking mode and the timing back to tracking gains, both at
-  ``S``.
+* In LOCK: the residual phase ``ph = arg(C_J) / (2 pi)`` is rounded to the
+  nearest multiple ``k / M``. A nonzero ``k`` is a cycle slip. For BPSK and
+  QPSK the frame sync posts a phase step of ``k / M`` when ``k`` is nonzero,
+  and for 8PSK a step of ``ph`` at every found unique word, both for ``S = E +
+  24``. It rotates the payload symbols ``E + 1 .. S - 1`` by the same amount
+  itself, since they passed the carrier front before the step. At the first
+  unique word found in LOCK the carrier back switches to phase tracking mode
+  and the timing back to tracking gains, both at ``S``.
+
+A cycle slip is counted once, at the found unique word in LOCK whose ``k`` is
+nonzero. That unique word advances ``SLIPS`` by one, raises one SLIP event and
+sets the slip flag on the first payload symbol of the frame that follows it.
+The step at ``S`` and the rotation of ``E + 1 .. S - 1`` remove the jump, so
+later unique words do not see it again. A slip before the unique word turns
+every quarter alike and gives ``J = 0``. A slip after ``E`` is found at the
+next unique word, before which it then lies. A slip part-way through a quarter
+turns that quarter part of the way and shows as a jump at one or both of its
+boundaries. ``J`` is then the later boundary and ``C_J`` carries the whole
+turn, except in the last quarter, where ``k`` can come out 0 and the rest of
+the slip is found at the next unique word. A slip inside the unique word that
+takes ``|C|^2`` below the found threshold makes the unique word a miss, with no
+step and no slip counted, and is found at the next unique word.
 
 When the unique word is not found, VERIFY returns to SEARCH and switches the
 carrier back to frequency mode at ``S``. In LOCK the miss is
