@@ -212,6 +212,7 @@ module ipk_frame_sync #(
   wire                          slip;
   wire        [           15:0] amp;
   wire        [           15:0] noise;
+  reg                           locked5_reg;
 
   // State window
   wire        [    TRACK_W-1:0] track_rd_data;
@@ -587,6 +588,8 @@ module ipk_frame_sync #(
       .power           (power_reg),
       .uw_len          (late4_reg[LATE_NLEN+:7]),
       .verify_th       (verify_th4_reg),
+      .mod             (late4_reg[LATE_MOD+:2]),
+      .locked          (locked5_reg),
       .late_quarter_len(uw_len9[6:2]),
       .late_mod        (late9[LATE_MOD+:2]),
       .found           (found),
@@ -602,6 +605,13 @@ module ipk_frame_sync #(
   always @(posedge clk) begin
     hit_reg      <= hit8;
     found_d9_reg <= found;
+  end
+
+  // Read the lock state for the quarter selection ahead of the state window.
+  // At a unique word end it equals the state window's, because the state last
+  // changed a whole frame earlier and a restart makes the slot stale.
+  always @(posedge clk) begin
+    locked5_reg <= (state_vec_reg[2*ch_reg[4][IDX_W-1:0]+:2] == FS_LOCK);
   end
 
   // State window: lock state, next unique word end and the released frame

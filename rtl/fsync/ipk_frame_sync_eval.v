@@ -13,6 +13,8 @@ module ipk_frame_sync_eval (
     input  wire        [29:0] power,
     input  wire        [ 6:0] uw_len,
     input  wire        [ 7:0] verify_th,
+    input  wire        [ 1:0] mod,
+    input  wire               locked,
     input  wire        [ 4:0] late_quarter_len,
     input  wire        [ 1:0] late_mod,
     output reg                found,
@@ -52,31 +54,49 @@ module ipk_frame_sync_eval (
   wire signed [             15:0] q3_re;
   wire signed [             15:0] q3_im;
 
-  // Scaling drops the low-order bits of these
-  /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [             18:0] c_re_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [             18:0] c_im_reg;
+  reg signed  [             18:0] tail1_re_reg;
+  reg signed  [             18:0] tail1_im_reg;
+  reg signed  [             17:0] tail2_re_reg;
+  reg signed  [             17:0] tail2_im_reg;
+  reg signed  [             16:0] tail3_re_reg;
+  reg signed  [             16:0] tail3_im_reg;
+  reg         [              1:0] jump_mod_reg;
+  reg         [              1:0] jump_shift;
+  wire signed [             34:0] jump_re           [ 1:3];
+  wire signed [             34:0] jump_im           [ 1:3];
+  wire        [              3:1] jump;
+  reg         [              1:0] tail;
+  // The CORDIC drops the lowest bit of the selected sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [             18:0] part_re;
+  reg signed  [             18:0] part_im;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg signed  [             17:0] part_re_reg;
+  reg signed  [             17:0] part_im_reg;
+  reg         [              1:0] tail_reg          [ 2:9];
   reg signed  [       PROD_W-1:0] prod              [0:11];
   reg signed  [       PAIR_W-1:0] pair_re_reg       [ 0:2];
   reg signed  [       PAIR_W-1:0] pair_im_reg       [ 0:2];
   reg         [             14:0] vtn_reg;
   reg         [             16:0] power13_reg;
   reg         [             17:0] power12_reg;
-  reg         [              1:0] mod_reg           [ 6:8];
+  reg         [              1:0] mod_reg           [ 6:9];
 
   reg         [              4:0] quarter_len_reg   [ 6:9];
   wire        [             15:0] power_scale;
   wire        [             15:0] amp_scale;
+  wire        [             15:0] amp3_scale;
+  reg         [             15:0] amp_sel;
+  reg         [             15:0] amp_next;
   wire        [             15:0] freq_scale;
   wire        [             15:0] phase_scale;
   // Each table copy serves only some of its columns
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [             15:0] unused_power_copy [ 0:2];
+  wire        [             15:0] unused_power_copy [ 0:3];
   wire        [             15:0] unused_amp_copy   [ 0:2];
-  wire        [             15:0] unused_freq_copy  [ 0:1];
+  wire        [             15:0] unused_freq_copy  [ 0:2];
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire signed [             15:0] cf_re;
@@ -92,7 +112,7 @@ module ipk_frame_sync_eval (
   /* verilator lint_off UNUSEDSIGNAL */
   reg         [             33:0] power_norm_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [             23:0] power_norm_reg    [2:10];
+  reg         [             23:0] power_norm_reg    [2:11];
   /* verilator lint_off UNUSEDSIGNAL */
   reg         [             31:0] c_pow_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -121,16 +141,16 @@ module ipk_frame_sync_eval (
   /* verilator lint_off UNUSEDSIGNAL */
   reg         [             31:0] amp_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [             15:0] amp_reg           [9:10];
-  reg signed  [             15:0] c_angle_reg       [9:10];
-  reg signed  [             15:0] lock_phase_reg    [9:10];
-  reg                             lock_post_reg     [9:10];
-  reg                             slip_reg          [9:10];
+  reg         [             15:0] amp_reg;
+  reg signed  [             15:0] c_angle_reg;
+  reg signed  [             15:0] lock_phase_reg;
+  reg                             lock_post_reg;
+  reg                             slip_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   reg         [             31:0] amp_sq_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [  NOISE_SUM_W-1:0] noise_diff_reg;
-  reg         [              7:0] noise_floor_reg;
+  reg signed  [  NOISE_SUM_W-1:0] noise_diff;
+  wire        [              7:0] noise_floor;
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [             31:0] freq_prod;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -188,16 +208,85 @@ module ipk_frame_sync_eval (
       pair_im_reg[stage] <= {prod[4*stage+2][PROD_W-1], prod[4*stage+2]} -
           {prod[4*stage+3][PROD_W-1], prod[4*stage+3]};
     end
+    tail1_re_reg <= {{2{p1_re[16]}}, p1_re} + ({{2{p2_re[16]}}, p2_re} + {{2{p3_re[16]}}, p3_re});
+    tail1_im_reg <= {{2{p1_im[16]}}, p1_im} + ({{2{p2_im[16]}}, p2_im} + {{2{p3_im[16]}}, p3_im});
+    tail2_re_reg <= {p2_re[16], p2_re} + {p3_re[16], p3_re};
+    tail2_im_reg <= {p2_im[16], p2_im} + {p3_im[16], p3_im};
+    tail3_re_reg <= p3_re;
+    tail3_im_reg <= p3_im;
+    jump_mod_reg <= mod;
     vtn_reg <= uw_len * verify_th;
     power13_reg <= power[29:13];
     power12_reg <= power[29:12];
+  end
+
+  // Test each quarter boundary for a turn beyond atan(2^-s)
+  always @(*) begin
+    case (jump_mod_reg)
+      MOD_BPSK: jump_shift = 2'd0;
+      MOD_8PSK: jump_shift = 2'd2;
+      default:  jump_shift = 2'd1;
+    endcase
+  end
+
+  genvar boundary;
+  generate
+    for (boundary = 1; boundary <= 3; boundary = boundary + 1) begin : g_jump
+      assign jump_re[boundary] = {{2{pair_re_reg[boundary-1][PAIR_W-1]}}, pair_re_reg[boundary-1]};
+      assign jump_im[boundary] = {{2{pair_im_reg[boundary-1][PAIR_W-1]}}, pair_im_reg[boundary-1]}
+          <<< jump_shift;
+      assign jump[boundary] = (jump_im[boundary] > jump_re[boundary]) ||
+                              (-jump_im[boundary] > jump_re[boundary]);
+    end
+  endgenerate
+
+  // Keep the quarters after the last jump; VERIFY always takes all four
+  always @(*) begin
+    if (!locked) begin
+      tail = 2'd0;
+    end else if (jump[3]) begin
+      tail = 2'd3;
+    end else if (jump[2]) begin
+      tail = 2'd2;
+    end else if (jump[1]) begin
+      tail = 2'd1;
+    end else begin
+      tail = 2'd0;
+    end
+    case (tail)
+      2'd1: begin
+        part_re = tail1_re_reg;
+        part_im = tail1_im_reg;
+      end
+      2'd2: begin
+        part_re = {tail2_re_reg[17], tail2_re_reg};
+        part_im = {tail2_im_reg[17], tail2_im_reg};
+      end
+      2'd3: begin
+        part_re = {{2{tail3_re_reg[16]}}, tail3_re_reg};
+        part_im = {{2{tail3_im_reg[16]}}, tail3_im_reg};
+      end
+      default: begin
+        part_re = c_re_reg;
+        part_im = c_im_reg;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    part_re_reg <= part_re[18:1];
+    part_im_reg <= part_im[18:1];
+    tail_reg[2] <= tail;
+    for (stage = 3; stage <= 9; stage = stage + 1) begin
+      tail_reg[stage] <= tail_reg[stage-1];
+    end
   end
 
   // Take the modulation and quarter length from the state window's copy
   always @(posedge clk) begin
     mod_reg[6] <= late_mod;
     quarter_len_reg[6] <= late_quarter_len;
-    for (stage = 7; stage <= 8; stage = stage + 1) begin
+    for (stage = 7; stage <= 9; stage = stage + 1) begin
       mod_reg[stage] <= mod_reg[stage-1];
     end
     for (stage = 7; stage <= 9; stage = stage + 1) begin
@@ -210,6 +299,7 @@ module ipk_frame_sync_eval (
       .clk        (clk),
       .quarter_len(uw_len[6:2]),
       .amp_scale  (unused_power_copy[0]),
+      .amp3_scale (unused_power_copy[3]),
       .power_scale(power_scale),
       .freq_scale (unused_power_copy[1]),
       .phase_scale(unused_power_copy[2])
@@ -217,8 +307,9 @@ module ipk_frame_sync_eval (
 
   ipk_frame_sync_recip u_recip_amp (
       .clk        (clk),
-      .quarter_len(quarter_len_reg[7]),
+      .quarter_len(quarter_len_reg[8]),
       .amp_scale  (amp_scale),
+      .amp3_scale (amp3_scale),
       .power_scale(unused_amp_copy[0]),
       .freq_scale (unused_amp_copy[1]),
       .phase_scale(unused_amp_copy[2])
@@ -228,6 +319,7 @@ module ipk_frame_sync_eval (
       .clk        (clk),
       .quarter_len(quarter_len_reg[9]),
       .amp_scale  (unused_freq_copy[0]),
+      .amp3_scale (unused_freq_copy[2]),
       .power_scale(unused_freq_copy[1]),
       .freq_scale (freq_scale),
       .phase_scale(phase_scale)
@@ -249,7 +341,7 @@ module ipk_frame_sync_eval (
     d_re_scaled <= d_re_sum[DSUM_W-1:DSCALE];
     d_im_scaled <= d_im_sum[DSUM_W-1:DSCALE];
     power_norm_reg[2] <= power_norm_prod[33:10];
-    for (stage = 3; stage <= 10; stage = stage + 1) begin
+    for (stage = 3; stage <= 11; stage = stage + 1) begin
       power_norm_reg[stage] <= power_norm_reg[stage-1];
     end
   end
@@ -283,8 +375,8 @@ module ipk_frame_sync_eval (
       .IN_W(CORDIC_W)
   ) u_cordic_corr (
       .clk  (clk),
-      .in_x (c_re_reg[18:1]),
-      .in_y (c_im_reg[18:1]),
+      .in_x (part_re_reg),
+      .in_y (part_im_reg),
       .angle(c_angle),
       .mag  (c_mag)
   );
@@ -301,7 +393,7 @@ module ipk_frame_sync_eval (
 
   // Round the residual phase to the nearest multiple of 1/M
   always @(*) begin
-    case (mod_reg[8])
+    case (mod_reg[9])
       MOD_BPSK: log2m = 2'd1;
       MOD_8PSK: log2m = 2'd3;
       default:  log2m = 2'd2;
@@ -310,55 +402,58 @@ module ipk_frame_sync_eval (
     rounded    = c_angle + half_step;
     ambiguity  = rounded[15:13] >> (2'd3 - log2m);
     step_phase = {ambiguity, 13'd0} << (2'd3 - log2m);
-    amp_prod   = c_mag[CORDIC_W:3] * amp_scale;
   end
 
-  // Scale the magnitude to the amplitude and keep the slip decision
+  // Scale the magnitude by the symbols of the quarters kept
+  always @(*) begin
+    amp_sel  = (tail_reg[9] == 2'd1) ? amp3_scale : amp_scale;
+    amp_prod = c_mag[CORDIC_W:3] * amp_sel;
+    case (tail_reg[9])
+      2'd2:    amp_next = (amp_prod[31:27] != 5'd0) ? 16'hFFFF : amp_prod[26:11];
+      2'd3:    amp_next = (amp_prod[31:26] != 6'd0) ? 16'hFFFF : amp_prod[25:10];
+      default: amp_next = (amp_prod[31:28] != 4'd0) ? 16'hFFFF : amp_prod[27:12];
+    endcase
+  end
+
+  // Keep the amplitude, the residual and the slip decision
   always @(posedge clk) begin
-    amp_reg[9]         <= (amp_prod[31:28] != 4'd0) ? 16'hFFFF : amp_prod[27:12];
-    c_angle_reg[9]     <= c_angle;
-    lock_phase_reg[9]  <= (mod_reg[8] == MOD_8PSK) ? c_angle : step_phase;
-    lock_post_reg[9]   <= (mod_reg[8] == MOD_8PSK) || (ambiguity != 3'd0);
-    slip_reg[9]        <= (ambiguity != 3'd0);
-    amp_reg[10]        <= amp_reg[9];
-    c_angle_reg[10]    <= c_angle_reg[9];
-    lock_phase_reg[10] <= lock_phase_reg[9];
-    lock_post_reg[10]  <= lock_post_reg[9];
-    slip_reg[10]       <= slip_reg[9];
-    amp_sq_reg         <= amp_reg[9] * amp_reg[9];
+    amp_reg        <= amp_next;
+    c_angle_reg    <= c_angle;
+    lock_phase_reg <= (mod_reg[9] == MOD_8PSK) ? c_angle : step_phase;
+    lock_post_reg  <= (mod_reg[9] == MOD_8PSK) || (ambiguity != 3'd0);
+    slip_reg       <= (ambiguity != 3'd0);
   end
 
-  // Noise is W/N - A^2, floored at A^2 / 1024, in units of 64 LSB^2
   always @(*) begin
     freq_prod  = d_angle * $signed({1'b0, freq_scale});
     phase_prod = d_angle * $signed({1'b0, phase_scale});
   end
 
   always @(posedge clk) begin
-    noise_diff_reg <= $signed(
-        {1'b0, power_norm_reg[10][NOISE_SUM_W-2:0]}
-    ) - $signed(
-        {5'd0, amp_sq_reg[31:14]}
-    );
-    noise_floor_reg <= amp_sq_reg[31:24];
+    amp_sq_reg <= amp_reg * amp_reg;
     verify_freq <= freq_prod[31:8];
     phase_term_reg <= phase_prod[27:12];
-    c_angle_d11_reg <= c_angle_reg[10];
-    amp <= amp_reg[10];
-    lock_phase <= lock_phase_reg[10];
-    lock_post <= lock_post_reg[10];
-    slip <= slip_reg[10];
+    c_angle_d11_reg <= c_angle_reg;
+    amp <= amp_reg;
+    lock_phase <= lock_phase_reg;
+    lock_post <= lock_post_reg;
+    slip <= slip_reg;
   end
 
   assign verify_phase = c_angle_d11_reg + phase_term_reg;
 
+  // Noise is W/N - A^2, floored at A^2 / 1024, in units of 64 LSB^2
+  assign noise_floor  = amp_sq_reg[31:24];
+
   always @(*) begin
-    if (noise_diff_reg < $signed({15'd0, noise_floor_reg})) begin
-      noise = {8'd0, noise_floor_reg};
-    end else if (noise_diff_reg > 23'sd65535) begin
+    noise_diff = $signed({1'b0, power_norm_reg[11][NOISE_SUM_W-2:0]}) -
+        $signed({5'd0, amp_sq_reg[31:14]});
+    if (noise_diff < $signed({15'd0, noise_floor})) begin
+      noise = {8'd0, noise_floor};
+    end else if (noise_diff > 23'sd65535) begin
       noise = 16'hFFFF;
     end else begin
-      noise = noise_diff_reg[15:0];
+      noise = noise_diff[15:0];
     end
   end
 

@@ -5,3 +5,4 @@ rtl/macros/fakeregfile_64x64.v
 rtl/macros/fakeregfile_128x64.v
 -f rtl/fsync/fsync.f
 dv/sva/ipk_frame_sync_sva.sv
+dv/sva/ipk_frame_sync_slip_sva.sv

@@ -10,7 +10,7 @@ A_REF = 512.0
 SEARCH, VERIFY, LOCK = 0, 1, 2
 CM_FREQ, CM_ACQ, CM_TRACK, CM_HOLD = 0, 1, 2, 3
 UW_PATTERN = (0x7A687E0E << 32) | 0xD4F208B8
-NUM_CYCLES = 26000
+NUM_CYCLES = 40000
 START = 60
 MISS_LIMIT = 3
 TH_SEARCH, TH_VERIFY = 0xA0, 0x80
@@ -18,9 +18,31 @@ STEP = 24
 EDGE_CH = 6
 EDGE_SEED = 606
 
+# Slips as (frame, position in the frame, turn in cycles, unique word that must
+# count it as (frame, J, k)), a negative position lying in the frame before.
+# The QPSK slip at the middle of the unique word takes |C|^2 below the found
+# threshold, so that unique word is a miss and the next one counts the slip.
+SLIP_PLAN = {
+    3: [(5, -12, 0.125, (5, 0, 1)), (8, 32, -0.125, (8, 2, 7)), (11, 40, 0.125, (11, 3, 1)),
+        (14, 70, -0.125, (15, 0, 7))],
+    4: [(5, -12, 0.25, (5, 0, 1)), (8, 16, -0.25, (8, 1, 3)), (11, 32, 0.25, (12, 0, 1)),
+        (14, 52, -0.25, (14, 3, 3)), (17, 70, 0.25, (18, 0, 1))],
+}
+
 
 def wrap(x):
     return (x + 0.5) % 1.0 - 0.5
+
+
+def tail_quarters(p, m):
+    """Index J of the last quarter boundary with a jump beyond atan(2^-s)."""
+    shift = {2: 0, 4: 1, 8: 2}[m]
+    last = 0
+    for b in range(1, 4):
+        d = p[b] * np.conj(p[b - 1])
+        if 2 ** shift * abs(d.imag) > d.real:
+            last = b
+    return last
 
 
 class Stream:
@@ -67,6 +89,7 @@ class Model:
         self.pending = []
         self.theta, self.f_off, self.tracking, self.ambiguity = 0.0, 0.0, False, 0.0
         self.samples = []
+        self.tails = []
 
     def front(self, j):
         true, extra = self.st.true_phase(j)
@@ -128,8 +151,10 @@ class Model:
             c = self.p.sum()
             found = abs(c) ** 2 >= TH_VERIFY * self.w * n / 256
             s = j + STEP
+            last = tail_quarters(self.p, self.m) if self.state == LOCK else 0
+            c_tail = self.p[last:].sum()
             if found:
-                a = abs(c) / n
+                a = abs(c_tail) / ((4 - last) * q)
                 sig2 = max(self.w / n - a * a, a * a / 1024)
                 self.est = (a, sig2)
             if self.state == VERIFY:
@@ -148,8 +173,9 @@ class Model:
                     self.state = SEARCH
             else:
                 if found:
-                    ph = np.angle(c) / (2 * np.pi)
+                    ph = np.angle(c_tail) / (2 * np.pi)
                     k = int(np.round(ph * self.m)) % self.m
+                    self.tails.append((j, last, k))
                     rot = 0.0
                     if self.m == 8 or k != 0:
                         rot = ph if self.m == 8 else wrap(k / self.m)
@@ -213,11 +239,14 @@ def main():
         1: dict(n=32, frame=160, esn0=14, freq=-0.002, phase=-0.12, start=5),
         2: dict(n=48, frame=200, esn0=13, freq=0.001, phase=0.45, start=90),
         5: dict(n=64, frame=128, esn0=15, freq=-0.003, phase=0.05, start=11),
+        3: dict(n=64, frame=128, esn0=16, freq=0.001, phase=0.1, start=20, mod=8),
+        4: dict(n=64, frame=128, esn0=12, freq=-0.0015, phase=-0.2, start=9),
     }
     restart_ch, restart_cycle = 2, 14001
     second = dict(n=64, frame=256, esn0=12, freq=0.0025, phase=-0.2, start=60)
 
-    streams = {ch: Stream(p["n"], p["frame"], p["esn0"], p["freq"], p["phase"], p["start"])
+    streams = {ch: Stream(p["n"], p["frame"], p["esn0"], p["freq"], p["phase"], p["start"],
+                          mod=p.get("mod", 4))
                for ch, p in chans.items()}
     # Channel 0 loses three unique words in a row, then slips; channel 1 slips twice
     streams[0].missing = {22, 23, 24}
@@ -226,6 +255,10 @@ def main():
     streams[5].slips = [(20 * 128 + 70, 0.25)]
     # Channel 5 sends its second frame without a unique word, so VERIFY misses once
     streams[5].missing = {1}
+    # Channels 3 (8PSK) and 4 (QPSK) slip before, inside and after a unique word
+    for ch, planned in SLIP_PLAN.items():
+        p = chans[ch]
+        streams[ch].slips = [(p["start"] + f * p["frame"] + pos, turn) for f, pos, turn, _ in planned]
     second_stream = Stream(second["n"], second["frame"], second["esn0"], second["freq"],
                            second["phase"], second["start"])
 
@@ -247,14 +280,15 @@ def main():
     cfg = []
     for k, ch in enumerate(chans):
         p = chans[ch]
-        cfg += [(ch, 1, 0x3301), (ch, 3, frame_word(p["n"], p["frame"])), (ch, 4, 0xD4F208B8),
+        mode = 0x3300 | {2: 0, 4: 1, 8: 2}[p.get("mod", 4)]
+        cfg += [(ch, 1, mode), (ch, 3, frame_word(p["n"], p["frame"])), (ch, 4, 0xD4F208B8),
                 (ch, 5, 0x7A687E0E), (ch, 10, (TH_VERIFY << 8) | models[ch].th_search)]
     second_cfg = [(restart_ch, 1, 0x3301), (restart_ch, 3, frame_word(second["n"], second["frame"])),
                   (restart_ch, 4, 0xD4F208B8), (restart_ch, 5, 0x7A687E0E),
                   (restart_ch, 10, (TH_VERIFY << 8) | TH_SEARCH)]
 
     rows = []
-    others = [1, 2, 5]
+    others = [1, 2, 5, 3, 4]
     last_ch = None
     in_second = False
     for cyc in range(NUM_CYCLES):
@@ -367,6 +401,21 @@ def main():
         print("  ch %d states %s" % (ch, st))
     st = [kw["value"] for _, k, kw in second_model.events if k == "state"]
     print("  ch %d session 1 states %s" % (restart_ch, st))
+
+    # Check that every planned slip is counted once, at the planned unique word
+    for ch, planned in SLIP_PLAN.items():
+        model, p = models[ch], chans[ch]
+        flags = sum(kw["slip"] for _, k, kw in model.events if k == "rel")
+        ends = {j: (last, k) for j, last, k in model.tails}
+        print("  ch %d slips flagged %d, unique words with a jump %s" % (
+            ch, flags, [(j, last, k) for j, last, k in model.tails if last or k]))
+        for f, pos, turn, (uw_frame, last, k) in planned:
+            end = p["start"] + uw_frame * p["frame"] + p["n"] - 1
+            if ends.get(end) != (last, k):
+                sys.exit("frame_sync gen: ch %d slip at frame %d position %d gave %s at symbol %d, "
+                         "planned %s" % (ch, f, pos, ends.get(end), end, (last, k)))
+        if flags != len(planned):
+            sys.exit("frame_sync gen: ch %d flags %d slips, planned %d" % (ch, flags, len(planned)))
 
 
 if __name__ == "__main__":

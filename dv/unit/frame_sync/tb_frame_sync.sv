@@ -124,6 +124,8 @@ module tb_frame_sync;
   int session[NUM_CH];
   logic [1:0] state_seen[NUM_CH];
   int checked[KINDS];
+  logic [1:0] mod_cfg[NUM_CH];
+  int slips_seen[NUM_CH];
   int errors;
   string out_dir;
 
@@ -232,6 +234,7 @@ module tb_frame_sync;
     cfg_word[d]      = v[11][4:0];
     cfg_data[d]      = v[12];
     if (v[7][0]) epoch_vec[d][v[8]] = ~epoch_vec[d][v[8]];
+    if (d == 0 && v[9][0] && v[11] == 1) mod_cfg[v[10]] = v[12][1:0];
   endtask
 
   // Log every output of an instance in order, for the alone comparison
@@ -319,6 +322,7 @@ module tb_frame_sync;
       drive(d, 0, done_main);
     end
     session = '{default: 0};
+    slips_seen = '{default: 0};
     state_seen = '{default: 2'd0};
     errors = 0;
     checked = '{default: 0};
@@ -347,8 +351,12 @@ module tb_frame_sync;
           32'($signed(fs_q[0])),
           32'($signed(fs_i[0]))
         };
-        if (fs_mod[0] != 2'd1 || fs_llr_shift[0] != 2'd3 || fs_epoch[0] !== sy_epoch_of(fs_ch[0]))
+        if (fs_mod[0] != mod_cfg[fs_ch[0]] || fs_llr_shift[0] != 2'd3 ||
+            fs_epoch[0] !== sy_epoch_of(
+                fs_ch[0]
+            ))
           fail("released symbol carries wrong mode, shift or epoch");
+        if (fs_slip[0]) slips_seen[fs_ch[0]]++;
         check(fs_ch[0], K_REL, got);
       end
       if (cstep_valid[0])
@@ -414,6 +422,9 @@ module tb_frame_sync;
 
     $display("frame_sync: checked rel %0d step %0d mode %0d gear %0d state %0d, alone events %0d",
              checked[0], checked[1], checked[2], checked[3], checked[4], trace_q[1].size());
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (slips_seen[c] != 0) $display("frame_sync: channel %0d slip flags %0d", c, slips_seen[c]);
+    end
     if (errors != 0) $fatal(1, "frame_sync: %0d errors", errors);
     if (checked[K_REL] < 1000 || checked[K_STEP] < 10 || checked[K_MODE] < 15 ||
         checked[K_STATE] < 10)
