@@ -24,9 +24,6 @@ Features not yet built
      - The registers are reserved in the map. The frame sync counts its events
        internally and the output unit reports its drops and flushes, but the
        control unit has no counters for them yet. ``irq`` stays low.
-   * - A cycle slip inside the unique word is not located by the partial
-       correlations. Slips are found from the whole correlation only.
-     - Part of the 8PSK work that is not built yet.
    * - Coverage, the gate-level run from X and layout.
      - Not built yet. ``make formal`` runs outside continuous integration.
 
@@ -124,10 +121,10 @@ Weaknesses
      - At -20 dBFS the fixed gain lands within 1 dB of the AGC target, and no
        level test is in the list while acquisition depends on the level.
    * - Some tile columns are mostly padding: the timing back's gear row (17
-       of 64 bits), the ingress gain row (21 of 64) and gain-update row (24 of
+       of 64 bits), the ingress gain row (22 of 64) and gain-update row (24 of
        64), the carrier ring (24-bit entries), the carrier front context's
        second column (26 of 64), the decimator's stage A last column (17 of
-       64) and the symbol gain's contexts (26 and 29 of 64).
+       64) and the symbol gain's contexts (29 and 29 of 64).
      - Each of these rows has its own writer or is read and written at other
        stages than its neighbours, and a register-file tile has one write
        port, so they cannot share a row without a write queue.
@@ -172,6 +169,22 @@ Weaknesses
    * - The frequency discriminator saturates its 16-bit powers when the eighth
        power of an 8PSK symbol exceeds about 1.5 ``A_ref``.
      - Reaches the loop only at low Es/N0 with 8PSK.
+   * - A cycle slip inside the last quarter of the unique word is located
+       only as a jump into that quarter, which holds part of the turn. Its
+       rotation can then round to no slip, the frame after that unique word is
+       released with the slip, and the slip is counted at the next unique word
+       (QPSK slip 5 symbols before the end of a 64-symbol unique word in the
+       ``frame_sync`` unit test). For 8PSK the step posted there carries only
+       part of the turn.
+     - The four quarter correlations cannot tell a slip inside the last
+       quarter from a smaller phase error over it.
+   * - A QPSK slip near the middle of the unique word takes ``|C|^2`` to about
+       half of its value, below the found threshold at the default
+       ``VERIFY_TH``. That unique word counts as a miss, its frame is released
+       with the slip, and the slip is counted at the next unique word
+       (``frame_sync`` unit test).
+     - The found test uses the whole correlation, as before, so that no
+       threshold of VERIFY or LOCK changes.
    * - At roll-off 0.05 the Gardner detector often drives its rate into the
        +-1/32 limit.
      - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel

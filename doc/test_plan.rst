@@ -37,7 +37,8 @@ RAM. Both runs must pass, print the same results and write the same files.
        64 channels, random posts, reads, takes and restarts, with posts to the
        row being read
    * - ``ingress``
-     - Discard rules, epoch stamping, AGC gain sequence against a NumPy model
+     - Discard rules, epoch stamping, AGC gain sequence against a NumPy model,
+       with the acquisition step of the first two blocks of every session
    * - ``decimator``
      - Halfband and anti-alias outputs bit-exact against an integer model for
        every stage count
@@ -47,19 +48,24 @@ RAM. Both runs must pass, print the same results and write the same files.
        symbols
    * - ``timing_back``
      - Gardner and PI against a NumPy model, ring writes for every on-time
-       output, gear posts
+       output, gear posts, no update for outputs without the acquired mark
    * - ``carrier_front``
      - Derotation against a NumPy model, phase steps at the posted symbol, ring
        entries used only after their write in the session (assertion)
    * - ``matched_filter``
      - Filter output and window offset for two-sample slots, symbol gain blocks
+       with the acquisition step of block 9, the acquired mark from block 11
    * - ``carrier_back``
      - Discriminator, phase detector and loop filter against a NumPy model, mode
-       and hold posts
+       and hold posts, a frequency integrator that holds for outputs without the
+       acquired mark
    * - ``frame_sync``
-     - SEARCH, VERIFY and LOCK on framed noisy QPSK, posted steps, released
-       frames, loss of lock, every search-hit note taken on the fourth symbol
-       after the hit (assertion)
+     - SEARCH, VERIFY and LOCK on framed noisy QPSK and 8PSK, posted steps,
+       released frames, loss of lock, no search hit before the acquired mark,
+       every search-hit note taken on the fourth symbol after the hit
+       (assertion), and 8PSK and QPSK cycle slips before, inside (at a quarter
+       boundary, inside a quarter and in the last quarter) and after the unique
+       word, each flagged on exactly one frame
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``

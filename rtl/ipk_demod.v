@@ -105,6 +105,7 @@ module ipk_demod #(
   wire [     SYM_W-1:0] sy_i;
   wire [     SYM_W-1:0] sy_q;
   wire [  SYMNUM_W-1:0] sy_symnum;
+  wire                  sy_acq;
 
   // Loop rings
   wire                  tring_wr_valid;
@@ -356,7 +357,8 @@ module ipk_demod #(
       .m_sy_ontime  (sy_ontime),
       .m_sy_i       (sy_i),
       .m_sy_q       (sy_q),
-      .m_sy_symnum  (sy_symnum)
+      .m_sy_symnum  (sy_symnum),
+      .m_sy_acq     (sy_acq)
   );
 
   ipk_timing_back #(
@@ -379,6 +381,7 @@ module ipk_demod #(
       .s_sy_i        (sy_i),
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
+      .s_sy_acq      (sy_acq),
       .tgear_valid   (tgear_valid),
       .tgear_ch      (tgear_ch),
       .tgear_symnum  (tgear_symnum),
@@ -408,6 +411,7 @@ module ipk_demod #(
       .s_sy_i        (sy_i),
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
+      .s_sy_acq      (sy_acq),
       .cmode_valid   (cmode_valid),
       .cmode_ch      (cmode_ch),
       .cmode_symnum  (cmode_symnum),
@@ -438,6 +442,7 @@ module ipk_demod #(
       .s_sy_i        (sy_i),
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
+      .s_sy_acq      (sy_acq),
       .cstep_valid   (cstep_valid),
       .cstep_ch      (cstep_ch),
       .cstep_symnum  (cstep_symnum),

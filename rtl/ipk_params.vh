@@ -76,11 +76,11 @@ localparam [4:0] CFGW_CNT_SYMBOLS_OUT = 5'd25;
 // Register reset values
 localparam [31:0] RST_MODE = 32'h0000_3301;
 localparam [31:0] RST_SPS = 32'h1000_0000;
-localparam [31:0] RST_FRAME = 32'h0040_0200;
+localparam [31:0] RST_FRAME = 32'h0020_0100;
 localparam [31:0] RST_UW0 = 32'hD4F2_08B8;
 localparam [31:0] RST_UW1 = 32'h7A68_7E0E;
 localparam [31:0] RST_TLOOP = 32'h0B50_045D;
 localparam [31:0] RST_CLOOP = 32'h114C_096F;
-localparam [31:0] RST_ACQ = 32'h0021_0D51;
+localparam [31:0] RST_ACQ = 32'h0021_0A51;
 localparam [31:0] RST_AGC = 32'h0000_0270;
-localparam [31:0] RST_THRESH = 32'h0000_80A0;
+localparam [31:0] RST_THRESH = 32'h0000_40A0;

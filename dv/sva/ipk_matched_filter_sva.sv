@@ -15,6 +15,7 @@ module ipk_matched_filter_sva #(
     input logic [       5:0] m_sy_ch,
     input logic              m_sy_ontime,
     input logic [      15:0] m_sy_symnum,
+    input logic              m_sy_acq,
     input logic              line_wr_valid,
     input logic [       5:0] s1_ch_reg,
     input logic              s1_epoch_reg,
@@ -22,7 +23,7 @@ module ipk_matched_filter_sva #(
     input logic [       5:0] gain_ch,
     input logic              gain_epoch,
     input logic              gain_last,
-    input logic              gain_seen,
+    input logic [       3:0] gain_count,
     input logic              gain_update_full
 );
 
@@ -63,9 +64,19 @@ module ipk_matched_filter_sva #(
   a_gain_current_epoch :
   assert property (gain_wr_valid |-> gain_epoch == epoch_vec[gain_ch[IDX_W-1:0]]);
 
-  // Check that the block update has been posted before the last output of the next block
+  // Check that a block update has been posted before the last output of the
+  // next block. Blocks 9 and 11 on post, so blocks 10 and 12 on must find one.
   a_update_in_time :
-  assert property (gain_wr_valid && gain_last && gain_seen |-> gain_update_full);
+  assert property (gain_wr_valid && gain_last && (gain_count == 4'd10 || gain_count == 4'd12) |->
+                   gain_update_full);
+
+  a_no_update_early :
+  assert property (gain_wr_valid && gain_last && gain_count != 4'd10 && gain_count != 4'd12 |->
+                   !gain_update_full);
+
+  // Only on-time outputs carry the acquired mark
+  a_acq_ontime :
+  assert property (m_sy_valid && m_sy_acq |-> m_sy_ontime);
 
   // Check that the output is idle right after reset and never unknown
   a_idle_after_reset :
@@ -91,6 +102,7 @@ bind ipk_matched_filter ipk_matched_filter_sva #(
     .m_sy_ch         (m_sy_ch),
     .m_sy_ontime     (m_sy_ontime),
     .m_sy_symnum     (m_sy_symnum),
+    .m_sy_acq        (m_sy_acq),
     .line_wr_valid   (line_wr_valid),
     .s1_ch_reg       (s1_ch_reg),
     .s1_epoch_reg    (s1_epoch_reg),
@@ -98,6 +110,6 @@ bind ipk_matched_filter ipk_matched_filter_sva #(
     .gain_ch         (u_gain.g1_ch_reg),
     .gain_epoch      (u_gain.g1_epoch_reg),
     .gain_last       (u_gain.block_last),
-    .gain_seen       (u_gain.block_seen),
+    .gain_count      (u_gain.block_count),
     .gain_update_full(u_gain.delta_full)
 );

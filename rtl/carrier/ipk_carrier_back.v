@@ -19,6 +19,7 @@ module ipk_carrier_back #(
     input  wire [      11:0] s_sy_i,
     input  wire [      11:0] s_sy_q,
     input  wire [      15:0] s_sy_symnum,
+    input  wire              s_sy_acq,
     input  wire              cmode_valid,
     input  wire [       5:0] cmode_ch,
     input  wire [      15:0] cmode_symnum,
@@ -78,6 +79,7 @@ module ipk_carrier_back #(
   reg         [               1:0] mod_reg            [                 2:4];
   reg         [      2*GAIN_W-1:0] cloop_reg          [                 2:5];
   reg         [        GAIN_W+2:0] acq_reg            [                 2:5];
+  reg                              mark_reg           [                 1:5];
   reg signed  [         SYM_W-1:0] sym_i_reg;
   reg signed  [         SYM_W-1:0] sym_q_reg;
 
@@ -196,8 +198,12 @@ module ipk_carrier_back #(
   end
 
   always @(posedge clk) begin
-    ch_reg[1]     <= s_sy_ch;
-    epoch_reg[1]  <= s_sy_epoch;
+    ch_reg[1]    <= s_sy_ch;
+    epoch_reg[1] <= s_sy_epoch;
+    mark_reg[1]  <= s_sy_acq;
+    for (stage = 2; stage <= 5; stage = stage + 1) begin
+      mark_reg[stage] <= mark_reg[stage-1];
+    end
     symnum_reg[1] <= s_sy_symnum;
     for (stage = 2; stage <= WIDE_DEPTH; stage = stage + 1) begin
       symnum_reg[stage] <= symnum_reg[stage-1];
@@ -473,7 +479,8 @@ module ipk_carrier_back #(
         prop_mantissa = 8'd0;
         prop_exponent = 5'd0;
         prop_boost    = 4'd0;
-        int_mantissa  = acq_reg[5][7:0];
+        // An output without the acquired mark adds nothing to the integrator
+        int_mantissa  = mark_reg[5] ? acq_reg[5][7:0] : 8'd0;
         int_exponent  = acq_reg[5][12:8];
         int_boost     = 4'd0;
       end

@@ -19,6 +19,7 @@ module ipk_frame_sync #(
     input  wire [        11:0] s_sy_i,
     input  wire [        11:0] s_sy_q,
     input  wire [        15:0] s_sy_symnum,
+    input  wire                s_sy_acq,
     output reg                 cstep_valid,
     output reg  [         5:0] cstep_ch,
     output reg  [        15:0] cstep_symnum,
@@ -102,7 +103,7 @@ module ipk_frame_sync #(
   localparam integer LATE_FLEN = 8;
   localparam integer LATE_NLEN = 21;
   localparam integer LATE_W = 28;
-  localparam integer LATE_RING_W = SYMNUM_W + LATE_W;
+  localparam integer LATE_RING_W = SYMNUM_W + 1 + LATE_W;
 
   // Fields carried from the state window to the release stage
   localparam integer REL_MOD = 0;
@@ -126,6 +127,8 @@ module ipk_frame_sync #(
   reg         [   SYMNUM_W-1:0] symnum_reg         [       1:4];
   reg         [     NOTE_W-1:0] note_tag10_reg;
   wire        [   SYMNUM_W-1:0] symnum9;
+  reg                           acq_reg            [       1:4];
+  wire                          acq9;
   reg signed  [      SYM_W-1:0] sym_i_reg          [       1:3];
   reg signed  [      SYM_W-1:0] sym_q_reg          [       1:3];
   reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
@@ -282,6 +285,7 @@ module ipk_frame_sync #(
     ch_reg[1]     <= s_sy_ch;
     epoch_reg[1]  <= s_sy_epoch;
     symnum_reg[1] <= s_sy_symnum;
+    acq_reg[1]    <= s_sy_acq;
     sym_i_reg[1]  <= s_sy_i;
     sym_q_reg[1]  <= s_sy_q;
     for (stage = 2; stage <= 3; stage = stage + 1) begin
@@ -290,6 +294,7 @@ module ipk_frame_sync #(
     end
     for (stage = 2; stage <= 4; stage = stage + 1) begin
       symnum_reg[stage] <= symnum_reg[stage-1];
+      acq_reg[stage]    <= acq_reg[stage-1];
     end
     note_tag10_reg <= symnum9[NOTE_W-1:0];
     for (stage = 2; stage <= 10; stage = stage + 1) begin
@@ -404,9 +409,9 @@ module ipk_frame_sync #(
     verify_th4_reg <= cfg_now[CFG_VTH+:8];
   end
 
-  // Carry the number and the fields that the state window uses from cycle 4
-  // to cycle 9 in the late ring, which runs like the side ring
-  assign late_wr_data = {symnum_reg[4], late4_reg};
+  // Carry the number, the acquired mark and the fields that the state window
+  // uses from cycle 4 to cycle 9 in the late ring, which runs like the side ring
+  assign late_wr_data = {symnum_reg[4], acq_reg[4], late4_reg};
 
   ipk_ram_1r1w #(
       .WIDTH (LATE_RING_W),
@@ -423,7 +428,7 @@ module ipk_frame_sync #(
       .wr_data(late_wr_data)
   );
 
-  assign {symnum9, late9} = late_rd_data;
+  assign {symnum9, acq9, late9} = late_rd_data;
   assign uw_len9 = late9[LATE_NLEN+:7];
   assign frame_len9 = late9[LATE_FLEN+:FRAME_W];
 
@@ -690,7 +695,7 @@ module ipk_frame_sync #(
         end
       end
       default: begin
-        if (hit_reg) begin
+        if (hit_reg && acq9) begin
           state_new  = FS_VERIFY;
           uw_end_new = symnum9 + {3'd0, frame_len9};
           ev_hit     = 1'b1;

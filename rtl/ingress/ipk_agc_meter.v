@@ -285,7 +285,8 @@ module ipk_agc_meter #(
   assign err_rounded = {{(ROUND_W - ERR_W) {err_reg[ERR_W-1]}}, err_reg} + $signed(
       {{(ROUND_W - 1) {1'b0}}, 1'b1} << err_ashift_reg
   );
-  assign delta_wide = err_rounded >>> (err_ashift_reg + 1'b1);
+  // Widen the shift amount so that AGC_SHIFT 15 shifts by 16, not 0
+  assign delta_wide = err_rounded >>> ({1'b0, err_ashift_reg} + 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n) begin

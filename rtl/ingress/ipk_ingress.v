@@ -42,7 +42,7 @@ module ipk_ingress #(
   localparam integer MANT_W = 16;
   localparam integer PROD_W = IN_W + MANT_W + 1;
   localparam integer RSHIFT_W = 5;
-  localparam integer GAIN_CTX_W = 1 + COUNT_W + GAIN_W;
+  localparam integer GAIN_CTX_W = 2 + COUNT_W + GAIN_W;
   localparam signed [GAIN_W:0] GAIN_MIN = -13'sd512;
   localparam signed [GAIN_W:0] GAIN_MAX = 13'sd1024;
   localparam [COUNT_W-1:0] COUNT_LAST = {COUNT_W{1'b1}};
@@ -126,6 +126,8 @@ module ipk_ingress #(
   wire        [GAIN_CTX_W-1:0] gain_ctx_rd;
   wire        [GAIN_CTX_W-1:0] gain_ctx_wr;
   wire                         gain_parity;
+  wire                         gain_settled;
+  wire                         settled_next;
   wire        [   COUNT_W-1:0] gain_count;
   wire signed [    GAIN_W-1:0] gain_stored;
   wire                         gain_first;
@@ -137,6 +139,8 @@ module ipk_ingress #(
   wire        [       K_W-1:0] cfg_k;
   wire        [     TAG_W-1:0] gain_tag;
   wire        [     AGC_W-1:0] gain_agc;
+  wire        [  ASHIFT_W-1:0] cfg_ashift;
+  wire        [  ASHIFT_W-1:0] gain_ashift;
   reg         [    NUM_CH-1:0] full_even_reg;
   reg         [    NUM_CH-1:0] full_odd_reg;
   wire        [ 2*DELTA_W-1:0] box_rd;
@@ -377,6 +381,7 @@ module ipk_ingress #(
       && !(restart_valid && (restart_ch == gain_ch_reg));
 
   assign gain_parity = gain_ctx_rd[GAIN_CTX_W-1];
+  assign gain_settled = gain_ctx_rd[GAIN_CTX_W-2];
   assign gain_count = gain_ctx_rd[GAIN_W+:COUNT_W];
   assign gain_stored = gain_ctx_rd[GAIN_W-1:0];
   assign gain_first = (gain_count == {COUNT_W{1'b0}});
@@ -398,13 +403,20 @@ module ipk_ingress #(
   // Advance the block position
   assign count_next = gain_count + 1'b1;
   assign parity_next = gain_parity ^ gain_last;
-  assign gain_ctx_wr = {parity_next, count_next, gain_next};
+  assign settled_next = gain_settled || (gain_parity && gain_last);
+  assign gain_ctx_wr = {parity_next, settled_next, count_next, gain_next};
 
   // Tag the decimator's stage count and anti-alias enable, and carry the AGC fields
   assign cfg_sps = cfg_rd[SPS_W-1:0];
   assign cfg_k = sps_stages(cfg_sps);
   assign gain_tag = {sps_anti_alias(cfg_sps, cfg_k), cfg_k};
-  assign gain_agc = cfg_rd[CFG_W-1:SPS_W];
+  assign cfg_ashift = cfg_rd[CFG_W-1-:ASHIFT_W];
+
+  // Measure block 0 with AGC_SHIFT 0 for the acquisition step. Block 1 is
+  // measured with AGC_SHIFT 15, whose update always rounds to 0, because its
+  // samples still carry the start gain.
+  assign gain_ashift = gain_settled ? cfg_ashift : (gain_parity ? {ASHIFT_W{1'b1}} : {ASHIFT_W{1'b0}});
+  assign gain_agc = {gain_ashift, cfg_rd[SPS_W+:TARGET_W]};
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -32,7 +32,8 @@ module ipk_matched_filter #(
     m_sy_ontime,
     m_sy_i,
     m_sy_q,
-    m_sy_symnum
+    m_sy_symnum,
+    m_sy_acq
 );
 
   // Each unit uses only some of the shared constants
@@ -73,6 +74,7 @@ module ipk_matched_filter #(
   output wire [SYM_W-1:0] m_sy_i;
   output wire [SYM_W-1:0] m_sy_q;
   output wire [SYMNUM_W-1:0] m_sy_symnum;
+  output wire m_sy_acq;
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
@@ -376,7 +378,8 @@ module ipk_matched_filter #(
       .m_sy_ontime  (m_sy_ontime),
       .m_sy_i       (m_sy_i),
       .m_sy_q       (m_sy_q),
-      .m_sy_symnum  (m_sy_symnum)
+      .m_sy_symnum  (m_sy_symnum),
+      .m_sy_acq     (m_sy_acq)
   );
 
 endmodule

@@ -25,7 +25,8 @@ module ipk_symbol_gain #(
     m_sy_ontime,
     m_sy_i,
     m_sy_q,
-    m_sy_symnum
+    m_sy_symnum,
+    m_sy_acq
 );
 
   // Each unit uses only some of the shared constants
@@ -55,6 +56,7 @@ module ipk_symbol_gain #(
   output wire [SYM_W-1:0] m_sy_i;
   output wire [SYM_W-1:0] m_sy_q;
   output wire [SYMNUM_W-1:0] m_sy_symnum;
+  output wire m_sy_acq;
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
@@ -87,12 +89,20 @@ module ipk_symbol_gain #(
   localparam integer BLOCK_W = 5;
   localparam [BLOCK_W-1:0] BLOCK_LAST = {BLOCK_W{1'b1}};
 
+  // Block count of the session, held at 12. Block 9 posts the acquisition
+  // step, blocks 0 to 8 and 10 post nothing, and every on-time output from
+  // block 11 on is marked as acquired.
+  localparam integer COUNT_W = 4;
+  localparam [COUNT_W-1:0] COUNT_STEP = 4'd9;
+  localparam [COUNT_W-1:0] COUNT_TRACK = 4'd11;
+  localparam [COUNT_W-1:0] COUNT_HOLD = 4'd12;
+
   // Gain context fields, low to high
   localparam integer CTX_ACTIVE = 0;
   localparam integer CTX_PENDING = CTX_ACTIVE + GAIN_W;
   localparam integer CTX_INDEX = CTX_PENDING + GAIN_W;
-  localparam integer CTX_SEEN = CTX_INDEX + BLOCK_W;
-  localparam integer CTX_W = CTX_SEEN + 1;
+  localparam integer CTX_COUNT = CTX_INDEX + BLOCK_W;
+  localparam integer CTX_W = CTX_COUNT + COUNT_W;
 
   // Block power: 32 outputs of up to 2 * 2048^2
   localparam integer POWER_W = 2 * SYM_W;
@@ -100,10 +110,15 @@ module ipk_symbol_gain #(
   localparam integer LOG_W = $clog2(ACC_W + 1) + 6;
   localparam integer LOG_DELAY = 3;
 
-  // Update in 1/64 units: (log2(512^2) + log2(32) - log2(sum)) / 4
+  // Update in 1/64 units: (log2(512^2) + log2(32) - log2(sum)) / 4, or / 2
+  // for the acquisition step
   localparam integer DELTA_W = GAIN_W;
+  localparam signed [LOG_W+1:0] DELTA_MAX = (1 <<< (DELTA_W - 1)) - 1;
+  localparam signed [LOG_W+1:0] DELTA_MIN = -(1 <<< (DELTA_W - 1));
   localparam integer LOG_TARGET_VALUE = (18 + BLOCK_W) * 64;
   localparam signed [LOG_W+1:0] LOG_TARGET = LOG_TARGET_VALUE[LOG_W+1:0];
+  localparam signed [LOG_W+1:0] TARGET_TRACK = LOG_TARGET + 2;
+  localparam signed [LOG_W+1:0] TARGET_STEP = LOG_TARGET + 1;
 
   integer node;
 
@@ -201,10 +216,14 @@ module ipk_symbol_gain #(
   wire signed [GAIN_W-1:0] gain_active = ctx_rd_data[CTX_ACTIVE+:GAIN_W];
   wire signed [GAIN_W-1:0] gain_pending = ctx_rd_data[CTX_PENDING+:GAIN_W];
   wire [BLOCK_W-1:0] block_index = ctx_rd_data[CTX_INDEX+:BLOCK_W];
-  wire block_seen = ctx_rd_data[CTX_SEEN];
+  wire [COUNT_W-1:0] block_count = ctx_rd_data[CTX_COUNT+:COUNT_W];
 
   wire block_first = g1_ontime_reg && (block_index == {BLOCK_W{1'b0}});
   wire block_last = g1_ontime_reg && (block_index == BLOCK_LAST);
+  wire block_step = (block_count == COUNT_STEP);
+  wire block_track = (block_count >= COUNT_TRACK);
+  wire block_post = block_last && (block_step || block_track);
+  wire [COUNT_W-1:0] count_next = (block_last && (block_count != COUNT_HOLD)) ? block_count + 1'b1 : block_count;
   wire signed [GAIN_W-1:0] gain_use = block_first ? gain_pending : gain_active;
 
   wire signed [GAIN_W:0] gain_sum = gain_active + $signed(delta_data);
@@ -214,7 +233,7 @@ module ipk_symbol_gain #(
 
   assign delta_take   = g1_current && block_last && delta_full;
   assign ctx_wr_valid = g1_current && g1_ontime_reg;
-  assign ctx_wr_data  = {block_seen || block_last, block_index + 1'b1, pending_next, gain_use};
+  assign ctx_wr_data  = {count_next, block_index + 1'b1, pending_next, gain_use};
 
   // Split the gain into shift and mantissa
   wire [SHIFT_W-1:0] gain_shift;
@@ -263,7 +282,9 @@ module ipk_symbol_gain #(
   reg g2_epoch_reg;
   reg g2_ontime_reg;
   reg g2_first_reg;
-  reg g2_last_reg;
+  reg g2_post_reg;
+  reg g2_step_reg;
+  reg g2_acq_reg;
   reg [SYMNUM_W-1:0] g2_symnum_reg;
 
   always @(posedge clk) begin
@@ -279,7 +300,9 @@ module ipk_symbol_gain #(
     g2_epoch_reg  <= g1_epoch_reg;
     g2_ontime_reg <= g1_ontime_reg;
     g2_first_reg  <= block_first;
-    g2_last_reg   <= block_last;
+    g2_post_reg   <= block_post;
+    g2_step_reg   <= block_step;
+    g2_acq_reg    <= g1_ontime_reg && block_track;
     g2_symnum_reg <= g1_symnum_reg;
   end
 
@@ -305,7 +328,9 @@ module ipk_symbol_gain #(
   reg g3_epoch_reg;
   reg g3_ontime_reg;
   reg g3_first_reg;
-  reg g3_last_reg;
+  reg g3_post_reg;
+  reg g3_step_reg;
+  reg g3_acq_reg;
   reg [SYMNUM_W-1:0] g3_symnum_reg;
 
   always @(posedge clk) begin
@@ -321,7 +346,9 @@ module ipk_symbol_gain #(
     g3_epoch_reg  <= g2_epoch_reg;
     g3_ontime_reg <= g2_ontime_reg;
     g3_first_reg  <= g2_first_reg;
-    g3_last_reg   <= g2_last_reg;
+    g3_post_reg   <= g2_post_reg;
+    g3_step_reg   <= g2_step_reg;
+    g3_acq_reg    <= g2_acq_reg;
     g3_symnum_reg <= g2_symnum_reg;
   end
 
@@ -339,7 +366,9 @@ module ipk_symbol_gain #(
   reg sy_epoch_reg;
   reg sy_ontime_reg;
   reg sy_first_reg;
-  reg sy_last_reg;
+  reg sy_post_reg;
+  reg sy_step_reg;
+  reg sy_acq_reg;
   reg [SYMNUM_W-1:0] sy_symnum_reg;
   reg [SYM_W-1:0] sy_i_reg;
   reg [SYM_W-1:0] sy_q_reg;
@@ -357,7 +386,9 @@ module ipk_symbol_gain #(
     sy_epoch_reg <= g3_epoch_reg;
     sy_ontime_reg <= g3_ontime_reg;
     sy_first_reg <= g3_first_reg;
-    sy_last_reg <= g3_last_reg;
+    sy_post_reg <= g3_post_reg;
+    sy_step_reg <= g3_step_reg;
+    sy_acq_reg <= g3_acq_reg;
     sy_symnum_reg <= g3_symnum_reg;
     sy_i_reg      <= (round_i > OUT_MAX) ? OUT_MAX[SYM_W-1:0] : (round_i < OUT_MIN) ? OUT_MIN[SYM_W-1:0] : round_i[SYM_W-1:0];
     sy_q_reg      <= (round_q > OUT_MAX) ? OUT_MAX[SYM_W-1:0] : (round_q < OUT_MIN) ? OUT_MIN[SYM_W-1:0] : round_q[SYM_W-1:0];
@@ -370,6 +401,7 @@ module ipk_symbol_gain #(
   assign m_sy_i      = sy_i_reg;
   assign m_sy_q      = sy_q_reg;
   assign m_sy_symnum = sy_symnum_reg;
+  assign m_sy_acq    = sy_acq_reg;
 
   // Power of each on-time output after the gain
   wire [ACC_W-1:0] acc_rd_data;
@@ -388,7 +420,8 @@ module ipk_symbol_gain #(
   reg [CH_W-1:0] p1_ch_reg;
   reg p1_epoch_reg;
   reg p1_first_reg;
-  reg p1_last_reg;
+  reg p1_post_reg;
+  reg p1_step_reg;
   reg [POWER_W-1:0] p1_power_reg;
 
   always @(posedge clk) begin
@@ -403,7 +436,8 @@ module ipk_symbol_gain #(
     p1_ch_reg    <= sy_ch_reg;
     p1_epoch_reg <= sy_epoch_reg;
     p1_first_reg <= sy_first_reg;
-    p1_last_reg  <= sy_last_reg;
+    p1_post_reg  <= sy_post_reg;
+    p1_step_reg  <= sy_step_reg;
     p1_power_reg <= square_i + square_q;
   end
 
@@ -446,12 +480,13 @@ module ipk_symbol_gain #(
   reg [LOG_DELAY-1:0] log_valid_reg;
   reg [CH_W-1:0] log_ch_reg[0:LOG_DELAY-1];
   reg [LOG_DELAY-1:0] log_epoch_reg;
+  reg [LOG_DELAY-1:0] log_step_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       log_valid_reg <= {LOG_DELAY{1'b0}};
     end else begin
-      log_valid_reg <= {log_valid_reg[LOG_DELAY-2:0], p1_current && p1_last_reg};
+      log_valid_reg <= {log_valid_reg[LOG_DELAY-2:0], p1_current && p1_post_reg};
     end
   end
 
@@ -461,17 +496,28 @@ module ipk_symbol_gain #(
       log_ch_reg[node] <= log_ch_reg[node-1];
     end
     log_epoch_reg <= {log_epoch_reg[LOG_DELAY-2:0], p1_epoch_reg};
+    log_step_reg  <= {log_step_reg[LOG_DELAY-2:0], p1_step_reg};
   end
 
   // Post the update for block c + 2, unless the channel restarted meanwhile
   wire [CH_W-1:0] log_ch = log_ch_reg[LOG_DELAY-1];
+
+  // Round half up, with the rounding folded into the target. A quarter of the
+  // error always fits the gain width, and half of it is limited to the gain
+  // range that the clamp keeps anyway.
+  wire signed [LOG_W+1:0] error_track = TARGET_TRACK - $signed({2'b00, block_log});
+  wire signed [LOG_W+1:0] error_step = TARGET_STEP - $signed({2'b00, block_log});
+  wire signed [LOG_W+1:0] delta_track = error_track >>> 2;
+  wire signed [LOG_W+1:0] delta_step = error_step >>> 1;
+  wire signed [LOG_W+1:0] delta_step_sat = (delta_step > DELTA_MAX) ? DELTA_MAX :
+      (delta_step < DELTA_MIN) ? DELTA_MIN : delta_step;
+  // Both choices fit DELTA_W, so the top bits only repeat the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  // The error is divided by 4 and always fits the gain width
-  wire signed [LOG_W+1:0] log_error = LOG_TARGET - $signed({2'b00, block_log});
+  wire signed [LOG_W+1:0] delta_wide = log_step_reg[LOG_DELAY-1] ? delta_step_sat : delta_track;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign delta_post = log_valid_reg[LOG_DELAY-1] && (log_epoch_reg[LOG_DELAY-1] == epoch_vec[log_ch[IDX_W-1:0]]);
   assign delta_post_ch = log_ch;
-  assign delta_post_data = log_error[DELTA_W+1:2];
+  assign delta_post_data = delta_wide[DELTA_W-1:0];
 
 endmodule

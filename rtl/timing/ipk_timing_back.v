@@ -20,6 +20,7 @@ module ipk_timing_back #(
     s_sy_i,
     s_sy_q,
     s_sy_symnum,
+    s_sy_acq,
     tgear_valid,
     tgear_ch,
     tgear_symnum,
@@ -92,6 +93,7 @@ module ipk_timing_back #(
   input wire [SYM_W-1:0] s_sy_i;
   input wire [SYM_W-1:0] s_sy_q;
   input wire [SYMNUM_W-1:0] s_sy_symnum;
+  input wire s_sy_acq;
   input wire tgear_valid;
   input wire [CH_W-1:0] tgear_ch;
   input wire [SYMNUM_W-1:0] tgear_symnum;
@@ -121,6 +123,7 @@ module ipk_timing_back #(
   reg b1_epoch_reg;
   reg b1_ontime_reg;
   reg [SYMNUM_W-1:0] b1_symnum_reg;
+  reg b1_acq_reg;
   reg signed [SYM_W-1:0] b1_i_reg;
   reg signed [SYM_W-1:0] b1_q_reg;
 
@@ -151,12 +154,14 @@ module ipk_timing_back #(
       b1_epoch_reg  <= 1'b0;
       b1_ontime_reg <= 1'b0;
       b1_symnum_reg <= {SYMNUM_W{1'b0}};
+      b1_acq_reg    <= 1'b0;
     end else begin
       b1_valid_reg  <= s_sy_valid;
       b1_ch_reg     <= s_sy_ch;
       b1_epoch_reg  <= s_sy_epoch;
       b1_ontime_reg <= s_sy_ontime;
       b1_symnum_reg <= s_sy_symnum;
+      b1_acq_reg    <= s_sy_acq;
     end
   end
 
@@ -264,7 +269,7 @@ module ipk_timing_back #(
       b2_epoch_reg      <= b1_epoch_reg;
       b2_ontime_reg     <= b1_ontime_reg;
       b2_idx_reg        <= b1_symnum_reg[RING_IDX_W-1:0];
-      b2_update_reg     <= b1_ontime_reg && his_prev_valid && his_mid_valid;
+      b2_update_reg     <= b1_ontime_reg && b1_acq_reg && his_prev_valid && his_mid_valid;
       b2_prev_valid_reg <= his_prev_valid;
       b2_tracking_reg   <= tracking;
     end

@@ -39,7 +39,7 @@ class Loop:
         d = pts[np.argmax((y * np.conj(pts)).real)]
         return (y * np.conj(d)).imag / A_REF
 
-    def step(self, j, y):
+    def step(self, j, y, acquired=True):
         for p in [p for p in self.posts if (j - p[0]) % 65536 < 32768]:
             self.mode = p[1]
             if p[2]:
@@ -51,7 +51,8 @@ class Loop:
             f = self.integ
         elif self.mode == CM_FREQ:
             f = self.integ
-            self.integ += gain(ACQ) * e
+            if acquired:
+                self.integ += gain(ACQ) * e
         else:
             b = boost if self.mode == CM_ACQ else 0
             f = self.integ + gain(self.cloop & 0xFFFF, b) * e
@@ -143,9 +144,12 @@ def main():
                     yq += 1 if yq >= 0 else -1
                 if m == 2 and yi == 0:
                     yi = 1
-                r[0:7] = [1, ch, epoch[ch], ontime, yi, yq, j & 0xFFFF]
+                # The first 30 symbols of a session and a few later ones lack
+                # the acquired mark, which bit 1 of the on-time field carries
+                acquired = j >= 30 and RNG.random() >= 0.03
+                r[0:7] = [1, ch, epoch[ch], ontime + 2 * int(ontime and acquired), yi, yq, j & 0xFFFF]
                 if ontime:
-                    loop.step(j, complex(yi, yq))
+                    loop.step(j, complex(yi, yq), acquired)
                     live = not (ch == restart_ch and sess == 0 and
                                 cyc + RING_LATENCY >= restart_cycle)
                     if live:

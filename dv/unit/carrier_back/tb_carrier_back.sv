@@ -35,6 +35,7 @@ module tb_carrier_back;
   logic [11:0] sy_i;
   logic [11:0] sy_q;
   logic [15:0] sy_symnum;
+  logic sy_acq;
   logic cmode_valid;
   logic [5:0] cmode_ch;
   logic [15:0] cmode_symnum;
@@ -64,6 +65,7 @@ module tb_carrier_back;
       .s_sy_i        (sy_i),
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
+      .s_sy_acq      (sy_acq),
       .cmode_valid   (cmode_valid),
       .cmode_ch      (cmode_ch),
       .cmode_symnum  (cmode_symnum),
@@ -147,8 +149,14 @@ module tb_carrier_back;
       if (step < 0) step = -step;
       if (step > worst_step) worst_step = step;
       if (step > STEP_TOL)
-        fail($sformatf("ch %0d sess %0d idx %0d mode %0d: step off by %0d LSB",
-                       ch, want.sess, want.idx, want.mode, step));
+        fail($sformatf(
+             "ch %0d sess %0d idx %0d mode %0d: step off by %0d LSB",
+             ch,
+             want.sess,
+             want.idx,
+             want.mode,
+             step
+             ));
     end
     have_prev[ch] = 1'b1;
     prev_want[ch] = want;
@@ -162,13 +170,14 @@ module tb_carrier_back;
   task automatic check_bias();
     real mean;
     real spread;
-    int held = 0;
+    int  held = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       if (freq_steps[c] < 2) continue;
-      mean = freq_step_sum[c] / freq_steps[c];
+      mean   = freq_step_sum[c] / freq_steps[c];
       spread = $sqrt(freq_step_sq[c] / freq_steps[c] - mean * mean) / $sqrt(real'(freq_steps[c]));
-      $display("carrier_back: ch %0d frequency-mode step bias %.3f LSB over %0d steps, standard error %.3f",
-               c, mean, freq_steps[c], spread);
+      $display(
+          "carrier_back: ch %0d frequency-mode step bias %.3f LSB over %0d steps, standard error %.3f",
+          c, mean, freq_steps[c], spread);
       if (3.0 * spread > BIAS_TOL) continue;
       held++;
       if (mean > BIAS_TOL || mean < -BIAS_TOL)
@@ -209,7 +218,7 @@ module tb_carrier_back;
     if (beats_fd == 0) $fatal(1, "cannot open beats.txt");
     epoch_vec = '0;
     session = '{default: 0};
-    {sy_valid, sy_ch, sy_epoch, sy_ontime, sy_i, sy_q, sy_symnum} = '0;
+    {sy_valid, sy_ch, sy_epoch, sy_ontime, sy_i, sy_q, sy_symnum, sy_acq} = '0;
     {restart_valid, restart_ch, cfg_valid, cfg_ch, cfg_word, cfg_data} = '0;
     {cmode_valid, cmode_ch, cmode_symnum, cmode_mode, cmode_clear} = '0;
     errors = 0;
@@ -251,6 +260,7 @@ module tb_carrier_back;
       sy_ch         = v[1][5:0];
       sy_epoch      = v[2][0];
       sy_ontime     = v[3][0];
+      sy_acq        = v[3][1];
       sy_i          = v[4][11:0];
       sy_q          = v[5][11:0];
       sy_symnum     = v[6][15:0];

@@ -21,14 +21,14 @@ module control_env #(
   localparam logic [31:0] RESET_SHADOW[1:SHADOW_WORDS] = '{
       32'h0000_3301,
       32'h1000_0000,
-      32'h0040_0200,
+      32'h0020_0100,
       32'hD4F2_08B8,
       32'h7A68_7E0E,
       RST_TLOOP,
       RST_CLOOP,
       RST_ACQ,
       32'h0000_0270,
-      32'h0000_80A0
+      32'h0000_40A0
   };
 
   typedef struct {

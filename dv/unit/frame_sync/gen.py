@@ -16,6 +16,7 @@ MISS_LIMIT = 3
 TH_SEARCH, TH_VERIFY = 0xA0, 0x80
 STEP = 24
 EDGE_CH = 6
+ACQ_FROM = 70
 EDGE_SEED = 606
 
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
@@ -120,7 +121,7 @@ class Model:
     def post(self, j, kind, **kw):
         self.events.append((j, kind, kw))
 
-    def step(self, j, yi, yq):
+    def step(self, j, yi, yq, acquired=True):
         n, q = self.n, self.n // 4
         y = complex(yi, yq)
         self.hist.append(complex(1 if yi >= 0 else -1, 1 if yq >= 0 else -1))
@@ -143,7 +144,7 @@ class Model:
                     a, b = abs(pm.real), abs(pm.imag)
                     lam2 += int(2 * max(a, b) + min(a, b))
                 self.peak = max(self.peak, lam2)
-                if lam2 * 256 >= 3 * n * self.th_search:
+                if lam2 * 256 >= 3 * n * self.th_search and acquired:
                     self.state, self.end = VERIFY, j + self.frame
                     self.post(j, "cmode", sym=j + STEP, mode=CM_HOLD, clear=0)
                     self.pending.append((j + STEP, "mode", (CM_HOLD,)))
@@ -328,8 +329,11 @@ def main():
                         fed[ch].append((symnum[ch], cyc))
                     j = symnum[ch]
                     yi, yq = model.front(j)
-                    model.step(j, yi, yq)
-                    row.update(ontime=1, i=yi, q=yq, sym=j & 0xFFFF)
+                    # Symbols before ACQ_FROM lack the acquired mark, so no
+                    # search hit can come from them
+                    acquired = j >= ACQ_FROM
+                    model.step(j, yi, yq, acquired)
+                    row.update(ontime=1 + 2 * int(acquired), i=yi, q=yq, sym=j & 0xFFFF)
                     symnum[ch] += 1
             last_ch = ch
         rows.append(row)

@@ -35,6 +35,7 @@ module tb_frame_sync;
   logic [5:0] sy_ch[2];
   logic sy_epoch[2];
   logic sy_ontime[2];
+  logic sy_acq[2];
   logic [11:0] sy_i[2];
   logic [11:0] sy_q[2];
   logic [15:0] sy_symnum[2];
@@ -88,6 +89,7 @@ module tb_frame_sync;
         .s_sy_i        (sy_i[d]),
         .s_sy_q        (sy_q[d]),
         .s_sy_symnum   (sy_symnum[d]),
+        .s_sy_acq      (sy_acq[d]),
         .cstep_valid   (cstep_valid[d]),
         .cstep_ch      (cstep_ch[d]),
         .cstep_symnum  (cstep_symnum[d]),
@@ -224,6 +226,7 @@ module tb_frame_sync;
     sy_ch[d]         = v[1][5:0];
     sy_epoch[d]      = v[2][0];
     sy_ontime[d]     = v[3][0];
+    sy_acq[d]        = v[3][1];
     sy_i[d]          = v[4][11:0];
     sy_q[d]          = v[5][11:0];
     sy_symnum[d]     = v[6][15:0];

@@ -36,7 +36,8 @@ def scale(sample, gain):
 
 
 def agc(i_in, q_in, word):
-    """Exact AGC of one session; G(b+2) = clamp(G(b+1) + (T - L_b) / 2 * 2^-AGC_SHIFT)."""
+    """Exact AGC of one session; G(b+2) = clamp(G(b+1) + (T - L_b) / 2 * 2^-AGC_SHIFT),
+    except that block 0 applies the whole correction and block 1 none."""
     target, shift = word & 0xFF, (word >> 8) & 0xF
     gain = 0
     deltas = {}
@@ -55,7 +56,12 @@ def agc(i_in, q_in, word):
         total += i_scaled * i_scaled + q_scaled * q_scaled
         if position == BLOCK - 1:
             error = (22 * 64 - 4 * target) - (log2_fixed(total) - 8 * 64)
-            deltas[block] = (error + (1 << shift)) >> (shift + 1)
+            if block == 0:
+                deltas[block] = (error + 1) >> 1
+            elif block == 1:
+                deltas[block] = 0
+            else:
+                deltas[block] = (error + (1 << shift)) >> (shift + 1)
     return i_out, q_out, gains
 
 

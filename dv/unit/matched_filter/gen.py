@@ -115,6 +115,10 @@ class Script:
             self.slots.append((count, ontime, lanes, symnum % SYMNUM_MOD))
 
 
+STEP_BLOCK = 9
+TRACK_BLOCK = 11
+
+
 class Channel:
     """Model state of one channel in the current session."""
 
@@ -141,14 +145,23 @@ class Channel:
         out = (apply_gain(total_i, gain), apply_gain(total_q, gain))
         ideal = [min(2047, max(-2048, math.floor(t * 2 ** (gain / 64) / 32768 + 0.5))) for t in (total_i, total_q)]
         assert all(abs(a - b) <= 1 for a, b in zip(out, ideal)), "fixed-point gain strays from 2^Gs"
+        acquired = is_ontime and block >= TRACK_BLOCK
         if is_ontime:
             self.block_power += out[0] ** 2 + out[1] ** 2
             if self.ontime_outputs % BLOCK == BLOCK - 1:
-                delta = (23 * 64 - log2_64(self.block_power)) >> 2
+                # Blocks 0 to 8 and 10 leave the gain, block 9 applies the
+                # whole correction and later blocks a quarter of it
+                error = 23 * 64 - log2_64(self.block_power)
+                if block == STEP_BLOCK:
+                    delta = (error + 1) >> 1
+                elif block >= TRACK_BLOCK:
+                    delta = (error + 2) >> 2
+                else:
+                    delta = 0
                 self.gains.append(max(-512, min(511, self.gains[-1] + delta)))
                 self.block_power = 0
             self.ontime_outputs += 1
-        return out, is_ontime
+        return out, is_ontime, acquired
 
 
 def main():
@@ -169,8 +182,8 @@ def main():
         0: [Script(380, 0.2, 300.0, 1), Script(200, 0.2, 400.0, 0)],
         5: [Script(260, 0.2, 900.0, 3), Script(300, 0.2, 60.0, 2), Script(200, 0.2, 200.0, 1)],
         12: [Script(380, 0.2, 6.0, 0)],
-        63: [Script(380, 0.2, 1500.0, 3)],
-        7: [Script(520, 0.3, 250.0, 0)],
+        63: [Script(900, 0.2, 1500.0, 3)],
+        7: [Script(1100, 0.3, 250.0, 0)],
         3: [identity, identity],
     }
     for set_index, coefs in enumerate(coef_sets):
@@ -268,10 +281,11 @@ def main():
         result = chans[ch].visit(coef_sets[rrc_set[ch]], count, ontime, lanes)
         if result is None:
             return
-        (out_i, out_q), is_ontime = result
+        (out_i, out_q), is_ontime, acquired = result
         tag = session + 1 if ch == 3 else 0
         expect[cycle + LATENCY] = ("v", ch, slot_epoch, int(is_ontime), out_i, out_q,
-                                   (symnum - 8) % SYMNUM_MOD, tag, index + 1 if tag else 0)
+                                   (symnum - 8) % SYMNUM_MOD, tag, index + 1 if tag else 0,
+                                   int(acquired))
 
     for cycle, entry in enumerate(cycles):
         if entry["restart"] is not None:
@@ -282,7 +296,7 @@ def main():
             rrc_set[entry["cfg"][0]] = (entry["cfg"][2] >> 4) & 3
 
     for ch in sorted(sessions):
-        print(f"gen: channel {ch} gains per block {chans[ch].gains[:12]}")
+        print(f"gen: channel {ch} gains per block {chans[ch].gains[:16]}")
 
     print("gen: writing vectors")
     with open(out_dir / "stim.txt", "w") as stim:
@@ -315,14 +329,19 @@ def main():
         for cycle in range(len(cycles)):
             item = expect[cycle]
             if item is None:
-                exp.write("0" + " 0" * 8 + "\n")
+                exp.write("0" + " 0" * 9 + "\n")
             elif item[0] == "bubble":
-                exp.write("0" + " 0" * 8 + "\n")
+                exp.write("0" + " 0" * 9 + "\n")
             else:
-                _, ch, epoch, is_ontime, out_i, out_q, symnum, tag, pair = item
-                fields = [1, ch, epoch, is_ontime, out_i & 0xFFF, out_q & 0xFFF, symnum, tag, pair]
+                _, ch, epoch, is_ontime, out_i, out_q, symnum, tag, pair, acquired = item
+                fields = [1, ch, epoch, is_ontime, out_i & 0xFFF, out_q & 0xFFF, symnum, tag, pair,
+                          acquired]
                 exp.write(" ".join(f"{v:x}" for v in fields) + "\n")
     print(f"gen: {sum(1 for e in expect if e and e[0] == 'v')} expected outputs, {sum(1 for e in expect if e and e[0] == 'bubble')} bubbles")
+    marked = sum(1 for e in expect if e and e[0] == 'v' and e[9])
+    print(f"gen: {marked} outputs marked as acquired")
+    if marked == 0:
+        sys.exit("gen: no channel reaches the acquired mark")
 
 
 if __name__ == "__main__":

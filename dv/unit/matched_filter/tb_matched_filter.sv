@@ -5,7 +5,7 @@ module tb_matched_filter;
 
   localparam integer NUM_CH = 64;
   localparam integer STIM_FIELDS = 21;
-  localparam integer EXP_FIELDS = 9;
+  localparam integer EXP_FIELDS = 10;
   localparam integer REPLAY_CYCLES = 600;
   localparam integer RESET_AT = 1200;
 
@@ -39,6 +39,7 @@ module tb_matched_filter;
   wire [11:0] m_sy_i;
   wire [11:0] m_sy_q;
   wire [15:0] m_sy_symnum;
+  wire m_sy_acq;
 
   always #1 clk = ~clk;
 
@@ -74,7 +75,8 @@ module tb_matched_filter;
       .m_sy_ontime  (m_sy_ontime),
       .m_sy_i       (m_sy_i),
       .m_sy_q       (m_sy_q),
-      .m_sy_symnum  (m_sy_symnum)
+      .m_sy_symnum  (m_sy_symnum),
+      .m_sy_acq     (m_sy_acq)
   );
 
   typedef logic [63:0] row_t[];
@@ -86,6 +88,7 @@ module tb_matched_filter;
   int checked = 0;
   int checked_ontime = 0;
   int checked_pairs = 0;
+  int checked_acq = 0;
   int saturated = 0;
 
   // Read whitespace-separated hex rows
@@ -147,6 +150,14 @@ module tb_matched_filter;
     checked++;
     if (m_sy_ontime) checked_ontime++;
     if (m_sy_i == 12'h7FF || m_sy_i == 12'h800) saturated++;
+    if (m_sy_acq) checked_acq++;
+    if (m_sy_acq !== want[9][0]) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "cycle %0d: ch %0d acquired mark %b, expected %0d", cycle, m_sy_ch, m_sy_acq, want[9]
+        );
+    end
     if (m_sy_ch !== want[1][5:0] || m_sy_epoch !== want[2][0] || m_sy_ontime !== want[3][0] ||
         m_sy_i !== want[4][11:0] || m_sy_q !== want[5][11:0] || m_sy_symnum !== want[6][15:0]) begin
       errors++;
@@ -242,7 +253,9 @@ module tb_matched_filter;
     $display(
         "tb_matched_filter: %0d outputs (%0d on-time, %0d saturated I), %0d replayed outputs checked",
         checked, checked_ontime, saturated, checked_pairs);
-    if (errors != 0 || checked < 2000 || checked_pairs < 300 || saturated == 0) begin
+    $display("tb_matched_filter: %0d outputs marked as acquired", checked_acq);
+    if (errors != 0 || checked < 2000 || checked_pairs < 300 || saturated == 0 ||
+        checked_acq == 0) begin
       $fatal(1, "FAIL tb_matched_filter: %0d errors", errors);
     end
     $display("PASS tb_matched_filter");

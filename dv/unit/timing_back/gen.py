@@ -26,13 +26,15 @@ def gain(field):
 
 
 def symbol_stream(rng, count, start, skip_mid):
-    """Matched-filter outputs: on-time symbol j, then the mid after it unless skipped."""
+    """Matched-filter outputs: on-time symbol j, then the mid after it unless skipped.
+    The kind is 0 for a mid output and 1 or 3 for an on-time output without or
+    with the acquired mark; the first 40 and a few later ones lack the mark."""
     points = (rng.integers(0, 2, (count + 1, 2)) * 2 - 1) * 512.0
     out = []
     for k in range(count):
         j = (start + k) % SYMNUM_MOD
         on = points[k] * rng.uniform(0.8, 1.05) + rng.normal(0, 60, 2)
-        out.append((1, j, on))
+        out.append((3 if k >= 40 and rng.random() >= 0.02 else 1, j, on))
         if rng.random() >= skip_mid:
             mid = 0.5 * (points[k] + points[k + 1]) + rng.normal(0, 120, 2)
             out.append((0, j, mid))
@@ -129,7 +131,7 @@ def model(sc, ch):
         gp = gain(s["tloop"]) * (1 if state["tracking"] else 2.0 ** boost)
         gi = gain(s["tloop"] >> 16) * (1 if state["tracking"] else 2.0 ** (2 * boost))
         prev, mid = state["prev"], state["mid"]
-        if prev is not None and mid is not None:
+        if prev is not None and mid is not None and ontime == 3:
             e = (mid[0] * (prev[0] - y[0]) + mid[1] * (prev[1] - y[1])) / A_REF_SQ
             v = state["integ"] + tn * gp * e
             state["integ"] = min(max(state["integ"] + tn * gi * e, -J_LIMIT), J_LIMIT)
