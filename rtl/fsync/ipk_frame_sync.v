@@ -19,6 +19,7 @@ module ipk_frame_sync #(
     input  wire [        11:0] s_sy_i,
     input  wire [        11:0] s_sy_q,
     input  wire [        15:0] s_sy_symnum,
+    input  wire                s_sy_acq,
     output reg                 cstep_valid,
     output reg  [         5:0] cstep_ch,
     output reg  [        15:0] cstep_symnum,
@@ -110,7 +111,7 @@ module ipk_frame_sync #(
   localparam integer LATE_FLEN = 8;
   localparam integer LATE_NLEN = 21;
   localparam integer LATE_W = 28;
-  localparam integer LATE_RING_W = SYMNUM_W + LATE_W;
+  localparam integer LATE_RING_W = SYMNUM_W + 1 + LATE_W;
 
   // Fields carried from the state window to the release stage
   localparam integer REL_MOD = 0;
@@ -134,6 +135,8 @@ module ipk_frame_sync #(
   reg         [   SYMNUM_W-1:0] symnum_reg         [       1:4];
   reg         [     NOTE_W-1:0] note_tag10_reg;
   wire        [   SYMNUM_W-1:0] symnum9;
+  reg                           acq_reg            [       1:4];
+  wire                          acq9;
   reg signed  [      SYM_W-1:0] sym_i_reg          [       1:3];
   reg signed  [      SYM_W-1:0] sym_q_reg          [       1:3];
   reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
@@ -220,6 +223,7 @@ module ipk_frame_sync #(
   wire                          slip;
   wire        [           15:0] amp;
   wire        [           15:0] noise;
+  reg                           locked5_reg;
 
   // State window
   wire        [    TRACK_W-1:0] track_rd_data;
@@ -289,6 +293,7 @@ module ipk_frame_sync #(
     ch_reg[1]     <= s_sy_ch;
     epoch_reg[1]  <= s_sy_epoch;
     symnum_reg[1] <= s_sy_symnum;
+    acq_reg[1]    <= s_sy_acq;
     sym_i_reg[1]  <= s_sy_i;
     sym_q_reg[1]  <= s_sy_q;
     for (stage = 2; stage <= 3; stage = stage + 1) begin
@@ -297,6 +302,7 @@ module ipk_frame_sync #(
     end
     for (stage = 2; stage <= 4; stage = stage + 1) begin
       symnum_reg[stage] <= symnum_reg[stage-1];
+      acq_reg[stage]    <= acq_reg[stage-1];
     end
     note_tag10_reg <= symnum9[NOTE_W-1:0];
     for (stage = 2; stage <= 10; stage = stage + 1) begin
@@ -411,9 +417,9 @@ module ipk_frame_sync #(
     verify_th4_reg <= cfg_now[CFG_VTH+:8];
   end
 
-  // Carry the number and the fields that the state window uses from cycle 4
-  // to cycle 9 in the late ring, which runs like the side ring
-  assign late_wr_data = {symnum_reg[4], late4_reg};
+  // Carry the number, the acquired mark and the fields that the state window
+  // uses from cycle 4 to cycle 9 in the late ring, which runs like the side ring
+  assign late_wr_data = {symnum_reg[4], acq_reg[4], late4_reg};
 
   ipk_ram_1r1w #(
       .WIDTH (LATE_RING_W),
@@ -430,7 +436,7 @@ module ipk_frame_sync #(
       .wr_data(late_wr_data)
   );
 
-  assign {symnum9, late9} = late_rd_data;
+  assign {symnum9, acq9, late9} = late_rd_data;
   assign uw_len9 = late9[LATE_NLEN+:7];
   assign frame_len9 = late9[LATE_FLEN+:FRAME_W];
 
@@ -595,6 +601,8 @@ module ipk_frame_sync #(
       .power           (power_reg),
       .uw_len          (late4_reg[LATE_NLEN+:7]),
       .verify_th       (verify_th4_reg),
+      .mod             (late4_reg[LATE_MOD+:2]),
+      .locked          (locked5_reg),
       .late_quarter_len(uw_len9[6:2]),
       .late_mod        (late9[LATE_MOD+:2]),
       .found           (found),
@@ -610,6 +618,13 @@ module ipk_frame_sync #(
   always @(posedge clk) begin
     hit_reg      <= hit8;
     found_d9_reg <= found;
+  end
+
+  // Read the lock state for the quarter selection ahead of the state window.
+  // At a unique word end it equals the state window's, because the state last
+  // changed a whole frame earlier and a restart makes the slot stale.
+  always @(posedge clk) begin
+    locked5_reg <= (state_vec_reg[2*ch_reg[4][IDX_W-1:0]+:2] == FS_LOCK);
   end
 
   // State window: lock state, next unique word end and the released frame
@@ -688,7 +703,7 @@ module ipk_frame_sync #(
         end
       end
       default: begin
-        if (hit_reg) begin
+        if (hit_reg && acq9) begin
           state_new  = FS_VERIFY;
           uw_end_new = symnum9 + {3'd0, frame_len9};
           ev_hit     = 1'b1;
