@@ -237,6 +237,18 @@ as 0. With the
 default ``AGC_TARGET = 0x70`` the output sits 21 dB below full scale. The AGC
 holds the total power of the channel's input band, noise included.
 
+The first two updates of a session form an acquisition step. The update from
+block 0 applies the whole correction without ``AGC_SHIFT``, and the update from
+block 1 leaves the gain unchanged, because block 1 was still measured with the
+start gain::
+
+   G(2) = clamp( G(1) + (T - L_0) / 2 , -8, +16 )        G(3) = G(2)
+
+From block 2 on, the rule above applies. The gain therefore reaches the target
+to within the clipping and log2 errors from input sample 512 of the session,
+whatever the input level between -45 and -3 dBFS, and later steps of the level
+are followed at the rate set by ``AGC_SHIFT``.
+
 Decimator
 ---------
 
@@ -379,10 +391,29 @@ sample ``m`` is centred on sample ``m - 16``, so it belongs to symbol
 Every output is multiplied by the channel's symbol gain ``2^Gs``, with ``Gs`` in
 log2 units, resolution 1/64, starting at 0 and held between -8 and +8, and is
 rounded to 12 bits with saturation. The symbol gain works in blocks of
-32 on-time outputs. From the mean power ``Ps`` of block ``c`` after the gain,
-the gain for block ``c + 2`` is ``Gs(c+2) = Gs(c+1) + (log2(A_ref^2) - log2(Ps)) / 4``
+32 on-time outputs, numbered from 0 at the session start. From the mean power
+``Ps`` of block ``c`` after the gain, the gain for block ``c + 2`` is::
+
+   Gs(c+2) = Gs(c+1) + (log2(A_ref^2) - log2(Ps)) / 4
+
 with ``A_ref = 512`` on the 12-bit output scale. Detector gains are stated for
-outputs at this reference.
+outputs at this reference. Each update is rounded half up to the 1/64
+resolution before the limit is applied.
+
+The symbol gain waits for the AGC acquisition step, which reaches the matched
+filter by on-time output 288 at every ``SPS`` from 2.0 up. The updates from
+blocks 0 to 8 leave ``Gs`` at 0. The update from block 9 applies the whole
+correction, ``Gs(11) = Gs(10) + (log2(A_ref^2) - log2(Ps)) / 2``, and the
+update from block 10 leaves ``Gs`` unchanged. The rule above applies from
+block 11 on.
+
+Every on-time output from on-time output 352 of the session on (block 11 on)
+is marked as acquired. The mark travels with the output to the timing back,
+the carrier back and the frame sync, which ignore outputs without it as stated
+in their sections. Mid outputs carry no mark. Before the mark, the level of
+the outputs can be off by the whole input range, and the frequency
+discriminator, whose gain grows with the eighth power of the amplitude for
+QPSK, would throw the carrier loop far beyond its range.
 
 Timing back
 -----------
@@ -393,8 +424,9 @@ The Gardner detector works on on-time outputs ``y_j`` and the mid output
    e_j = Re( conj(y_{j-1/2}) (y_{j-1} - y_j) ) / A_ref^2
 
 ``e_j`` is negative when the on-time samples are late. When the mid output is
-missing, or when ``y_{j-1}`` is not from this session, there is no update:
-``e_j`` is treated as absent. The PI filter gives::
+missing, when ``y_{j-1}`` is not from this session, or when ``y_j`` is not
+marked as acquired by the symbol gain, there is no update: ``e_j`` is treated
+as absent. The PI filter gives::
 
    v_j = Kp_t e_j + I_j          I_{j+1} = I_j + Ki_t e_j
 
@@ -419,7 +451,9 @@ power, ``M`` being 2, 4 or 8::
 The discriminator is formed as ``r = u_j conj(u_{j-1})`` and ``e_j = 2 Re(r)
 Im(r)``, where ``u_j = (y_j / A_ref)^(M/2)`` comes from successive complex
 squarings. Each square and ``r`` are held to +-32 in each component, and
-``e_j`` to +-32, so one large sample cannot throw the integrator far.
+``e_j`` to +-32, so one large sample cannot throw the integrator far. For an
+output ``y_j`` that is not marked as acquired, ``e_j`` is 0, so the integrator
+holds its start value of 0 until the symbol gain has acquired.
 
 In the two phase modes it uses the decision-directed detector, with ``d_j`` the
 nearest constellation point of unit magnitude::
@@ -463,7 +497,7 @@ decision-directed detector, and 12.57, 25.13 and 50.18 per cycle per symbol for
 the frequency discriminator at ``M`` = 2, 4 and 8. The reset values of
 ``TLOOP``, ``CLOOP`` and ``ACQ`` give ``BLT`` = 0.005 for timing and 0.002 for
 the carrier with QPSK, acquisition boosts of 1 and 2, and a frequency-loop gain
-of 2^-10.
+``K_f Kd`` of 2^-7 per symbol.
 
 Both loops must be stable with the 16-symbol loop delay for ``BLT`` up to 0.01,
 with the gains above rounded to the register fields. In the symbol index, the
@@ -536,7 +570,8 @@ In SEARCH it keeps the hard decisions ``h_j = sgn(Re y_j) + i sgn(Im y_j)``
 quarter correlations ``p_m = sum u_i h_{j-N+1+i}`` over the quarter ``m`` and
 the metric ``Lambda = sum |p_m|``, with ``|a + ib|`` approximated as
 ``max(|a|, |b|) + min(|a|, |b|) / 2``. A hit, when ``Lambda >= SEARCH_TH * 1.5 N /
-256`` and at least ``N`` symbols of the session have been seen, moves to VERIFY
+256``, at least ``N`` symbols of the session have been seen and ``y_j`` is
+marked as acquired by the symbol gain, moves to VERIFY
 with the next unique word expected to end at ``E = j + FRAME_LEN``. The frame
 sync also switches the carrier back to hold mode at ``j + 24``. The frequency
 is then constant over the unique word that VERIFY measures, so the frequency
@@ -726,7 +761,7 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
    * - 0x0C
      - ``FRAME``
      - shadow
-     - 0x00400200
+     - 0x00200100
      - ``[12:0]`` FRAME_LEN, ``[22:16]`` UW_LEN
    * - 0x10
      - ``UW0``
@@ -751,7 +786,7 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
    * - 0x20
      - ``ACQ``
      - shadow
-     - 0x00210D51
+     - 0x00210A51
      - ``[15:0]`` FLL_GAIN, ``[18:16]`` T_BOOST, ``[22:20]`` C_BOOST
    * - 0x24
      - ``AGC``
@@ -761,7 +796,7 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
    * - 0x28
      - ``THRESH``
      - shadow
-     - 0x000080A0
+     - 0x000040A0
      - ``[7:0]`` SEARCH_TH, ``[15:8]`` VERIFY_TH
    * - 0x40
      - ``STATUS``
