@@ -951,6 +951,27 @@ for each channel:
   ``lambda + 3 sqrt(lambda) + 3``, with ``lambda = n * SER(Es/N0 - 0.5 dB)`` from
   the theoretical curve.
 
+Input level
+-----------
+
+Each channel's total input level, noise included, may lie anywhere from -45 to
+-3 dBFS and may step by up to 30 dB in either direction while the channel is
+in LOCK. Over this range a QPSK channel at Es/N0 10 dB, with a carrier offset
+of 0.031 and a symbol clock offset of 200 ppm, must meet the comparison above
+and also the following bounds:
+
+* the unique word that moves the channel into LOCK ends within 3,000 symbols
+  of the session start, in the RTL and in the model;
+* ``AGC_GAIN`` reads within 8 steps of 1/64 of the model's ``G``, taken as the
+  gain of the block in progress, the gain already computed for the next block
+  or, near a block boundary, the gain of the block before;
+* after a step of the level in LOCK the channel stays in LOCK and releases every
+  frame that the model releases. The symbol error bound is not applied to the
+  frames within 1,024 symbols after the step, which are held to the model only.
+
+A read of ``AGC_GAIN`` is placed just before each step of the level and after
+the end of the input.
+
 Scenario files
 ==============
 

@@ -121,11 +121,11 @@
 /* Fixed reset values; TLOOP, CLOOP and ACQ follow the reference model */
 #define IPK_MODE_RESET         0x00003301u
 #define IPK_SPS_RESET          0x10000000u
-#define IPK_FRAME_RESET        0x00400200u
+#define IPK_FRAME_RESET        0x00200100u
 #define IPK_UW0_RESET          0xD4F208B8u
 #define IPK_UW1_RESET          0x7A687E0Eu
 #define IPK_AGC_RESET          0x00000270u
-#define IPK_THRESH_RESET       0x000080A0u
+#define IPK_THRESH_RESET       0x000040A0u
 
 /* A second restart, commit or enable rise of one channel waits this many cycles */
 #define IPK_RESTART_HOLD_CYCLES 256u

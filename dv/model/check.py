@@ -149,8 +149,15 @@ def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first,
     return reasons, lost_near
 
 
+def lock_delay(truth, meta, frame):
+    """Symbols from the start of the first session to the end of the unique word of frame."""
+    start_beat = meta["sessions"][0]["start_beat"]
+    uw_end = int(truth.frame_start[frame] + truth.frame_uw[frame] - 1)
+    return (truth.centres[min(uw_end, len(truth.centres) - 1)] - start_beat) / meta["sps"]
+
+
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
-                  stall=None, overflow=False):
+                  stall=None, overflow=False, lock_by=None, ser_skip=()):
     reasons = []
     info = {}
 
@@ -205,11 +212,17 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
     # symbol errors against theory
     errors = symbols = 0
     bound_lambda = 0.0
+    skipped = 0
     for item in rframes:
         start, stop, frame = item["start"], item["stop"], item["frame"]
         if frame < 0:
             errors += stop - start
             symbols += stop - start
+            continue
+
+        # leave out frames that overlap a stated settling window
+        if any(cycles[start] <= end and cycles[stop - 1] >= first for first, end in ser_skip):
+            skipped += 1
             continue
         e, n = frames.symbol_errors(truth, frame, llrs[start:stop], mods[start])
         errors += e
@@ -218,7 +231,7 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         bound_lambda += n * theory.ser(order, frame_esn0(truth, frame) - THEORY_MARGIN_DB)
     bound = bound_lambda + 3 * math.sqrt(bound_lambda) + 3
     info.update(frames=len(rframes), symbols=symbols, errors=errors, bound=bound,
-                model_frames=len(model_spans))
+                model_frames=len(model_spans), ser_skipped=skipped)
     if errors > bound:
         reasons.append(f"{errors} symbol errors in {symbols} symbols, bound {bound:.1f}")
 
@@ -232,6 +245,19 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         reasons.append(f"RTL released frame {rtl_first}, model none")
     elif model_first is not None and abs(rtl_first - model_first) > FIRST_FRAME_SLACK:
         reasons.append(f"first frame {rtl_first}, model {model_first}")
+
+    # lock within the bound, for the RTL from the unique word before its first frame
+    if lock_by is not None:
+        model_lock = meta["sessions"][0]["lock_symbol"] if meta["sessions"] else None
+        if model_lock is None or model_lock > lock_by:
+            reasons.append(f"model lock at symbol {model_lock}, bound {lock_by}")
+        if rtl_first is None or rtl_first < 1:
+            reasons.append(f"RTL lock not seen, bound {lock_by}")
+        else:
+            delay = lock_delay(truth, meta, rtl_first - 1)
+            info["rtl_lock"] = delay
+            if delay > lock_by:
+                reasons.append(f"RTL lock about symbol {delay:.0f}, bound {lock_by}")
 
     flushed_frames = flushed_frames_of(model_by_frame, meta["sessions"], model["session"][select])
 
@@ -320,12 +346,22 @@ def main(argv=None):
                              "on overflowing channels, every other frame must arrive in full")
     parser.add_argument("--overflow", default="",
                         help="channels (such as 0-5) whose output FIFO must overflow at the stall")
+    parser.add_argument("--lock-by", type=int,
+                        help="symbols from the session start within which the unique word that "
+                             "moves each channel into LOCK must end, in the model and in the RTL")
+    parser.add_argument("--ser-skip", default="",
+                        help="cycle windows FIRST-END[,FIRST-END] whose frames are left out of "
+                             "the symbol error bound")
     parser.add_argument("--allow-silent", default="",
                         help="channels (such as 1-63) that may release no frame in this run")
     args = parser.parse_args(argv)
     directory = args.dir
     silent = channel_set(args.allow_silent)
     overflow = channel_set(args.overflow)
+    ser_skip = []
+    for part in filter(None, args.ser_skip.split(",")):
+        first, _, end = part.partition("-")
+        ser_skip.append((int(first), int(end)))
     stall = None
     if args.stall:
         first, _, end = args.stall.partition("-")
@@ -358,7 +394,7 @@ def main(argv=None):
             truth, beats = load_truth(directory, number)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta,
                                           args.allow_drops or stall is not None, args.delivery,
-                                          stall, number in overflow)
+                                          stall, number in overflow, args.lock_by, ser_skip)
         except (KeyError, ValueError, IndexError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
         order = MOD_ORDER[info_meta["mod"]]
@@ -378,6 +414,12 @@ def main(argv=None):
         if stall is not None:
             print(f"    stall: ch {number} lost {info.get('lost_at_stall', 0)} frames at the stall, "
                   f"overflow {'expected' if number in overflow else 'not allowed'}", flush=True)
+        if ser_skip:
+            print(f"    ser: ch {number} left {info.get('ser_skipped', 0)} frames in the settling "
+                  f"windows out of the bound", flush=True)
+        if args.lock_by is not None and "rtl_lock" in info:
+            print(f"    lock: ch {number} RTL about symbol {info['rtl_lock']:.0f}, model symbol "
+                  f"{info.get('lock')}, bound {args.lock_by}", flush=True)
         if args.delivery:
             delivered[number] = (info.get("expected", 0), info.get("delivered", 0), info.get("flushed", 0))
 

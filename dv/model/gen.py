@@ -9,11 +9,12 @@ import time
 import numpy as np
 
 from . import frames, registers, schedule, scenario, wavegen
-from .receiver import decimated_time, run_session
+from .receiver import AGC_BLOCK, decimated_time, run_session
 
 APPLY_DELAY = 17
 COUNT_READ_DELAY = 64
 OUT_COUNT_DELAY = 4000
+AGC_READ_TOLERANCE = 8
 
 
 def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3):
@@ -104,6 +105,16 @@ def write_slots(path, owner, channel_samples, channel_beats):
     np.savetxt(path, table, fmt="%d")
 
 
+def agc_steps(result, beats, cycle):
+    """AGC gains, in steps of 1/64, that a read at cycle may return: the gain of the
+    block in progress, the one already computed for the next block, and the gain
+    before them for a read close to a block boundary."""
+    gains = result.trace["agc_gains"]
+    taken = int(np.searchsorted(beats, cycle)) - result.start
+    block = min(max(taken, 0) // AGC_BLOCK, len(gains) - 1)
+    return [round(g * 64) for g in gains[max(block - 1, 0):block + 2]]
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Generate testbench stimulus and model output")
     parser.add_argument("--scen", required=True)
@@ -113,6 +124,9 @@ def main(argv=None):
     parser.add_argument("--cycles", type=int)
     parser.add_argument("--port-counts", action="store_true",
                         help="read IN_ACCEPTED and IN_DISCARDED at the end and expect the model's counts")
+    parser.add_argument("--agc-read", action="store_true",
+                        help="read each channel's AGC_GAIN at the end and expect the model's gain "
+                             f"within {AGC_READ_TOLERANCE} steps of 1/64")
     parser.add_argument("--out-count", action="store_true",
                         help="read OUT_SYMBOLS once the output has drained and expect the beats "
                              "that the testbench saw")
@@ -146,6 +160,7 @@ def main(argv=None):
     # waveforms and model, channel by channel
     channel_samples, channel_beats, truths = {}, {}, {}
     model_rows, meta_channels, traces = [], {}, {}
+    final_gains = {}
     accepted = 0
     for number in sorted(scen.channels):
         beats = schedule.beat_cycles(owner, number)
@@ -157,6 +172,8 @@ def main(argv=None):
         sessions = channel_sessions(number, beats, samples, program.controls, program.coef_sets, log,
                                     info["stages"])
         accepted += sum(s.stop - s.start for s in sessions)
+        if sessions and sessions[-1].ended_by is None:
+            final_gains[number] = (sessions[-1], beats)
 
         outputs = []
         for index, result in enumerate(sessions):
@@ -226,6 +243,26 @@ def main(argv=None):
         cycle = max(last, scen.cycles) + OUT_COUNT_DELAY
         lines.append(f"{cycle} R {registers.ADDR_OUT_SYMBOLS:04x} beats ok")
         log(f"OUT_SYMBOLS read at cycle {cycle}, expected equal to the output beats seen")
+    if args.agc_read:
+        # read before every change of the waveform alone, and once the input has stopped
+        last = max(int(line.split()[0]) for line in lines)
+        end = max(last, scen.cycles) + COUNT_READ_DELAY
+        reads = [(event.cycle - COUNT_READ_DELAY, event.channel) for event in scen.events
+                 if event.fields and set(event.fields) <= set(scenario.TX_FIELDS)]
+        reads += [(end + registers.TRANSFER_GAP * index, number)
+                  for index, number in enumerate(sorted(scen.channels))]
+        for cycle, number in reads:
+            if number not in final_gains:
+                print(f"gen: --agc-read: ch {number} is not running at the end", file=sys.stderr)
+                return 2
+            result, beats = final_gains[number]
+            steps = agc_steps(result, beats, cycle)
+            low = (min(steps) - AGC_READ_TOLERANCE) & 0xFFFFFFFF
+            high = (max(steps) + AGC_READ_TOLERANCE) & 0xFFFFFFFF
+            lines.append(f"{cycle} R {registers.channel_addr(number, 'AGC_GAIN'):04x} {low:08x}:{high:08x} ok")
+            log(f"AGC_GAIN of ch {number} read at cycle {cycle}, expected {min(steps)} to {max(steps)} "
+                f"steps of 1/64, {AGC_READ_TOLERANCE} either way")
+        lines.sort(key=lambda line: int(line.split()[0]))
     with open(os.path.join(args.out, "apb.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     log("wrote slots.txt and apb.txt")

@@ -16,6 +16,8 @@ POST_DELAY = 24
 AGC_BLOCK = 256
 GAIN_BLOCK = 32
 SYMBOL_GAIN_LIMIT = 8.0
+GAIN_HOLD_BLOCKS = 9
+ACQUIRED_OUTPUT = (GAIN_HOLD_BLOCKS + 2) * GAIN_BLOCK
 TIMING_STEP_LIMIT = 1.0 / 32
 TIMING_INTEGRATOR_LIMIT = 1.0 / 16
 
@@ -80,7 +82,14 @@ def ingress(samples, cfg):
             break
         power = float(np.mean(chunk.real ** 2 + chunk.imag ** 2))
         level = math.log2(power) if power > 0 else 0.0
-        update = gains[block + 1] + (target - level) / 2 * step
+
+        # acquisition step: whole correction from block 0, none from block 1
+        if block == 0:
+            update = gains[block + 1] + (target - level) / 2
+        elif block == 1:
+            update = gains[block + 1]
+        else:
+            update = gains[block + 1] + (target - level) / 2 * step
         gains.append(min(max(quantize_log(update), -8.0), 16.0))
     return out, np.array(gains)
 
@@ -209,6 +218,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
     front_offset = np.zeros(nmax)
     state_trace = np.zeros(nmax, dtype=np.int8)
     err_c = np.zeros(nmax)
+    acquired_trace = np.zeros(nmax, dtype=np.int8)
     err_t = np.full(nmax, np.nan)
 
     # front state
@@ -347,12 +357,19 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
         if count % GAIN_BLOCK == 0:
             block = q // GAIN_BLOCK
             mean_power = max(power_acc / GAIN_BLOCK, 1e-12)
-            update = gs[block + 1] + (math.log2(a_ref2) - math.log2(mean_power)) / 4
-            gs.append(limit(quantize_log(update), SYMBOL_GAIN_LIMIT))
+            correction = (math.log2(a_ref2) - math.log2(mean_power)) / 4
+
+            # wait for the AGC step, then take the whole correction once
+            if block < GAIN_HOLD_BLOCKS or block == GAIN_HOLD_BLOCKS + 1:
+                correction = 0.0
+            elif block == GAIN_HOLD_BLOCKS:
+                correction *= 2
+            gs.append(limit(quantize_log(gs[block + 1] + correction), SYMBOL_GAIN_LIMIT))
             power_acc = 0.0
             gain = 2.0 ** gs[block + 1]
         if q >= nmax:
             break
+        acquired = q >= ACQUIRED_OUTPUT
 
         # mode changes posted for this symbol
         for action in back_events.pop(j, ()):
@@ -378,7 +395,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
             kp_t, ki_t, kp_c, ki_c = gains_now()
 
         # timing back
-        if prev_on is not None and mid_label == j - 1:
+        if prev_on is not None and mid_label == j - 1 and acquired:
             e_t = gardner_error(mid_value, prev_on, yg)
             v = limit(kp_t * e_t + timing_int, TIMING_STEP_LIMIT)
             timing_int = limit(timing_int + ki_t * e_t, TIMING_INTEGRATOR_LIMIT)
@@ -390,7 +407,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
 
         # carrier back
         if carrier_mode == FREQUENCY:
-            e_c = fll_error(yg, prev_on, order) if prev_on is not None else 0.0
+            e_c = fll_error(yg, prev_on, order) if prev_on is not None and acquired else 0.0
             f_value = carrier_int
             carrier_int += k_fll * e_c
         elif carrier_mode == HOLD:
@@ -403,6 +420,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
         if j >= 0:
             ring_f[j] = f_value
         err_c[q] = e_c
+        acquired_trace[q] = acquired
         prev_on = yg
 
         y_on[q] = yg
@@ -415,7 +433,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
             if q + 1 >= nuw:
                 quarters = (hard[q - nuw + 1:q + 1] * uw).reshape(4, nuw // 4).sum(axis=1)
                 metric = sum(magnitude_approx(complex(p)) for p in quarters)
-                if metric >= search_threshold:
+                if metric >= search_threshold and acquired:
                     fs_state = VERIFY
                     expected = j + cfg.frame_len
                     back_events.setdefault(j + POST_DELAY, []).append("hold")
@@ -523,6 +541,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
         "front_offset": front_offset[:used],
         "state": state_trace[:used],
         "err_c": err_c[:used],
+        "acquired": acquired_trace[:used],
         "err_t": err_t[:used],
     })
     return result

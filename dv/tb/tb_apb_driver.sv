@@ -42,6 +42,9 @@ module tb_apb_driver #(
   logic [31:0] next_data;
   logic       next_check_data;
   logic       next_check_beats;
+  logic       next_check_range;
+  logic [31:0] next_low;
+  logic [31:0] next_high;
   logic       next_error;
   logic [ 3:0] next_strobe;
   int         next_line;
@@ -78,7 +81,9 @@ module tb_apb_driver #(
       next_write      = words[1] == "W";
       next_error      = words[4] == "err";
       next_check_beats = !next_write && words[3] == "beats";
-      next_check_data  = words[3] != "-" && !next_check_beats;
+      next_check_range = 1'b0;
+      for (int i = 0; i < words[3].len(); i++) if (words[3][i] == ":") next_check_range = !next_write;
+      next_check_data  = words[3] != "-" && !next_check_beats && !next_check_range;
       next_line       = line_number;
       if ($sscanf(words[2], "%h", next_addr) != 1)
         $fatal(1, "apb: %s line %0d has a bad address", path, line_number);
@@ -87,6 +92,10 @@ module tb_apb_driver #(
       next_data = '0;
       if (next_check_data && $sscanf(words[3], "%h", next_data) != 1)
         $fatal(1, "apb: %s line %0d has bad data", path, line_number);
+
+      // Take a read range as LOW:HIGH, signed hexadecimal
+      if (next_check_range && $sscanf(words[3], "%h:%h", next_low, next_high) != 2)
+        $fatal(1, "apb: %s line %0d has a bad range", path, line_number);
       next_strobe = 4'hF;
       if (words.size() == 6 && $sscanf(words[5], "%h", next_strobe) != 1)
         $fatal(1, "apb: %s line %0d has a bad strobe", path, line_number);
@@ -128,6 +137,15 @@ module tb_apb_driver #(
         if (!next_write && next_check_data && prdata !== next_data)
           $fatal(1, "apb: line %0d cycle %0d read %h: got %h, expected %h", next_line, cycle,
                  next_addr, prdata, next_data);
+
+        // Compare with a range, for status registers that the model predicts within a tolerance
+        if (!next_write && next_check_range) begin
+          if ($signed(prdata) < $signed(next_low) || $signed(prdata) > $signed(next_high))
+            $fatal(1, "apb: line %0d cycle %0d read %h: got %0d, expected %0d to %0d", next_line,
+                   cycle, next_addr, $signed(prdata), $signed(next_low), $signed(next_high));
+          $display("apb: line %0d read %h: %0d, within %0d to %0d", next_line, next_addr,
+                   $signed(prdata), $signed(next_low), $signed(next_high));
+        end
 
         // Compare with the output beats seen so far, for OUT_SYMBOLS after the drain
         if (!next_write && next_check_beats) begin
