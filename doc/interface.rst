@@ -549,10 +549,10 @@ stable up to 0.024 and the timing loop up to 0.023. At 0.01 the delay leaves 37
 degrees of phase margin and nearly doubles the noise bandwidth, which is why
 the acquisition boosts stop there. The frequency loop, whose discriminator
 spans two symbols, has ``z^18 - z^17 + Kf Kd = 0`` and a largest pole radius
-of 0.9990 at the default gain. A 10-degree carrier phase step through the
+of 0.9909 at the default gain. A 10-degree carrier phase step through the
 reference model at ``BLT`` 0.01 follows the linear loop with the 16-symbol
-delay within 0.13 degrees rms and undershoots by 4.0 degrees against 4.2
-predicted. A symbol-rate step of 5,000 ppm at ``BLT`` 0.01 peaks at 18.6 % of a
+delay within 0.15 degrees rms and undershoots by 4.5 degrees against 4.2
+predicted. A symbol-rate step of 5,000 ppm at ``BLT`` 0.01 peaks at 19.5 % of a
 symbol against 18.1 % predicted and settles, although the self-noise of the
 Gardner detector is too large to confirm the delay from it.
 ``python3 -m dv.model.stability`` computes these figures and fails when a loop

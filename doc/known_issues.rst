@@ -41,13 +41,11 @@ Missed targets
      - Reason
    * - Target 3, unique-word lock of QPSK at 6 dB and 5% carrier offset within
        3,000 symbols in 95 of 100 trials.
-     - 20 of 100 trials in the reference model with the register defaults
-       (``python3 -m dv.model.acq --trials 100``). Not run on the RTL.
-     - With ``FRAME`` 0x00200100, ``ACQ`` 0x00210A51 and ``THRESH``
-       0x000040A0 the model locks 100, 98 and 95 of the trials from seeds 1,
-       101 and 201 at -20 dBFS, but only 38 of 100 at -3 dBFS and 94 at -10
-       and -29 dBFS. The register defaults are not changed yet, because the
-       lock also depends on the input level (see the weaknesses).
+     - Met in the reference model only: 96 to 100 of 100 trials with the
+       register reset values at -45, -35, -20, -10 and -3 dBFS from seeds 1,
+       101 and 201 (``python3 -m dv.model.acq --trials 100 --seed 1
+       --level=-45`` and the other seeds and levels).
+     - Not run on the RTL yet.
    * - Target 4, tracking at Es/N0 20 dB and BLT 0.002.
      - Met in the reference model only: rms phase error 0.27, 0.30 and 0.39
        degrees and rms timing error 1.12%, 1.11% and 1.14% of a symbol for
@@ -109,20 +107,25 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - Acquisition depends on the input level and on the noise seed. In the
-       reference model the QPSK acceptance channel locks at symbol 2,094 at
-       -35 dBFS and 5,166 at -20 dBFS, and not within the run at -45 dBFS
-       (``python3 -m dv.model.level``). With the RTL, six noise seeds at
-       -20 dBFS gave first frames between symbols 4,608 and 6,656 and one
-       run with no lock.
-     - The M-th power frequency discriminator grows with the eighth power of
-       the symbol amplitude for QPSK, so its loop gain moves by orders of
-       magnitude while the AGC and the symbol gain settle from 0. Changes to
-       the AGC alone did not remove the dependence.
-   * - The ingress AGC can be bypassed without failing a test
-       (``python3 scripts/bypass.py run``).
-     - At -20 dBFS the fixed gain lands within 1 dB of the AGC target, and no
-       level test is in the list while acquisition depends on the level.
+   * - The margin of target 3 is small. The worst of the 15 trial sets locks 96
+       of 100, and 16 of the 30 misses reach LOCK in time and lose it again
+       within ``MISS_LIMIT`` frames, 11 of them after a lock at symbol 802 or
+       803 (``python3 -m dv.model.acq``).
+     - Not analysed yet. A false VERIFY at 6 dB with ``VERIFY_TH`` 0x40 and a
+       unique word of 32 symbols is the likely cause.
+   * - Over the specified input range the AGC bypass changes the output very
+       little. With the AGC held at 0 the model's bits agree with the normal
+       model in 99.94 % at -45 dBFS and 99.98 % at -3 dBFS, and the lock
+       symbol does not move.
+     - The symbol gain alone brings the outputs to ``A_ref``. Only the
+       ``AGC_GAIN`` reads of ``level_low``, ``level_high`` and
+       ``input_step_30db`` depend on the AGC.
+   * - A 30 dB input step in LOCK costs symbol errors in the two frames around
+       the step (206 errors in 11,722 symbols of ``input_step_30db`` against
+       about 18 from theory, ``python3 -m dv.model.gen``).
+     - The symbol gain and the phase loop see the step before the AGC has
+       corrected it, 576 symbols later. The test applies the SER bound only
+       outside the 1,024 symbols after each step.
    * - Some tile columns are mostly padding: the timing back's gear row (17
        of 64 bits), the ingress gain row (21 of 64) and gain-update row (24 of
        64), the carrier ring (24-bit entries), the carrier front context's

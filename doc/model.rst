@@ -95,7 +95,20 @@ in full, and only the listed channels may lose frames near it (a restart may
 also cut its session's last frame). Each listed channel must lose at least
 one frame, so the check fails when the FIFOs do not overflow. ``gen
 --out-count`` adds a read of ``OUT_SYMBOLS`` after the output has drained,
-which the testbench compares with the number of beats it saw.
+which the testbench compares with the number of beats it saw. ``gen
+--agc-read`` adds a read of ``AGC_GAIN`` of every channel just before each
+change of the waveform alone (``at T ch N level=...`` and the other transmitter
+fields) and after the end of the input. The read expects a range, the model's
+gains that the specification allows at that cycle widened by 8 steps of 1/64
+either way, and the testbench prints the value and fails outside the range.
+
+``check --lock-by N`` fails a channel when the unique word that moved the model
+into LOCK ends after symbol ``N`` of the session, or when the unique word before
+the RTL's first released frame does. The RTL's lock symbol is estimated from
+the transmitted symbol centres and the nominal samples per symbol, which is
+exact to a few symbols. ``check --ser-skip FIRST-END`` leaves the frames whose
+output overlaps the cycle window out of the symbol error bound, and still holds
+them to the model.
 
 What is modelled
 ================
@@ -107,7 +120,8 @@ with the same delays in samples and symbols.
   mantissa of the fraction of ``G``, divides by 16, rounds and saturates to
   12 bits, and updates ``G`` per block of 256 samples with a delay of two
   blocks. ``G`` is kept at a resolution of 1/64, and the logarithm is exact
-  (taken as 0 for a block of zero power).
+  (taken as 0 for a block of zero power). The update from block 0 takes the
+  whole correction and the update from block 1 is skipped.
 * The halfband and anti-alias filters use the specified coefficients, output
   on every second sample from the second on, and round and saturate to 12
   bits.
@@ -121,7 +135,11 @@ with the same delays in samples and symbols.
   slot still advances with the previous frequency. A posted step adds its phase
   before ``S`` is rotated and its frequency from the step after ``S``.
 * The symbol gain output is rounded half up to 12 bits and saturated, and
-  ``Gs`` is held between -8 and +8.
+  ``Gs`` is held between -8 and +8. ``Gs`` stays at 0 through block 8, takes
+  the whole correction from block 9, skips the update from block 10, and
+  on-time outputs from 352 on are marked as acquired. Before the mark the
+  timing back has no update, the frequency-mode integrator holds, and the
+  frame sync takes no SEARCH hit.
 * The timing back holds ``v_j`` to +-1/32 and its integrator to +-1/16, also
   when there is no update. At roll-off 0.05 the Gardner detector often drives
   ``v_j`` into this limit, and without it the model's timing differs from the
@@ -189,8 +207,8 @@ roll-off 0.20. The command re-measures them and fails if a constant in
      - per cycle per symbol
 
 A gain is encoded with the largest exponent that keeps the mantissa below
-256, so its relative error is at most 0.4 %. ``FLL_GAIN`` is ``2^-10 / Kd``
-of the channel's modulation, a loop gain of about 1/1024 per symbol. The
+256, so its relative error is at most 0.4 %. ``FLL_GAIN`` is ``2^-7 / Kd``
+of the channel's modulation, a loop gain of about 1/128 per symbol. The
 acquisition boosts are the largest values that keep the boosted bandwidth at
 or below 0.01: ``T_BOOST`` up to 1 and ``C_BOOST`` up to 2.
 
@@ -207,8 +225,8 @@ or below 0.01: ``T_BOOST`` up to 1 and ``C_BOOST`` up to 2.
      - 0x114C096F
      - KP 8.4686e-4, KI 2.2650e-6
    * - ``ACQ``
-     - 0x00210D51
-     - FLL_GAIN 3.8624e-5, T_BOOST 1, C_BOOST 2
+     - 0x00210A51
+     - FLL_GAIN 3.0899e-4, T_BOOST 1, C_BOOST 2
 
 Stability at the ring delay
 ===========================
@@ -266,7 +284,7 @@ stable up to 0.023 and keeps 37 degrees of phase margin at 0.01.
 checks the delay by a carrier phase step through the model against the linear
 loop. At 0.01 the delay leaves 38 degrees of phase margin and the noise
 bandwidth grows to 0.018, which is why the boosts stop there. The FLL at its
-default gain has a largest pole radius of 0.9990. ``python3 -m dv.model.loops``
+default gain has a largest pole radius of 0.9909. ``python3 -m dv.model.loops``
 prints these tables.
 
 Results of the model
@@ -291,21 +309,21 @@ the unique word that moves the channel to LOCK.
      - rms timing (%)
    * - ``qpsk_sps4.txt``, seed 11
      - 10.0
-     - 16,920
-     - 2.30e-3
+     - 20,504
+     - 1.95e-3
      - 1.56e-3
-     - 0.32
-     - 5166
-     - 0.91
-     - 2.87
+     - 0.18
+     - 1070
+     - 0.96
+     - 2.94
    * - ``qpsk_sps37.txt``, seed 12
      - 10.0, then 14.0
-     - 16,920
+     - 20,504
      - see note
      - see note
      - see note
-     - 5165
-     - 0.90
+     - 1069
+     - 0.94
      - 2.60
 
 ``qpsk_sps37.txt`` raises Es/N0 to 14 dB after lock, so that a fixed LLR scale
@@ -320,13 +338,11 @@ the transmitted carrier phase, and the rms timing error compares the sampling
 instants with the transmitted symbol centres, both from two frames after lock
 on and with their mean removed.
 
-Both acceptance scenarios lock later than the 3,000 symbols of the
-acquisition target, although their offset is only 3.1 % at 10 dB. Every SEARCH
-hit freezes the frequency loop until 24 symbols after the VERIFY unique word,
-and VERIFY finds the word only when the residual frequency is below about
-0.005 cycles per symbol with ``UW_LEN`` 64, because ``C`` is a coherent sum
-over the whole word. Each early hit therefore costs a frame of frequency-loop
-time (hits at 558, 1582, 2606 and 3630 all miss in ``qpsk_sps4.txt``).
+The model's tracking scenarios at Es/N0 20 dB and ``BLT`` 0.002 give rms
+phase errors of 0.25, 0.26 and 0.36 degrees and rms timing errors of 1.15 %,
+1.08 % and 1.09 % of a symbol for BPSK, QPSK and 8PSK (``python3 -m
+dv.model.gen`` and ``python3 -m dv.model.ber`` on ``track_bpsk.txt``,
+``track_qpsk.txt`` and ``track_8psk.txt``).
 
 Acquisition
 ===========
@@ -338,72 +354,57 @@ which draws the payload, noise, timing phase and carrier phase. A trial counts
 when the channel reaches LOCK by symbol 3,000 and is still in LOCK at the end
 of the run, ``MISS_LIMIT + 1`` frames later. The command prints every miss
 with its seed and offset and exits with 1 when fewer than 95 % of the trials
-count::
+count. The frame format defaults to the reset value of ``FRAME``, 256 symbols
+with a unique word of 32, and the other fields to their reset values::
 
-   python3 -m dv.model.acq --trials 100 --seed 1 --jobs 2
-   python3 -m dv.model.acq --trials 100 --seed 1 --jobs 2 --frame 256 --uw 32 \
-       --fll-loop 0.0078125 --verify-th 64
+   python3 -m dv.model.acq --trials 100 --seed 1 --jobs 2 --level=-45
 
-``--fll-loop`` is the FLL loop gain per symbol (``FLL_GAIN`` times the QPSK
-slope), ``--level`` the input level in dBFS (default -20), and ``--t-boost``,
-``--c-boost``, ``--search-th`` and ``--verify-th`` override the other fields. A run of 100 trials takes about 25 seconds with
-two processes.
+``--level`` is the input level in dBFS (default -20), ``--fll-loop`` the FLL
+loop gain per symbol (``FLL_GAIN`` times the QPSK slope), and ``--frame``,
+``--uw``, ``--t-boost``, ``--c-boost``, ``--search-th`` and ``--verify-th``
+override the other fields. A run of 100 trials takes about a minute with two
+processes.
 
-.. list-table:: Trials 1 to 100 (``--seed 1``), FLL loop gain per symbol
+.. list-table:: Trials locked of 100 with the reset values, by first seed and input level
    :header-rows: 1
 
-   * - ``FRAME_LEN``
-     - ``UW_LEN``
-     - FLL gain
-     - ``T_BOOST``
-     - ``VERIFY_TH``
-     - Locked
-     - Median lock
-     - Misses (seed)
-   * - 512
-     - 64
-     - 2^-10
-     - 1
-     - 0x80
-     - 20
-     - 1090
-     - 80 trials
-   * - 256
-     - 32
-     - 2^-7
-     - 1
-     - 0x20
+   * - First seed
+     - -45 dBFS
+     - -35 dBFS
+     - -20 dBFS
+     - -10 dBFS
+     - -3 dBFS
+   * - 1
+     - 98
+     - 96
+     - 98
+     - 96
+     - 98
+   * - 101
      - 99
-     - 802
-     - 17
-   * - 256
-     - 32
-     - 2^-7
-     - 1
-     - 0x40
+     - 99
      - 100
-     - 802
-     - none
+     - 100
+     - 98
+   * - 201
+     - 96
+     - 98
+     - 98
+     - 98
+     - 98
 
-The first row is the register reset state. The rows were measured with the
-commands above. A coarse search over
-``FRAME_LEN`` 128 to 512, ``UW_LEN`` 16 to 64, FLL gains 2^-12 to 2^-6,
-``VERIFY_TH`` 0x20 to 0x80 and both boosts, with 40 trials each, found no
-setting above 39 of 40. ``UW_LEN`` 16 loses lock after false verifications,
-``UW_LEN`` 64 needs a residual frequency that the FLL reaches too slowly at
-6 dB, and FLL gains above 2^-7 are too noisy. The carrier boost has no effect
-on the lock symbol, and the timing boost changes the result by about one
-trial in 40. That search was run before the model held the timing loop to
-its specified limits and has not been repeated since.
+Every cell meets the target of 95. The median lock symbol is 803 to 1,059
+and the worst lock within the limit 2,851. Of the 30 misses, 16 reach LOCK
+in time and lose it again within ``MISS_LIMIT`` frames (11 of them at symbol
+802 or 803, after the first VERIFY), and 14 lock between symbols 3,106 and
+3,619. Seeds 7, 48, 67, 89 and 93 from the first set, 198 from the second and
+231, 233 and 297 from the third miss at two or more levels.
 
-The last row meets the target in every trial, using ``FRAME``
-0x00200100, ``ACQ`` 0x00210A51 and ``THRESH`` 0x000040A0. The frame overhead
-stays at 12.5 %. With ``VERIFY_TH`` 0x20, seed 17 locks at symbol 622 and
-loses lock later.
-
-The same setting is not robust against the input level: it locks 38 of 100
-at -3 dBFS, 94 at -10 dBFS and 94 at -29 dBFS (``--level``). From seeds 101
-and 201 it locks 98 and 95 of 100 at -20 dBFS.
+Before the acquisition steps and the acquired mark were specified, the reset
+values of that time (``FRAME`` 0x00400200, ``ACQ`` 0x00210D51, ``THRESH``
+0x000080A0) locked 20 of 100 at -20 dBFS, and the present values locked 100
+of 100 at -20 dBFS but 38 at -3 dBFS, because the frequency loop ran away
+while the gains settled from 0.
 
 Input level
 ===========
@@ -416,24 +417,36 @@ lock symbol::
 
    python3 -m dv.model.level --seed 11 --esn0 10
 
-Both gains start at 0 and settle over the first blocks, the AGC in steps of
-256 samples and the symbol gain in blocks of 32 symbols. The frequency
-discriminator grows with the eighth power of the symbol amplitude for QPSK,
-so while the two gains settle its loop gain moves by orders of magnitude,
-and how far the frequency loop pulls in early depends on the level. With
-seed 11 at 10 dB and an offset of 0.031 cycles per symbol, the error left at
-symbol 500 is 0.0037 at -45 dBFS, 0.0115 at -29 dBFS, 0.0246 at -20 dBFS and
-0.0086 at -3 dBFS, and the lock symbols are 2,611 at -3 dBFS, 4,142 at
--10 dBFS, 5,166 at -20 dBFS, 3,118 at -29 dBFS and 2,094 at -35 dBFS. At
--45 dBFS the channel does not lock within the run. Note that at -3 dBFS,
-8.7 % of the input samples of the trial waveform already clip at the 16-bit
-port, which no gain can undo.
+With seed 11 at 10 dB and an offset of 0.031 cycles per symbol, the AGC is
+within 1.5 dB of its final gain by symbol 128 at every level from -45 to
+-3 dBFS, the frequency error is -0.022 at symbol 500 and below 0.0003 at
+symbol 2,000, the channel has one SEARCH hit, and it locks at symbol 1,070 at
+every level. The worst symbol power is that of the first 352 symbols, before
+the symbol gain has acquired, and no loop uses those outputs. Note that at
+-3 dBFS, 8.7 % of the input samples of the trial waveform already clip at the
+16-bit port, which no gain can undo.
+
+Input steps
+-----------
+
+In ``input_step_30db.txt`` (seed 30) the level steps from -35 to -5 dBFS at
+cycle 40,000 and back at cycle 80,000. The AGC gain comes within 0.25 of its
+new value 9 blocks (576 symbols) after each step, and the channel stays in
+LOCK with no unique word missed (``python3 -m dv.model.level --steps
+dv/tests/cases/scen/input_step_30db.txt``). Over the whole run the model makes
+206 symbol errors in 11,722 released symbols against about 18 expected from
+theory (``python3 -m dv.model.gen``), nearly all in the two frames around each
+step, while the symbol gain and the phase loop see the level change before the
+AGC has corrected it. The test therefore leaves the frames within 1,024
+symbols after a step out of the symbol error bound, and with the whole run the
+check fails with a bound of 53.5.
 
 Known limits
 ============
 
-At Es/N0 6 dB the frequency discriminator is dominated by rare large values,
-because it grows with the eighth power of the symbol amplitude. While the
-symbol gain settles (the first 150 symbols) the amplitude can overshoot
-``A_ref`` by 40 %, and single symbols then move the integrator by several
-hundredths of a cycle per symbol.
+The AGC bypass of ``scripts/bypass.py`` changes the model's output very little
+over the specified input range. With the AGC held at 0, the symbol gain alone
+brings the outputs to ``A_ref``, and at 10 dB the released bits agree with the
+normal model in 99.94 % at -45 dBFS and 99.98 % at -3 dBFS with a mean LLR
+difference of 0.45 and 0.19 steps, and the lock symbol does not move. Only the
+read of ``AGC_GAIN`` in the level tests depends on the AGC.

@@ -111,6 +111,18 @@ Top-level tests
    * - ``qpsk_sps4_small``
      - ``qpsk_sps4`` on the small build
      - As ``qpsk_sps4``
+   * - ``level_low``, ``level_high``
+     - ``qpsk_sps4`` at -45 and -3 dBFS, the ends of the specified input range,
+       for 60,000 cycles
+     - As ``qpsk_sps4``, lock within 3,000 symbols of the session start, and
+       ``AGC_GAIN`` read at the end within 8 steps of the model (the bounds of
+       the specification for the input level)
+   * - ``input_step_30db``
+     - ``qpsk_sps4`` at -35 dBFS, stepped to -5 dBFS at cycle 40,000 and back
+       at cycle 80,000
+     - As ``level_low``, with ``AGC_GAIN`` also read just before each step, no
+       frame of the model missing, and the SER bound applied outside the
+       1,024 symbols after each step
    * - ``nco_wrap``
      - Two channels at exactly 2.0 samples per symbol on alternate slots, at
        +200 and -200 ppm, for about 40 NCO wraps each
@@ -165,15 +177,20 @@ Model checks
 ``python3 -m dv.model.stability`` computes the closed-loop poles and phase
 margins of both loops at the 16-symbol delay for BLT up to 0.01.
 ``python3 -m dv.model.acq --trials 100`` runs the acquisition trial set of
-target 3, and ``python3 -m dv.model.level`` sweeps the input level of one
-channel.
+target 3 at one input level (``--level``). Target 3 is checked at -45, -35,
+-20, -10 and -3 dBFS from seeds 1, 101 and 201. ``python3 -m dv.model.level``
+sweeps the input level of one channel, and with ``--steps`` it measures the
+AGC recovery after each level step of a scenario.
 
 Checks on the checks
 ====================
 
 ``python3 scripts/bypass.py run`` removes one unit's function or opens one loop
-in a copy of the RTL and runs ``qpsk_sps4`` and ``qpsk_sps37`` on it. Each
-bypass must make at least one of them fail. ``python3 scripts/mutants.py run``
+in a copy of the RTL and runs ``qpsk_sps4``, ``qpsk_sps37``, ``level_low`` and
+``level_high`` on it. Each bypass must make at least one of them fail. Over
+the specified input range the symbol gain alone brings the outputs to
+``A_ref``, so the AGC bypass can only be caught by the ``AGC_GAIN`` reads of
+the level tests. ``python3 scripts/mutants.py run``
 does the same for the one-line faults of ``dv/mutants/mutants.tsv`` against
 the unit tests, and ``make mutants`` runs it.
 
@@ -186,7 +203,6 @@ not written yet:
 * a modulation change in mid-stream (8PSK to QPSK, QPSK to BPSK, QPSK to 8PSK,
   from every ambiguity);
 * an 8PSK cycle slip before, inside and after the unique word (``uw_slip``);
-* a 30 dB input step up and down (``input_step_30db``);
 * a channel restart in mid-traffic followed by an input beat and an APB
   access in the first cycle after the restart's hold-off ends;
 * a reset while a mailbox entry of the channel is pending, and two restarts in

@@ -69,6 +69,34 @@ def summarize(result, cfg, cfo):
     }
 
 
+def run_steps(path):
+    """AGC recovery after each change of the level in a one-channel scenario."""
+    scen = scenario.load(path, 64, 32)
+    program = registers.Program(scen, "large")
+    beats = schedule.beat_cycles(schedule.build(scen), 0)
+    i, q, _truth = wavegen.generate(scen, 0, beats, scen.seed)
+    control = program.controls[0]
+    cfg = registers.decode_words(dict(control.words), program.coef_sets)
+    start = int(np.searchsorted(beats, control.access + 17))
+    result = run_session((i.astype(float) + 1j * q.astype(float))[start:], beats[start:], cfg)
+    gains = result.trace["agc_gains"]
+    print(f"level: {path}, seed {scen.seed}, lock at symbol {result.lock_symbol}", flush=True)
+
+    # measure each step up to the next one
+    cycles = [event.cycle for event in scen.events if "level" in event.fields] + [scen.cycles]
+    for first, end in zip(cycles[:-1], cycles[1:]):
+        low = (int(np.searchsorted(beats, first)) - start) // AGC_BLOCK
+        high = (int(np.searchsorted(beats, end)) - start) // AGC_BLOCK
+        final = gains[high - 1]
+        away = np.flatnonzero(np.abs(gains[low:high] - final) > SETTLE_LOG2)
+        blocks = int(away[-1]) + 1 if len(away) else 0
+        print(f"  step at cycle {first}: G {gains[low]:+.2f} to {final:+.2f}, within {SETTLE_LOG2} "
+              f"after {blocks} blocks ({blocks * AGC_BLOCK / cfg.sps:.0f} symbols)", flush=True)
+    others = [event for event in result.events if event[0] not in ("hit", "lock")]
+    print(f"  events after lock: {[event[:2] for event in others] or 'none'}")
+    return 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="AGC, symbol gain, frequency loop and lock against the input level")
     parser.add_argument("--levels", default=",".join(str(v) for v in LEVELS))
@@ -77,7 +105,10 @@ def main(argv=None):
     parser.add_argument("--cfo", type=float, default=0.031)
     parser.add_argument("--cycles", type=int, default=120000)
     parser.add_argument("--agc-shift", type=int, help="replace AGC_SHIFT")
+    parser.add_argument("--steps", help="scenario of one channel whose level steps; print the AGC recovery")
     args = parser.parse_args(argv)
+    if args.steps:
+        return run_steps(args.steps)
     levels = [float(v) for v in args.levels.split(",")]
 
     print(f"level: QPSK, sps 4.0, Es/N0 {args.esn0} dB, cfo {args.cfo:+.3f}, seed {args.seed}"
