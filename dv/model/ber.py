@@ -45,15 +45,18 @@ def tracking_errors(traces, number, session, truth, meta_session, frame_len, ord
     return phase, timing
 
 
-def rtl_ser(directory, number, truth, beats):
+def rtl_ser(directory, number, truth, beats, info):
+    """Symbol errors, symbols and the estimated lock symbol of the RTL."""
     path = os.path.join(directory, "out.txt")
     if not os.path.exists(path):
         return None
     rtl, _ = check.read_rtl(path)
     mine = rtl[rtl[:, 1] == number]
     if len(mine) == 0:
-        return (0, 0)
+        return (0, 0, None)
     rframes, _ = check.rtl_frames(truth, beats, mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 0])
+    first = next((item["frame"] for item in rframes if item["frame"] >= 0), None)
+    lock = check.lock_delay(truth, info, first - 1) if first else None
     errors = symbols = 0
     for item in rframes:
         if item["frame"] < 0:
@@ -64,7 +67,7 @@ def rtl_ser(directory, number, truth, beats):
                                     mine[item["start"], 5])
         errors += e
         symbols += n
-    return errors, symbols
+    return errors, symbols, lock
 
 
 def main(argv=None):
@@ -81,7 +84,7 @@ def main(argv=None):
 
     print(f"ber {args.dir}: scenario {meta['scenario']}, seed {meta['seed']}", flush=True)
     print(f"{'ch':>3} {'mod':>4} {'EsN0':>5} {'theory':>9} {'model SER':>10} {'loss dB':>7} "
-          f"{'RTL SER':>9} {'lock sym':>8} {'phase deg':>9} {'timing %':>8}")
+          f"{'RTL SER':>9} {'lock sym':>8} {'RTL lock':>8} {'phase deg':>9} {'timing %':>8}")
     failures = []
     for key in sorted(meta["channels"], key=int):
         number = int(key)
@@ -97,14 +100,15 @@ def main(argv=None):
                 loss = f"{info['esn0'] - theory.esn0_at(order, ser):.2f}"
             except ValueError:
                 pass
-        rtl = rtl_ser(args.dir, number, truth, beats)
+        rtl = rtl_ser(args.dir, number, truth, beats, info)
         rtl_text = "-" if rtl is None or not rtl[1] else f"{rtl[0] / rtl[1]:.2e}"
+        rtl_lock = "-" if rtl is None or rtl[2] is None else f"{rtl[2]:.0f}"
         sessions = info["sessions"]
         lock = sessions[0]["lock_symbol"] if sessions else None
         phase, timing = (tracking_errors(traces, number, 0, truth, sessions[0], info["frame"], order)
                          if sessions else (None, None))
         print(f"{number:>3} {MOD_NAMES[info['mod']]:>4} {info['esn0']:>5.1f} {expected:>9.2e} "
-              f"{ser:>10.2e} {loss:>7} {rtl_text:>9} {str(lock):>8} "
+              f"{ser:>10.2e} {loss:>7} {rtl_text:>9} {str(lock):>8} {rtl_lock:>8} "
               f"{'-' if phase is None else f'{phase:.2f}':>9} "
               f"{'-' if timing is None else f'{100 * timing:.2f}':>8}", flush=True)
         if lock is None:
