@@ -90,6 +90,19 @@ Failing tests
        RTL's frames, so the RTL's fixed-point result falls on the other side
        of the threshold. Every other channel passes.
 
+   * - ``level_low``, ``level_high`` and ``input_step_30db``. The read of
+       ``AGC_GAIN`` is refused with ``PSLVERR``.
+     - The status register ``AGC_GAIN`` is not built. Run on the RTL of the
+       acquisition steps with the reads left out, ``level_low`` and
+       ``level_high`` pass (lock at about symbol 1,067 and 2,091, bit
+       agreement 99.99 % and 99.98 %).
+
+   * - ``input_step_30db``. After the step from -35 to -5 dBFS at cycle 40,000
+       the RTL releases three frames that match no transmitted frame, from
+       cycle 41,647 on, and then stops releasing, so the watchdog ends the run
+       at cycle 67,552. The model stays in LOCK and misses no unique word.
+     - Not analysed yet.
+
    * - ``mixmod64`` (not in continuous integration). Channel 2 (8PSK at 3.7
        samples per symbol, 16 dB, offset 0.040) releases its first frame three
        frames after the model, and channel 54 (QPSK, roll-off 0.05, 10 dB) has
@@ -111,8 +124,11 @@ Weaknesses
        of 100, and 16 of the 30 misses reach LOCK in time and lose it again
        within ``MISS_LIMIT`` frames, 11 of them after a lock at symbol 802 or
        803 (``python3 -m dv.model.acq``).
-     - Not analysed yet. A false VERIFY at 6 dB with ``VERIFY_TH`` 0x40 and a
-       unique word of 32 symbols is the likely cause.
+     - Analysed for seed 48 at -20 dBFS (offset -0.0025) only. The frequency
+       loop had wandered to -0.0107 at the SEARCH hit, VERIFY corrected it to
+       -0.0055, and the phase loop did not pull in the remaining 0.003 cycles
+       per symbol, so a slip and three misses followed. The frequency step of
+       VERIFY comes from quarters of 8 symbols at 6 dB, which makes it noisy.
    * - Over the specified input range the AGC bypass changes the output very
        little. With the AGC held at 0 the model's bits agree with the normal
        model in 99.94 % at -45 dBFS and 99.98 % at -3 dBFS, and the lock

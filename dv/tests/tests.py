@@ -85,6 +85,7 @@ TESTS = [
         gen_args=["--agc-read"],
         check_args=["--lock-by", "3000"],
         ci=True,
+        known_issue="AGC_GAIN is refused with PSLVERR, the status register is not built",
     ),
     dict(
         name="level_high",
@@ -95,6 +96,7 @@ TESTS = [
         gen_args=["--agc-read"],
         check_args=["--lock-by", "3000"],
         ci=True,
+        known_issue="AGC_GAIN is refused with PSLVERR, the status register is not built",
     ),
     dict(
         name="input_step_30db",
@@ -106,6 +108,7 @@ TESTS = [
         # The frames within 1,024 symbols of each step are held to the model only
         check_args=["--lock-by", "3000", "--ser-skip", "40000-49000,80000-89000"],
         ci=True,
+        known_issue="AGC_GAIN is refused, and the RTL loses lock after the step up where the model keeps it",
     ),
     dict(
         name="qpsk_hb1",
