@@ -33,6 +33,8 @@ UNIT_TIMEOUT = 1800
 RANDOM_STATE_FAILED = 3
 STEP_TIMEOUT = 3600
 SIM_TIMEOUT = 1800
+# The target 2 scenarios run about 31 million cycles
+BER_SIM_TIMEOUT = 4 * 3600
 CASES = os.path.join("dv", "tests", "cases")
 
 # Initial state of the main run, and of the X check reruns. All zeros against
@@ -280,7 +282,7 @@ def simulate(binary, test, test_dir, init, log_name):
     log_path = os.path.join(ROOT, test_dir, log_name)
     say(f"  tb: {stimulus_cycles} stimulus cycles, budget {budget}, {init[0]} initial state")
     start = time.time()
-    code = run_logged(command, log_path, SIM_TIMEOUT)
+    code = run_logged(command, log_path, test.get("sim_timeout", SIM_TIMEOUT))
     passed = any(line.startswith("TB PASS") for line in tail(log_path))
     with open(log_path) as handle:
         errors = sum(1 for line in handle if "%Error" in line or "%Fatal" in line)
@@ -341,18 +343,21 @@ def run_test(test, build, seed, ber=False):
             os.replace(main_out, out_path)
             say("  x-check: same outputs from random, all-zero and all-one initial state")
 
-        # Comparison
+        # Comparison, with the error rate report run even when the comparison fails
         if "scen" in test:
-            python_step("check", ["dv.model.check", "--dir", test_dir] + test.get("check_args", []),
-                        test_dir)
+            try:
+                python_step("check", ["dv.model.check", "--dir", test_dir] + test.get("check_args", []),
+                            test_dir)
+            finally:
+                if ber or "ber_args" in test:
+                    python_step("ber", ["dv.model.ber", "--dir", test_dir] + test.get("ber_args", []),
+                                test_dir)
         else:
             beats = count_lines(os.path.join(ROOT, test_dir, "out.txt"))
             expected = test.get("out_beats", 0)
             if beats != expected:
                 raise StepFailed(f"{beats} output beats, expected {expected}")
             say(f"  check: {beats} output beats as expected")
-        if ber:
-            python_step("ber", ["dv.model.ber", "--dir", test_dir], test_dir)
 
         # Same channel alone, which must give the same output beats
         if "alone" in test:
@@ -457,7 +462,7 @@ def command_sim(args):
 def command_ber(args):
     scen = scenario_path(args.scen)
     name = "ber_" + os.path.splitext(os.path.basename(scen))[0]
-    test = {"name": name, "scen": scen, "tready": "always"}
+    test = {"name": name, "scen": scen, "tready": "always", "sim_timeout": BER_SIM_TIMEOUT}
     result, _, _ = run_test(test, args.build, args.seed, ber=True)
     return 0 if result == "PASS" else 1
 

@@ -20,6 +20,7 @@
 #   channel      the channel compared with the alone run
 #   session      the channel's session in the test compared with the alone run,
 #                from 0; without it the channel must have one session
+#   ber_args     run dv.model.ber after the check with these options
 
 TESTS = [
     dict(
@@ -291,6 +292,17 @@ TESTS = [
         build="large",
         seed=9,
         tready="always",
+        ci=True,
+    ),
+    dict(
+        name="ser_short",
+        scen="scen/ser_short.txt",
+        build="large",
+        seed=1,
+        tready="always",
+        # Target 2 on 20,000 symbols per point, failing only where the errors rule
+        # out a loss of 0.5 dB at 99.9% confidence
+        ber_args=["--short", "--symbols", "20000"],
         ci=True,
     ),
     dict(
