@@ -916,6 +916,41 @@ for each channel:
   ``lambda + 3 sqrt(lambda) + 3``, with ``lambda = n * SER(Es/N0 - 0.5 dB)`` from
   the theoretical curve.
 
+
+Symbol error rate against theory
+================================
+
+The uncoded symbol error rate is measured at the point where the theoretical
+curve of coherent M-PSK on AWGN gives SER 1e-2. The curve is computed with
+SciPy (``python3 -m dv.model.theory``), in closed form for BPSK and QPSK and by
+Craig's integral for 8PSK. The points, rounded to 0.01 dB, are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Es/N0 at SER 1e-2
+   * - BPSK
+     - 4.32 dB
+   * - QPSK
+     - 8.22 dB
+   * - 8PSK
+     - 13.55 dB
+
+A point is measured at roll-off 0.20 and a symbol clock offset of 200 ppm, at
+2.0, 2.8, 3.0, 3.7, 4.0, 7.98, 15.9 and 31.9 samples per symbol for each
+modulation. The channel may lock at a higher Es/N0 and be stepped to the point
+afterwards. The count starts with the third frame transmitted after the last
+Es/N0 change and covers the payload symbols of every frame the channel
+releases from there on, at least 200,000 symbols. A released frame that matches
+no transmitted frame, and a transmitted frame missing between two released
+ones, count every payload symbol as an error.
+
+The loss of a point is the Es/N0 of the point less the Es/N0 at which the
+theoretical curve gives the measured SER. A point passes when its loss is at
+most 0.5 dB. A point whose error count is so low that a receiver on the
+theoretical curve would give it with a probability below 0.1% (binomial
+distribution) fails too, because the noise or the count is then wrong.
 Scenario files
 ==============
 

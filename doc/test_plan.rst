@@ -144,6 +144,10 @@ Top-level tests
    * - ``restart_beat``
      - A restart write whose first access cycle carries a beat of the channel
      - The beat is accepted and counted in the old session
+   * - ``ser_short``
+     - Target 2 on 20,000 symbols per point: BPSK, QPSK and 8PSK at 2.0, 3.7 and
+       7.98 samples per symbol and 8PSK at 15.9, roll-off 0.20, 200 ppm
+     - As above, and the statistical bound on the loss described below
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset
@@ -158,6 +162,42 @@ continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
 ``full64`` and ``iso64`` take several minutes each and run on request with
 ``make sim``. The tracking scenarios ``track_bpsk``, ``track_qpsk`` and
 ``track_8psk`` (Es/N0 20 dB, BLT 0.002) run with ``make ber``.
+
+Error rate against theory
+=========================
+
+Target 2 is measured by ``make ber`` on two scenarios that together hold the
+24 points of the specification (three modulations at eight ratios). Every
+channel locks at 10 dB (16 dB for 8PSK) and is stepped to its point at cycle
+1,300,000. The channels take slots in proportion to their ratio, so each point
+collects about 205,000 payload symbols in 31.6 million cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Points
+   * - ``make ber BUILD=large SCEN=scen/ser_wide.txt``
+     - BPSK, QPSK and 8PSK at 31.9, BPSK and QPSK at 15.9, every slot filled
+   * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``
+     - 8PSK at 15.9, BPSK, QPSK and 8PSK at 7.98, 4.0, 3.7, 3.0, 2.8 and 2.0
+
+Each run takes about 45 minutes of simulation and 15 minutes of waveform
+generation and model run. The report lists, per point, the symbols counted,
+the errors, the frames missing, the loss of the RTL and the loss of the
+reference model over the same frames.
+
+The ``ser_short`` test of the continuous integration list counts 20,000
+symbols per point, which is too few to measure a loss of 0.5 dB to a few
+hundredths of a dB. It fails a point only when the errors rule out a loss of
+0.5 dB, that is when ``e`` or more errors would occur in ``n`` symbols with a
+probability below 0.1% at the SER of theory 0.5 dB below the point (binomial
+distribution). At 20,000 symbols such a point fails from 335 errors (BPSK) or
+354 and 356 errors (QPSK and 8PSK), so a loss of 0.72 dB (QPSK and 8PSK) or
+0.78 dB (BPSK) is caught with a probability of one half, and a loss of 0.5 dB
+fails with a probability below 0.1%. The bound assumes independent symbol
+errors. Bursts, such as those of a cycle slip, widen the spread of the count,
+so a point with bursts can fail at a loss below 0.5 dB.
 
 Model checks
 ============
