@@ -53,11 +53,22 @@ def tracking_errors(traces, number, session, truth, meta_session, frame_len, ord
     return phase, timing
 
 
+RTL_OUTPUT = {}
+
+
+def read_output(directory):
+    """RTL output of a run, read once because long runs have millions of beats."""
+    path = os.path.join(directory, "out.txt")
+    if path not in RTL_OUTPUT:
+        RTL_OUTPUT[path] = check.read_rtl(path)[0]
+    return RTL_OUTPUT[path]
+
+
 def rtl_ser(directory, number, truth, beats):
     path = os.path.join(directory, "out.txt")
     if not os.path.exists(path):
         return None
-    rtl, _ = check.read_rtl(path)
+    rtl = read_output(directory)
     mine = rtl[rtl[:, 1] == number]
     if len(mine) == 0:
         return (0, 0)
@@ -115,7 +126,7 @@ def window_errors(truth, spans, first_frame):
 
 
 def rtl_spans(directory, number, truth, beats):
-    rtl, _ = check.read_rtl(os.path.join(directory, "out.txt"))
+    rtl = read_output(directory)
     mine = rtl[rtl[:, 1] == number]
     rframes, _ = check.rtl_frames(truth, beats, mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 0])
     return [(item["frame"], mine[item["start"]:item["stop"], 2:5], mine[item["start"], 5])
