@@ -275,6 +275,8 @@ def simulate(binary, test, test_dir, init, log_name):
                f"+quiet={test.get('quiet', quiet)}", f"+first_output={first_output}"] + list(init[1:])
     if "reset_at" in test:
         command.append(f"+reset_at={test['reset_at']}")
+    if test.get("keep_going"):
+        command.append("+apb_keep_going")
     if "stall" in test:
         command += [f"+stall_from={test['stall'][0]}", f"+stall_until={test['stall'][1]}"]
     log_path = os.path.join(ROOT, test_dir, log_name)
@@ -312,6 +314,9 @@ def run_test(test, build, seed, ber=False):
             python_step("gen", ["dv.model.gen", "--scen", scen, "--seed", str(seed),
                                 "--build", build, "--out", test_dir] + test.get("gen_args", []),
                         test_dir)
+        elif "program" in test:
+            python_step("program", [test["program"], "--build", build, "--seed", str(seed),
+                                    "--out", test_dir], test_dir)
         else:
             case_dir = os.path.join(ROOT, CASES, test["case"])
             for name in ("slots.txt", "apb.txt"):
@@ -450,6 +455,8 @@ def command_sim(args):
     if test is None:
         say(f"sim: no test or scenario named {args.test}")
         return 1
+    if args.keep_going:
+        test["keep_going"] = True
     result, _, _ = run_test(test, args.build, args.seed)
     return 0 if result == "PASS" else 1
 
@@ -470,6 +477,8 @@ def main():
     sim.add_argument("--build", choices=sorted(BUILDS), default="large")
     sim.add_argument("--test", required=True)
     sim.add_argument("--seed", type=int, default=1)
+    sim.add_argument("--keep-going", action="store_true",
+                     help="list every APB mismatch and fail at the end, instead of stopping at the first")
     ber = commands.add_parser("ber", help="run a scenario and measure error rates")
     ber.add_argument("--build", choices=sorted(BUILDS), default="large")
     ber.add_argument("--scen", required=True)

@@ -1,6 +1,7 @@
 # Stimulus and expected output from a scenario
 
 import argparse
+import importlib
 import json
 import os
 import sys
@@ -14,6 +15,43 @@ from .receiver import decimated_time, run_session
 APPLY_DELAY = 17
 COUNT_READ_DELAY = 64
 OUT_COUNT_DELAY = 4000
+# Bus cycles of a transfer, and of a write that starts a session with its 16-cycle hold
+TRANSFER_CYCLES = 2
+APPLY_CYCLES = 18
+IRQ_SETTLE = 4
+
+
+def event_counts(events):
+    """Counts of the frame sync events that the channel counters and interrupts report."""
+    kinds = [event[0] for event in events]
+    return {"locks": kinds.count("lock"), "slips": kinds.count("slip"),
+            "misses": kinds.count("miss"), "losses": kinds.count("unlock")}
+
+
+def merge_checks(lines, extra, program):
+    """Merge added APB lines into the program by cycle, and replay the bus to make
+    sure that every session-starting write still starts in its own cycle."""
+    applies = {id(c.transfer) for c in program.controls if c.kind != "disable"}
+    keyed = []
+    for index, line in enumerate(lines):
+        transfer = program.transfers[index] if index < len(program.transfers) else None
+        keyed.append((int(line.split()[0]), 0, index, line, transfer))
+    for index, line in enumerate(extra):
+        keyed.append((int(line.split()[0]), 1, index, line, None))
+    keyed.sort(key=lambda item: item[:3])
+
+    free = 0
+    for cycle, _, _, line, transfer in keyed:
+        if line.split()[1] == "IRQ":
+            free = max(cycle, free + IRQ_SETTLE) + 1
+            continue
+        start = max(cycle, free)
+        is_apply = transfer is not None and id(transfer) in applies
+        if is_apply and start != cycle:
+            raise ValueError(f"an added line moves the {transfer.note} write at cycle {cycle} "
+                             f"to cycle {start}")
+        free = start + (APPLY_CYCLES if is_apply else TRANSFER_CYCLES)
+    return [item[3] for item in keyed]
 
 
 def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3):
@@ -116,6 +154,11 @@ def main(argv=None):
     parser.add_argument("--out-count", action="store_true",
                         help="read OUT_SYMBOLS once the output has drained and expect the beats "
                              "that the testbench saw")
+    parser.add_argument("--checks", action="append", default=[],
+                        help="module whose checks(run) returns APB lines to add, such as "
+                             "dv.tests.counters")
+    parser.add_argument("--reset-at", type=int,
+                        help="cycle of the testbench reset in mid-traffic, for the check modules")
     args = parser.parse_args(argv)
     began = time.time()
 
@@ -146,6 +189,7 @@ def main(argv=None):
     # waveforms and model, channel by channel
     channel_samples, channel_beats, truths = {}, {}, {}
     model_rows, meta_channels, traces = [], {}, {}
+    all_sessions = {}
     accepted = 0
     for number in sorted(scen.channels):
         beats = schedule.beat_cycles(owner, number)
@@ -187,7 +231,7 @@ def main(argv=None):
             "mod": ch.mod, "sps": ch.sps, "rolloff": ch.rolloff, "esn0": ch.esn0,
             "cfo": ch.cfo, "sto": ch.sto, "frame": ch.frame, "uw": ch.uw,
             "sessions": [{"start_beat": s.start, "access": s.access, "lock_symbol": s.lock_symbol,
-                          "lock_cycle": lc, "ended_by": s.ended_by,
+                          "lock_cycle": lc, "ended_by": s.ended_by, "counts": event_counts(s.events),
                           "events": [list(map(str, e)) for e in s.events[:200]],
                           "commits_applied": [list(map(int, c)) for c in s.commits_applied]}
                          for s, (_, lc) in zip(sessions, lock)],
@@ -204,6 +248,7 @@ def main(argv=None):
             traces[f"theta_{key}"] = s.trace["front_theta"]
             traces[f"state_{key}"] = s.trace["state"]
         traces[f"carrier_{number}"] = truth.carrier
+        all_sessions[number] = sessions
         log(f"  ch {number}: {len(aligned)} model frames, {symbols} symbols, {errors} symbol errors")
 
     # stimulus files
@@ -226,6 +271,24 @@ def main(argv=None):
         cycle = max(last, scen.cycles) + OUT_COUNT_DELAY
         lines.append(f"{cycle} R {registers.ADDR_OUT_SYMBOLS:04x} beats ok")
         log(f"OUT_SYMBOLS read at cycle {cycle}, expected equal to the output beats seen")
+    if args.checks:
+        run = {"scen": scen, "build": args.build, "program": program, "sessions": all_sessions,
+               "beats": channel_beats, "truths": truths, "port_counts": port_counts,
+               "last_line": max(int(line.split()[0]) for line in lines), "reset_at": args.reset_at}
+        extra = []
+        for name in args.checks:
+            try:
+                added = importlib.import_module(name).checks(run)
+            except (ImportError, ValueError) as error:
+                print(f"gen: checks {name}: {error}", file=sys.stderr)
+                return 2
+            log(f"{name}: {len(added)} APB lines added")
+            extra += added
+        try:
+            lines = merge_checks(lines, extra, program)
+        except ValueError as error:
+            print(f"gen: {error}", file=sys.stderr)
+            return 2
     with open(os.path.join(args.out, "apb.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     log("wrote slots.txt and apb.txt")

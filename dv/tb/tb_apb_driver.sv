@@ -1,7 +1,8 @@
 // APB4 transfer replay and check
 
 module tb_apb_driver #(
-    parameter integer TIMEOUT = 1000
+    parameter integer TIMEOUT    = 1000,
+    parameter integer IRQ_SETTLE = 4
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -16,7 +17,9 @@ module tb_apb_driver #(
     input  logic        pready,
     input  logic [31:0] prdata,
     input  logic        pslverr,
+    input  logic        irq,
     input  longint      beats_out,
+    input  longint      channel_beats[64],
     output logic        done,
     output int          transfers,
     output int          refused
@@ -33,6 +36,9 @@ module tb_apb_driver #(
   int         line_number;
   apb_state_t state;
   int         access_cycles;
+  int         idle_cycles;
+  logic       keep_going;
+  int         mismatches;
 
   // Next transfer from apb.txt
   logic       have_next;
@@ -42,8 +48,12 @@ module tb_apb_driver #(
   logic [31:0] next_data;
   logic       next_check_data;
   logic       next_check_beats;
+  int         next_beats_channel;
   logic       next_error;
   logic [ 3:0] next_strobe;
+  logic [31:0] next_mask;
+  logic       next_irq_check;
+  logic       next_irq;
   int         next_line;
 
   // Split a line into blank-separated words
@@ -62,6 +72,13 @@ module tb_apb_driver #(
     if (word.len() > 0) words.push_back(word);
   endfunction
 
+  // Stop at the first mismatch, or with +apb_keep_going list them all and fail at the end
+  task automatic mismatch(input string text);
+    if (!keep_going) $fatal(1, "%s", text);
+    $display("%s", text);
+    mismatches++;
+  endtask
+
   // Read the next transfer line, skipping blanks and comments
   task automatic load_next();
     string line;
@@ -72,14 +89,32 @@ module tb_apb_driver #(
       line_number++;
       split_words(line, words);
       if (words.size() == 0 || words[0].substr(0, 0) == "#") continue;
+      next_line = line_number;
+
+      // Interrupt level check: cycle IRQ 0|1
+      if (words.size() == 3 && words[1] == "IRQ") begin
+        if ($sscanf(words[0], "%d", next_cycle) != 1 || !(words[2] == "0" || words[2] == "1"))
+          $fatal(1, "apb: %s line %0d is malformed: %s", path, line_number, line);
+        next_irq_check = 1'b1;
+        next_irq       = words[2] == "1";
+        next_write     = 1'b0;
+        have_next      = 1'b1;
+        continue;
+      end
+      next_irq_check = 1'b0;
+
       if (words.size() < 5 || words.size() > 6 || !(words[1] == "W" || words[1] == "R") ||
           !(words[4] == "ok" || words[4] == "err") || $sscanf(words[0], "%d", next_cycle) != 1)
         $fatal(1, "apb: %s line %0d is malformed: %s", path, line_number, line);
       next_write      = words[1] == "W";
       next_error      = words[4] == "err";
-      next_check_beats = !next_write && words[3] == "beats";
+      next_check_beats = !next_write && (words[3] == "beats" || words[3].substr(0, 5) == "beats:");
+      next_beats_channel = -1;
+      if (next_check_beats && words[3] != "beats" &&
+          ($sscanf(words[3].substr(6, words[3].len() - 1), "%d", next_beats_channel) != 1 ||
+           next_beats_channel < 0 || next_beats_channel > 63))
+        $fatal(1, "apb: %s line %0d has a bad channel in %s", path, line_number, words[3]);
       next_check_data  = words[3] != "-" && !next_check_beats;
-      next_line       = line_number;
       if ($sscanf(words[2], "%h", next_addr) != 1)
         $fatal(1, "apb: %s line %0d has a bad address", path, line_number);
       if (next_write && !next_check_data)
@@ -87,9 +122,14 @@ module tb_apb_driver #(
       next_data = '0;
       if (next_check_data && $sscanf(words[3], "%h", next_data) != 1)
         $fatal(1, "apb: %s line %0d has bad data", path, line_number);
+
+      // The sixth word is the strobe of a write and the compare mask of a read
       next_strobe = 4'hF;
-      if (words.size() == 6 && $sscanf(words[5], "%h", next_strobe) != 1)
+      next_mask   = '1;
+      if (words.size() == 6 && next_write && $sscanf(words[5], "%h", next_strobe) != 1)
         $fatal(1, "apb: %s line %0d has a bad strobe", path, line_number);
+      if (words.size() == 6 && !next_write && $sscanf(words[5], "%h", next_mask) != 1)
+        $fatal(1, "apb: %s line %0d has a bad mask", path, line_number);
       have_next = 1'b1;
     end
   endtask
@@ -108,6 +148,9 @@ module tb_apb_driver #(
     refused       = 0;
     line_number   = 0;
     access_cycles = 0;
+    idle_cycles   = 0;
+    mismatches    = 0;
+    keep_going    = $test$plusargs("apb_keep_going");
     if (!$value$plusargs("dir=%s", path)) $fatal(1, "apb: +dir= not given");
     path = {path, "/apb.txt"};
     file = $fopen(path, "r");
@@ -123,19 +166,29 @@ module tb_apb_driver #(
     if (rst_n && state == ACCESS) begin
       if (pready) begin
         if (pslverr !== next_error)
-          $fatal(1, "apb: line %0d cycle %0d %0s %h: PSLVERR %0b, expected %0b", next_line, cycle,
-                 next_write ? "write" : "read", next_addr, pslverr, next_error);
-        if (!next_write && next_check_data && prdata !== next_data)
-          $fatal(1, "apb: line %0d cycle %0d read %h: got %h, expected %h", next_line, cycle,
-                 next_addr, prdata, next_data);
+          mismatch($sformatf("apb: line %0d cycle %0d %0s %h: PSLVERR %0b, expected %0b", next_line,
+                             cycle, next_write ? "write" : "read", next_addr, pslverr, next_error));
+        if (!next_write && next_check_data && (prdata & next_mask) !== (next_data & next_mask))
+          mismatch($sformatf("apb: line %0d cycle %0d read %h: got %h, expected %h under mask %h",
+                             next_line, cycle, next_addr, prdata, next_data, next_mask));
 
         // Compare with the output beats seen so far, for OUT_SYMBOLS after the drain
-        if (!next_write && next_check_beats) begin
+        if (!next_write && next_check_beats && next_beats_channel < 0) begin
           if (prdata !== beats_out[31:0])
-            $fatal(1, "apb: line %0d cycle %0d read %h: got %0d, monitor saw %0d output beats",
-                   next_line, cycle, next_addr, prdata, beats_out);
-          $display("apb: line %0d read %h: %0d, equal to the output beats seen", next_line,
-                   next_addr, prdata);
+            mismatch($sformatf("apb: line %0d cycle %0d read %h: got %0d, monitor saw %0d output beats",
+                               next_line, cycle, next_addr, prdata, beats_out));
+          else
+            $display("apb: line %0d read %h: %0d, equal to the output beats seen", next_line,
+                     next_addr, prdata);
+        end
+        if (!next_write && next_check_beats && next_beats_channel >= 0) begin
+          if (prdata !== channel_beats[next_beats_channel][31:0])
+            mismatch($sformatf("apb: line %0d cycle %0d read %h: got %0d, monitor saw %0d beats of ch %0d",
+                               next_line, cycle, next_addr, prdata,
+                               channel_beats[next_beats_channel], next_beats_channel));
+          else
+            $display("apb: line %0d read %h: %0d, equal to the beats of ch %0d", next_line,
+                     next_addr, prdata, next_beats_channel);
         end
         transfers++;
         if (pslverr) refused++;
@@ -153,9 +206,21 @@ module tb_apb_driver #(
   // Drive setup and access phases
   always @(negedge clk) begin
     if (rst_n) begin
+      idle_cycles = state == IDLE ? idle_cycles + 1 : 0;
       if (state == SETUP) begin
         penable = 1'b1;
         state   = ACCESS;
+      end else if (state == IDLE && have_next && next_irq_check) begin
+        // Sample irq at its cycle, and no sooner than four cycles after the last transfer
+        psel    = 1'b0;
+        penable = 1'b0;
+        if (cycle >= next_cycle && idle_cycles >= IRQ_SETTLE) begin
+          if (irq !== next_irq)
+            mismatch($sformatf("apb: line %0d cycle %0d: irq %0b, expected %0b", next_line, cycle,
+                               irq, next_irq));
+          else $display("apb: line %0d cycle %0d: irq %0b as expected", next_line, cycle, irq);
+          load_next();
+        end
       end else if (state == IDLE && have_next && cycle >= next_cycle) begin
         psel          = 1'b1;
         penable       = 1'b0;
@@ -173,6 +238,7 @@ module tb_apb_driver #(
           done = 1'b1;
           $fclose(file);
           $display("apb: %0d transfers, %0d refused, done at cycle %0d", transfers, refused, cycle);
+          if (mismatches > 0) $fatal(1, "apb: %0d mismatches", mismatches);
         end
       end
     end

@@ -9,6 +9,7 @@ module tb_out_monitor (
     input  logic [23:0] m_axis_tdata,
     input  logic [ 9:0] m_axis_tuser,
     output longint      beats,
+    output longint      channel_beats[64],
     output int          last_beat_cycle
 );
 
@@ -40,6 +41,7 @@ module tb_out_monitor (
   initial begin
     m_axis_tready   = 1'b0;
     beats           = 0;
+    channel_beats   = '{default: 0};
     last_beat_cycle = -1;
     run_left        = 0;
     run_ready       = 1'b1;
@@ -111,6 +113,7 @@ module tb_out_monitor (
       $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, m_axis_tuser[5:0], int'(llr0),
               int'(llr1), int'(llr2), m_axis_tuser[7:6], m_axis_tuser[8], m_axis_tuser[9]);
       beats++;
+      channel_beats[m_axis_tuser[5:0]]++;
       last_beat_cycle = cycle;
     end
   end

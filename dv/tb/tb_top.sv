@@ -41,6 +41,7 @@ module tb_top #(
   logic        apb_done;
   longint      beats_in;
   longint      beats_out;
+  longint      channel_beats_out[64];
   int          last_beat_cycle;
   int          apb_transfers;
   int          apb_refused;
@@ -111,23 +112,25 @@ module tb_top #(
   );
 
   tb_apb_driver u_apb_driver (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cycle    (cycle),
-      .psel     (s_apb_psel),
-      .penable  (s_apb_penable),
-      .pwrite   (s_apb_pwrite),
-      .paddr    (s_apb_paddr),
-      .pwdata   (s_apb_pwdata),
-      .pstrb    (s_apb_pstrb),
-      .pprot    (s_apb_pprot),
-      .pready   (s_apb_pready),
-      .prdata   (s_apb_prdata),
-      .pslverr  (s_apb_pslverr),
-      .beats_out(beats_out),
-      .done     (apb_done),
-      .transfers(apb_transfers),
-      .refused  (apb_refused)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .psel         (s_apb_psel),
+      .penable      (s_apb_penable),
+      .pwrite       (s_apb_pwrite),
+      .paddr        (s_apb_paddr),
+      .pwdata       (s_apb_pwdata),
+      .pstrb        (s_apb_pstrb),
+      .pprot        (s_apb_pprot),
+      .pready       (s_apb_pready),
+      .prdata       (s_apb_prdata),
+      .pslverr      (s_apb_pslverr),
+      .irq          (irq),
+      .beats_out    (beats_out),
+      .channel_beats(channel_beats_out),
+      .done         (apb_done),
+      .transfers    (apb_transfers),
+      .refused      (apb_refused)
   );
 
   tb_out_monitor u_out_monitor (
@@ -139,6 +142,7 @@ module tb_top #(
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tuser   (m_axis_tuser),
       .beats          (beats_out),
+      .channel_beats  (channel_beats_out),
       .last_beat_cycle(last_beat_cycle)
   );
 

@@ -5,6 +5,7 @@
 #   name         test name, also the TEST= of make sim
 #   scen         scenario file, relative to dv/tests/cases/
 #   case         hand-written case directory with slots.txt and apb.txt
+#   program      Python module that writes slots.txt and apb.txt for a build and seed
 #   build        default build
 #   seed         default seed
 #   tready       output TREADY pattern: always, random, stall or window
@@ -30,6 +31,65 @@ TESTS = [
         tready="random",
         xcheck=True,
         ci=True,
+    ),
+    dict(
+        name="regs_map",
+        program="dv.tests.regs_map",
+        build="large",
+        seed=1,
+        tready="always",
+        ci=True,
+    ),
+    dict(
+        name="regs_map_small",
+        program="dv.tests.regs_map",
+        build="small",
+        seed=2,
+        tready="always",
+        ci=True,
+    ),
+    dict(
+        name="irq",
+        scen="scen/irq.txt",
+        build="small",
+        seed=12,
+        tready="always",
+        # Output stops between the loss and the second lock, and after the channel is switched off
+        quiet=40000,
+        reset_at=140000,
+        gen_args=["--port-counts", "--checks", "dv.tests.irq_checks", "--reset-at", "140000"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="commit_pending",
+        scen="scen/commit_pending.txt",
+        build="small",
+        seed=12,
+        tready="always",
+        gen_args=["--checks", "dv.tests.commit_checks"],
+        ci=True,
+        known_issue="a commit in LOCK restarts the channel at once, COMMIT_PENDING is not built",
+    ),
+    dict(
+        name="counters8",
+        scen="scen/mix8.txt",
+        build="small",
+        seed=8,
+        tready="always",
+        gen_args=["--port-counts", "--checks", "dv.tests.counters"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="counters64",
+        scen="scen/mix64.txt",
+        build="large",
+        seed=64,
+        tready="always",
+        gen_args=["--port-counts", "--checks", "dv.tests.counters"],
+        check_args=["--delivery"],
+        ci=False,
     ),
     dict(
         name="reset_mid",
