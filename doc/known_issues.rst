@@ -85,6 +85,16 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``regs_map``, ``regs_map_small``, ``irq`` and ``counters8``, and
+       ``counters64`` outside continuous integration.
+     - The status, counter and interrupt registers are not built, so their
+       reads and writes are refused and ``irq`` stays low. The ``irq`` run
+       agrees with the model in every released frame, slip and loss included.
+       ``counters64`` also meets the ``mix64`` issue below.
+   * - ``commit_pending``.
+     - A commit in LOCK is applied at once by a restart (see the features not
+       yet built), so ``COMMIT_PENDING`` reads 0, the shadow writes are taken
+       and the output leaves the model's.
    * - ``mix64`` (not in continuous integration). Channel 43 releases its
        first frame four frames after the reference model.
      - The model's VERIFY at symbol 2,098 passes by 3% of the threshold. With
@@ -176,6 +186,16 @@ Weaknesses
        +-1/32 limit.
      - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel
        had 7 model and 9 RTL symbol errors in 1,736 symbols.
+   * - The register tests leave some rules of the specification unchecked: the
+       ``DROP`` event and nonzero drop counters, counter wrap, a read whose 32
+       bits come from one cycle, an event in the cycle of a write of 1 to its
+       bit, ``irq`` within one to three cycles of its cause (it is sampled
+       three and a half cycles after a write), ``RESTART_BUSY``, and the status
+       registers ``FREQ``, ``NOISE`` and ``AGC_GAIN`` of a running channel.
+     - The counter reads of ``counters8`` and ``irq`` run with the output never
+       backing up. ``DROP_SYMBOLS`` is not checked on a restarted channel,
+       because the number of symbols that a restart flushes depends on the
+       RTL's timing.
    * - The restart-under-stall test cannot read per-channel drop counts, so it
        cannot show that a restarted channel overflowed before its restart.
      - The per-channel counters are not built yet.

@@ -62,7 +62,8 @@ prefix of a longer one.
    * - ``slots.txt``
      - One line per cycle from the first cycle after reset: ``valid ch i q``
    * - ``apb.txt``
-     - One line per transfer: ``cycle W addr data ok|err`` or ``cycle R addr data|- ok|err``
+     - One line per transfer: ``cycle W addr data ok|err [strobe]`` or ``cycle R addr data|- ok|err [mask]``,
+       or one line per interrupt check: ``cycle IRQ 0|1``
    * - ``model.npz``
      - Every symbol the model released, with its LLRs, flags, cycle and the transmitted frame it matches
    * - ``truth.npz``
@@ -80,6 +81,18 @@ transfer follows 24 cycles later. A beat of the channel in cycle ``t`` still
 goes to the old session, beats in ``t + 1`` to ``t + 16`` are discarded, and
 the new session starts with the first beat in cycle ``t + 17`` or later. The
 model ends a session at a disable write by the same rule.
+
+The testbench compares a read under its mask (all ones when it is left out).
+Read data ``beats`` expects the output beats that the testbench has seen, and
+``beats:c`` those of channel ``c``. An interrupt check samples ``irq`` at its
+cycle, but no sooner than four cycles after the last transfer has ended.
+
+``gen --checks MODULE`` adds the lines that the module's ``checks(run)``
+returns, where ``run`` holds the scenario, the APB program, the model's
+sessions of every channel with their events and the beat cycles. ``gen`` fails
+when an added line would move a write that starts a session. ``meta.json``
+gives the model's locks, slips, unique words missed in LOCK and losses of lock
+for every session.
 
 ``check`` exits with 1 when any criterion of the specification fails, when a
 file is missing, or when a line of ``out.txt`` does not parse. It also fails

@@ -152,11 +152,52 @@ Top-level tests
      - A global reset in mid-traffic
      - No beat counted during reset, an APB access and an input beat in the
        first cycle after it
+   * - ``regs_map``, ``regs_map_small``
+     - Every register of every channel and every coefficient, on each build:
+       reset values, writes to read-only registers, shadow registers with
+       distinct values per channel, reserved bits and address bits ``[1:0]``,
+       read-write enables, ``CTRL`` bits that read 0, write-one-to-clear
+       status, every kind of unmapped address, writes with a strobe low,
+       restarts, commits and enable rises inside and at the edge of the
+       256-cycle guard, and coefficient writes to sets that an enabled channel
+       selects. Beats of disabled channels and of channels beyond ``NUM_CH``
+       are discarded. Every register is read again at the end.
+     - Read data under each register's defined bits, ``PSLVERR``, ``irq`` and
+       the ``DISCARD`` and ``REFUSED`` events as specified
+   * - ``irq``
+     - One QPSK channel that locks, meets a 90-degree phase step on a unique
+       word (a slip), loses lock to a noise burst with ``MISS_LIMIT`` 1, is
+       restarted and locks again, then is switched off while its beats
+       continue. A refused access, and a reset while ``irq`` is high, end the
+       run.
+     - ``CH_IRQ_STATUS``, ``IRQ_CHANNELS0`` and ``IRQ_STATUS`` after each of the
+       model's events, gating by both enables, write-one-to-clear, the
+       counters, ``irq`` low during reset and every register cleared after it,
+       and the comparison with the model
+   * - ``commit_pending``
+     - A commit in LOCK, about 2,500 cycles ahead of the next unique word
+     - ``COMMIT_PENDING`` reads 1 and shadow writes are refused until the unique
+       word, then 0 and taken, and the comparison with the model
+   * - ``counters8``, ``counters64``
+     - ``mix8`` and ``mix64`` with every channel's counters read once the
+       output has drained
+     - ``SLIPS``, ``UW_MISSES`` and ``LOSSES`` equal the model's events,
+       ``SYMBOLS_OUT`` equals the beats of the channel seen at the port, drops
+       are 0, and ``CH_IRQ_STATUS`` holds exactly the model's events
 
 ``make test`` runs the unit tests and the top-level tests marked for
 continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
-``full64`` and ``iso64`` take several minutes each and run on request with
-``make sim``. The tracking scenarios ``track_bpsk``, ``track_qpsk`` and
+``counters64``, ``full64`` and ``iso64`` take several minutes each and run on
+request with ``make sim``.
+
+The register tests read their expected values from the specification and the
+reference model. ``regs_map`` is written by ``dv/tests/regs_map.py`` for the
+build and seed. The scenario tests add their reads through ``dv.model.gen
+--checks`` with the modules ``dv.tests.irq_checks``, ``dv.tests.commit_checks``
+and ``dv.tests.counters``, which place each read from the cycles of the model's
+events with a margin of three frames for a lock. The testbench stops at the
+first mismatch. ``make sim`` with ``--keep-going`` added to the
+``dv/run.py sim`` command lists every mismatch and fails at the end. The tracking scenarios ``track_bpsk``, ``track_qpsk`` and
 ``track_8psk`` (Es/N0 20 dB, BLT 0.002) run with ``make ber``.
 
 Model checks

@@ -39,6 +39,7 @@ TESTS = [
         seed=1,
         tready="always",
         ci=True,
+        known_issue="the status, counter and interrupt registers are not built, so their reads are refused",
     ),
     dict(
         name="regs_map_small",
@@ -47,6 +48,7 @@ TESTS = [
         seed=2,
         tready="always",
         ci=True,
+        known_issue="the status, counter and interrupt registers are not built, so their reads are refused",
     ),
     dict(
         name="irq",
@@ -60,6 +62,7 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.irq_checks", "--reset-at", "140000"],
         check_args=["--delivery"],
         ci=True,
+        known_issue="the channel event bits, counters and irq are not built",
     ),
     dict(
         name="commit_pending",
@@ -80,6 +83,7 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters"],
         check_args=["--delivery"],
         ci=True,
+        known_issue="the channel counters are not built, so their reads are refused",
     ),
     dict(
         name="counters64",
@@ -90,6 +94,8 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters"],
         check_args=["--delivery"],
         ci=False,
+        known_issue="the channel counters are not built, and ch 43 locks four frames after the model "
+                    "as in mix64",
     ),
     dict(
         name="reset_mid",
