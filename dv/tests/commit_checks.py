@@ -2,6 +2,7 @@
 
 from dv.model import registers
 
+CTRL = 0x00
 MODE = 0x04
 THRESH = 0x28
 STATUS = 0x40
@@ -44,12 +45,14 @@ def checks(run):
         lines.append(f"{cycle} {text}")
         cycle += GAP
 
-    # Pending: the flag reads 1 and every shadow write is refused
+    # Pending: the flag reads 1, and every shadow write and a second commit are refused
     add(f"R {ch_addr(STATUS):04x} {COMMIT_PENDING:08x} ok {COMMIT_PENDING:08x}")
     add(f"W {ch_addr(THRESH):04x} {thresh:08x} err")
     add(f"W {ch_addr(MODE):04x} {mode ^ 0x300:08x} err")
+    add(f"W {ch_addr(CTRL):04x} 00000005 err")
     add(f"R {ch_addr(MODE):04x} {mode:08x} ok")
     add(f"R {ch_addr(THRESH):04x} {thresh:08x} ok")
+    add(f"R {ch_addr(STATUS):04x} {COMMIT_PENDING:08x} ok {COMMIT_PENDING:08x}")
     add(f"R {IRQ_STATUS:04x} {REFUSED:08x} ok {REFUSED:08x}")
     add(f"W {IRQ_STATUS:04x} {REFUSED:08x} ok")
     if cycle > apply_cycle - 100:

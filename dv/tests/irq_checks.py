@@ -124,7 +124,7 @@ def checks(run):
     out.read(ch_addr(counters.CH_IRQ_STATUS), LOCK, mask=0xF)
     out.write(ch_addr(CH_IRQ_ENABLE), 0xF)
     out.irq(1)
-    out.write(IRQ_ENABLE, DISCARD | REFUSED)
+    out.write(IRQ_ENABLE, REFUSED)
     out.irq(0)
     out.read(IRQ_STATUS, CHANNEL | discard, mask=0x7)
     out.write(IRQ_ENABLE, CHANNEL)
