@@ -174,6 +174,12 @@ Top-level tests
        model's events, gating by both enables, write-one-to-clear, the
        counters, ``irq`` low during reset and every register cleared after it,
        and the comparison with the model
+   * - ``drop_irq``
+     - ``stall_restart`` with ``DROP`` enabled on the channels that do not
+       restart
+     - ``DROP`` set on exactly the four channels that overflow, ``irq`` and
+       ``IRQ_CHANNELS0`` following it, drop counters 0 on the slow channels,
+       and the comparison of ``stall_restart``
    * - ``commit_pending``
      - A commit in LOCK, about 2,500 cycles ahead of the next unique word
      - ``COMMIT_PENDING`` reads 1 and shadow writes are refused until the unique

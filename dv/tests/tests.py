@@ -75,6 +75,18 @@ TESTS = [
         known_issue="a commit in LOCK restarts the channel at once, COMMIT_PENDING is not built",
     ),
     dict(
+        name="drop_irq",
+        scen="scen/stall8.txt",
+        build="small",
+        seed=81,
+        tready="window",
+        stall=(240000, 241500),
+        gen_args=["--port-counts", "--out-count", "--checks", "dv.tests.drop_checks"],
+        check_args=["--stall", "240000-241500", "--overflow", "0,2,3,5"],
+        ci=True,
+        known_issue="the channel event bits, counters and irq are not built",
+    ),
+    dict(
         name="counters8",
         scen="scen/mix8.txt",
         build="small",
