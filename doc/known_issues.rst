@@ -85,8 +85,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``regs_map``, ``regs_map_small``, ``irq`` and ``counters8``, and
-       ``counters64`` outside continuous integration.
+   * - ``regs_map``, ``regs_map_small``, ``irq``, ``drop_irq`` and
+       ``counters8``, and ``counters64`` outside continuous integration.
      - The status, counter and interrupt registers are not built, so their
        reads and writes are refused and ``irq`` stays low. The ``irq`` run
        agrees with the model in every released frame, slip and loss included.
@@ -187,7 +187,7 @@ Weaknesses
      - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel
        had 7 model and 9 RTL symbol errors in 1,736 symbols.
    * - The register tests leave some rules of the specification unchecked: the
-       ``DROP`` event and nonzero drop counters, counter wrap, a read whose 32
+       values of nonzero drop counters, counter wrap, a read whose 32
        bits come from one cycle, an event in the cycle of a write of 1 to its
        bit, ``irq`` within one to three cycles of its cause (it is sampled
        three and a half cycles after a write), ``RESTART_BUSY``, and the status

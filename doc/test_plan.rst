@@ -196,15 +196,18 @@ continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
 ``counters64``, ``full64`` and ``iso64`` take several minutes each and run on
 request with ``make sim``.
 
-The register tests read their expected values from the specification and the
-reference model. ``regs_map`` is written by ``dv/tests/regs_map.py`` for the
-build and seed. The scenario tests add their reads through ``dv.model.gen
---checks`` with the modules ``dv.tests.irq_checks``, ``dv.tests.commit_checks``
-and ``dv.tests.counters``, which place each read from the cycles of the model's
-events with a margin of three frames for a lock. The testbench stops at the
-first mismatch. ``make sim`` with ``--keep-going`` added to the
-``dv/run.py sim`` command lists every mismatch and fails at the end. The tracking scenarios ``track_bpsk``, ``track_qpsk`` and
-``track_8psk`` (Es/N0 20 dB, BLT 0.002) run with ``make ber``.
+The tracking scenarios ``track_bpsk``, ``track_qpsk`` and ``track_8psk``
+(Es/N0 20 dB, BLT 0.002) run with ``make ber``.
+
+The register tests take their expected values from the specification and the
+reference model. ``dv/tests/regs_map.py`` writes the ``regs_map`` program for
+the build and seed. The scenario tests add their reads through ``dv.model.gen
+--checks`` with the modules ``dv.tests.irq_checks``, ``dv.tests.drop_checks``,
+``dv.tests.commit_checks`` and ``dv.tests.counters``, which place each read
+from the cycles of the model's events, three frames after a lock. The
+testbench stops at the first mismatch, and
+``python3 dv/run.py sim --build small --test irq --seed 12 --keep-going``
+lists every mismatch of a run and fails at the end.
 
 Model checks
 ============
