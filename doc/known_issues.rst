@@ -85,8 +85,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``regs_map``, ``regs_map_small``, ``irq``, ``drop_irq`` and
-       ``counters8``, and ``counters64`` outside continuous integration.
+   * - ``regs_map``, ``regs_map_small``, ``irq``, ``irq_large``, ``drop_irq``
+       and ``counters8``, and ``counters64`` outside continuous integration.
      - The status, counter and interrupt registers are not built, so their
        reads and writes are refused and ``irq`` stays low. The ``irq`` run
        agrees with the model in every released frame, slip and loss included.

@@ -65,7 +65,9 @@ def event_cycles(run, number):
 
 
 def checks(run):
-    number = 0
+    if len(run["scen"].channels) != 1:
+        raise ValueError("the scenario must have one channel")
+    number = next(iter(run["scen"].channels))
     ch = run["scen"].channels[number]
     beats = run["beats"][number]
     sessions = run["sessions"][number]
@@ -103,7 +105,7 @@ def checks(run):
     out.write(ch_addr(CH_IRQ_ENABLE), 0xF)
     out.write(IRQ_ENABLE, CHANNEL)
     out.read(ch_addr(counters.CH_IRQ_STATUS), 0)
-    out.read(IRQ_CHANNELS0, 0)
+    out.read(IRQ_CHANNELS0 + 4 * (number // 32), 0)
     out.read(IRQ_STATUS, discard, mask=0x7)
     out.irq(0)
 
@@ -112,14 +114,14 @@ def checks(run):
     if out.now > slips[0] - EVENT_MARGIN:
         raise ValueError("the slip comes too soon after the first lock")
     out.read(ch_addr(counters.CH_IRQ_STATUS), LOCK, mask=0xF)
-    out.read(IRQ_CHANNELS0, 1 << number)
-    out.read(IRQ_CHANNELS1, 0)
+    out.read(IRQ_CHANNELS0 + 4 * (number // 32), 1 << (number % 32))
+    out.read(IRQ_CHANNELS1 - 4 * (number // 32), 0)
     out.read(IRQ_STATUS, CHANNEL | discard, mask=0x7)
     out.read(ch_addr(STATUS), 0x202, mask=0x303)
     out.irq(1)
     out.write(ch_addr(CH_IRQ_ENABLE), 0xE)
     out.irq(0)
-    out.read(IRQ_CHANNELS0, 0)
+    out.read(IRQ_CHANNELS0 + 4 * (number // 32), 0)
     out.read(IRQ_STATUS, discard, mask=0x7)
     out.read(ch_addr(counters.CH_IRQ_STATUS), LOCK, mask=0xF)
     out.write(ch_addr(CH_IRQ_ENABLE), 0xF)
@@ -139,7 +141,7 @@ def checks(run):
     out.write(ch_addr(counters.CH_IRQ_STATUS), LOCK)
     out.read(ch_addr(counters.CH_IRQ_STATUS), 0, mask=0xF)
     out.irq(0)
-    out.read(IRQ_CHANNELS0, 0)
+    out.read(IRQ_CHANNELS0 + 4 * (number // 32), 0)
     out.read(IRQ_STATUS, 0, mask=0x7)
     for offset in (counters.SLIPS, counters.UW_MISSES, counters.LOSSES):
         out.read(ch_addr(offset), 0)
@@ -150,7 +152,7 @@ def checks(run):
         raise ValueError("the loss comes too soon after the slip")
     out.read(ch_addr(counters.CH_IRQ_STATUS), SLIP, mask=0xF)
     out.irq(1)
-    out.read(IRQ_CHANNELS0, 1 << number)
+    out.read(IRQ_CHANNELS0 + 4 * (number // 32), 1 << (number % 32))
     out.read(ch_addr(counters.SLIPS), 1)
     out.read(ch_addr(counters.UW_MISSES), 0)
     out.read(ch_addr(counters.LOSSES), 0)
@@ -224,6 +226,7 @@ def checks(run):
     out.read(IRQ_STATUS, 0)
     out.read(IRQ_ENABLE, 0)
     out.read(IRQ_CHANNELS0, 0)
+    out.read(IRQ_CHANNELS1, 0)
     out.read(ch_addr(counters.CH_IRQ_STATUS), 0)
     out.read(ch_addr(CH_IRQ_ENABLE), 0)
     for offset in (counters.SLIPS, counters.UW_MISSES, counters.LOSSES, counters.SYMBOLS_OUT,
