@@ -171,10 +171,10 @@ Top-level tests
        restarted and locks again, then is switched off while its beats
        continue. A refused access, and a reset while ``irq`` is high, end the
        run.
-     - ``CH_IRQ_STATUS``, ``IRQ_CHANNELS0`` or ``IRQ_CHANNELS1`` and ``IRQ_STATUS`` after each of the
-       model's events, gating by both enables, write-one-to-clear, the
-       counters, ``irq`` low during reset and every register cleared after it,
-       and the comparison with the model
+     - ``CH_IRQ_STATUS``, ``IRQ_CHANNELS0`` or ``IRQ_CHANNELS1`` and
+       ``IRQ_STATUS`` after each of the model's events, gating by both
+       enables, write-one-to-clear, the counters, ``irq`` low during reset and
+       every register cleared after it, and the comparison with the model
    * - ``drop_irq``
      - ``stall_restart`` with ``DROP`` enabled on the channels that do not
        restart
