@@ -166,11 +166,10 @@ Top-level tests
        the ``DISCARD`` and ``REFUSED`` events as specified
    * - ``irq``, ``irq_large``
      - One QPSK channel (channel 0 on the small build, 40 on the large one)
-       that locks, meets a 90-degree phase step on a unique
-       word (a slip), loses lock to a noise burst with ``MISS_LIMIT`` 1, is
-       restarted and locks again, then is switched off while its beats
-       continue. A refused access, and a reset while ``irq`` is high, end the
-       run.
+       that locks, meets a 90-degree phase step on a unique word (a slip),
+       loses lock to a noise burst with ``MISS_LIMIT`` 1, is restarted and
+       locks again, then is switched off while its beats continue. A refused
+       access, and a reset while ``irq`` is high, end the run.
      - ``CH_IRQ_STATUS``, ``IRQ_CHANNELS0`` or ``IRQ_CHANNELS1`` and
        ``IRQ_STATUS`` after each of the model's events, gating by both
        enables, write-one-to-clear, the counters, ``irq`` low during reset and
