@@ -191,8 +191,8 @@ def coef_addr(rrc_set, tap):
     return registers.COEF_BASE + 0x80 * rrc_set + 4 * tap
 
 
-def pattern(rng, bits=32):
-    return rng.getrandbits(bits)
+def pattern(rng):
+    return rng.getrandbits(32)
 
 
 def unmapped_addresses(num_ch, rng):
@@ -317,13 +317,12 @@ def build_program(build, seed):
 
     # Writes with a strobe low, on every kind of register
     prog.comment("partial strobes refused")
-    targets = [(ch_addr(0, 0x04), "shadow"), (ch_addr(num_ch - 1, 0x28), "shadow"),
-               (ch_addr(1, 0x00), "ctrl"), (coef_addr(2, 7), "coef"), (0x000C, "global"),
-               (0x0008, "global"), (ch_addr(2, 0x68), "w1c"), (ch_addr(3, 0x6C), "enable")]
-    for addr, _ in targets:
+    ctrl = ch_addr(1, 0x00)
+    targets = [ch_addr(0, 0x04), ch_addr(num_ch - 1, 0x28), ctrl, coef_addr(2, 7), 0x000C, 0x0008,
+               ch_addr(2, 0x68), ch_addr(3, 0x6C)]
+    for addr in targets:
         for strobe in (0x0, 0x1, 0x3, 0x7, 0x8, 0xE, 0xB):
-            prog.write(addr, FULL if addr != ch_addr(1, 0x00) else CTRL_ENABLE | 0x100, ok=False,
-                       strobe=strobe)
+            prog.write(addr, CTRL_ENABLE | 0x100 if addr == ctrl else FULL, ok=False, strobe=strobe)
     for channel in (0, 1, 2, 3, num_ch - 1):
         for row in CHANNEL:
             prog.check_channel(channel, row[0])
