@@ -276,7 +276,7 @@ def simulate(binary, test, test_dir, init, log_name):
     if "reset_at" in test:
         command.append(f"+reset_at={test['reset_at']}")
     if "stall" in test:
-        command += [f"+stall_from={test['stall'][0]}", f"+stall_until={test['stall'][1]}"]
+        command.append("+stalls=" + ",".join(f"{first}-{end}" for first, end in test["stall"]))
     log_path = os.path.join(ROOT, test_dir, log_name)
     say(f"  tb: {stimulus_cycles} stimulus cycles, budget {budget}, {init[0]} initial state")
     start = time.time()

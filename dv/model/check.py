@@ -10,6 +10,7 @@ import numpy as np
 
 from . import frames, theory
 from .scenario import MOD_ORDER
+from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS
 from .wavegen import Truth
 
 AGREEMENT_MIN = 0.995
@@ -20,6 +21,7 @@ THEORY_MARGIN_DB = 0.5
 STALL_MARGIN = 2000
 PREFIX_SLACK = 2
 PREFIX_FRACTION = 0.01
+FIFO_DEPTH = 16
 
 
 class CheckError(Exception):
@@ -104,10 +106,12 @@ def flushed_frames_of(model_by_frame, sessions, m_session):
     return flushed
 
 
-def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first, flushed, stall,
+def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first, flushed, stalls,
                 overflow):
-    """Frames delivered around a stalled output: each one a clean start of the model's
-    frame, every frame away from the stall in full, and losses only on overflowing channels."""
+    """Frames delivered around stalled outputs: each one a clean start of the model's
+    frame, every frame away from a stall in full, and losses only on overflowing channels.
+    On an overflowing channel the frames lost at one stall must be consecutive, and only
+    the first of them may keep a prefix, because the FIFO drops up to the next frame start."""
     reasons = []
     for item in rframes:
         frame = item["frame"]
@@ -125,32 +129,95 @@ def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first,
             reasons.append(f"frame {frame}: {len(differ)} of {length} delivered symbols differ from "
                            f"the start of the model's frame, first at symbol {differ[0]}")
 
-    low, high = stall[0] - STALL_MARGIN, stall[1] + STALL_MARGIN
     got = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
-    lost_near = 0
+    order = sorted(model_by_frame)
+    lost_at = [[] for _ in stalls]
     short = []
-    for frame, (start, stop) in sorted(model_by_frame.items()):
+    for frame in order:
+        start, stop = model_by_frame[frame]
         if rtl_first is None or frame < rtl_first or frame in flushed:
             continue
         if got.get(frame, 0) == stop - start:
             continue
-        near = m_cycle[start] <= high and m_cycle[stop - 1] >= low
+        near = [index for index, (first, end) in enumerate(stalls)
+                if m_cycle[start] <= end + STALL_MARGIN and m_cycle[stop - 1] >= first - STALL_MARGIN]
         if near and overflow:
-            lost_near += 1
+            lost_at[near[0]].append(frame)
         else:
-            short.append((frame, stop - start, got.get(frame, 0), near))
+            short.append((frame, stop - start, got.get(frame, 0), bool(near)))
     if short:
         frame, want, have, near = short[0]
-        where = "at the stall on a channel that must not overflow" if near else "away from the stall"
+        where = "at a stall on a channel that must not overflow" if near else "away from the stalls"
         reasons.append(f"{len(short)} frames not delivered in full {where}, first frame {frame} "
                        f"with {have} of {want} symbols")
-    if overflow and lost_near == 0:
-        reasons.append("no frame lost at the stall, so the output FIFO never overflowed")
-    return reasons, lost_near
+
+    # the cut pattern at each stall
+    for (first, end), lost in zip(stalls, lost_at):
+        if overflow and not lost:
+            reasons.append(f"no frame lost at the stall {first}-{end}, so the output FIFO never overflowed")
+        for previous, frame in zip(lost, lost[1:]):
+            if order.index(frame) != order.index(previous) + 1:
+                reasons.append(f"stall {first}-{end}: frame {frame} lost after whole frames that "
+                               f"followed the lost frame {previous}")
+            elif got.get(frame, 0):
+                reasons.append(f"stall {first}-{end}: frame {frame} keeps {got[frame]} symbols after "
+                               f"the cut frame {previous}, so the drop did not run to its frame start")
+    return reasons, sum(len(lost) for lost in lost_at)
+
+
+def drop_totals(model_by_frame, got, rtl_first, flushed, m_cycle, sessions, m_session, stalls, latency):
+    """Dropped frames and symbols that the output shows against the model, as
+    (frames low, frames high, symbols low, symbols high). A frame that a restart
+    ends loses its FIFO contents, counted as dropped, and the symbols still in the
+    pipeline, which are not counted, so its share is a range."""
+    frames_low = frames_high = symbols_low = symbols_high = 0
+    for frame, (start, stop) in sorted(model_by_frame.items()):
+        if rtl_first is None or frame < rtl_first:
+            continue
+        missing = stop - start - got.get(frame, 0)
+        if missing <= 0:
+            continue
+        if frame not in flushed:
+            frames_low += 1
+            frames_high += 1
+            symbols_low += missing
+            symbols_high += missing
+            continue
+
+        # a restart ends this frame's session; the symbols of its last latency cycles may be in the pipeline
+        access = sessions[int(m_session[start]) + 1]["access"] if int(m_session[start]) + 1 < len(sessions) \
+            else None
+        if access is None:
+            frames_high += 1
+            symbols_high += missing
+            continue
+        cycles = m_cycle[start:stop]
+        in_pipe = int(np.sum(cycles > access - latency))
+        symbols_low += max(missing - in_pipe, 0)
+        symbols_high += missing
+
+        # an overflow is certain when more symbols reach the stalled output than the FIFO and port hold
+        certain = any(int(np.sum((cycles >= first) & (cycles < min(end, access - latency))))
+                      > FIFO_DEPTH + 1 for first, end in stalls if first <= access)
+        frames_high += 1
+        if certain:
+            frames_low += 1
+    return frames_low, frames_high, symbols_low, symbols_high
+
+
+def output_latency(cycles, m_cycle_frames, stalls):
+    """Longest delay from the model's release cycle to the port, over symbols that
+    left away from every stall, which bounds the delay into the output FIFO."""
+    latency = 0
+    for rtl_cycle, model_cycle in m_cycle_frames:
+        if any(first - STALL_MARGIN <= rtl_cycle <= end + STALL_MARGIN for first, end in stalls):
+            continue
+        latency = max(latency, rtl_cycle - model_cycle)
+    return latency
 
 
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
-                  stall=None, overflow=False):
+                  stall=None, overflow=False, drops=None):
     reasons = []
     info = {}
 
@@ -242,6 +309,33 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         reasons += stall_reasons
         info["lost_at_stall"] = lost
 
+    # DROP_FRAMES and DROP_SYMBOLS read at the end against the frames the output lacks
+    if drops is not None:
+        m_cycle = model["cycle"][select]
+        got = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
+        pairs = []
+        for item in rframes:
+            if item["frame"] in model_by_frame and item["frame"] not in flushed_frames:
+                m_start, m_stop = model_by_frame[item["frame"]]
+                length = min(item["stop"] - item["start"], m_stop - m_start)
+                pairs += zip(cycles[item["start"]:item["start"] + length], m_cycle[m_start:m_start + length])
+        latency = output_latency(cycles, pairs, stall or [])
+        low_f, high_f, low_s, high_s = drop_totals(model_by_frame, got, rtl_first, flushed_frames, m_cycle,
+                                                   meta["sessions"], model["session"][select], stall or [],
+                                                   latency)
+        info.update(drop_frames=(low_f, high_f), drop_symbols=(low_s, high_s), latency=latency)
+        if drops == "missing":
+            reasons.append("DROP_FRAMES or DROP_SYMBOLS not read")
+        else:
+            read_frames, read_symbols = drops
+            info["drop_read"] = drops
+            if not low_f <= read_frames <= high_f:
+                reasons.append(f"DROP_FRAMES {read_frames}, the output lacks "
+                               f"{low_f if low_f == high_f else f'{low_f} to {high_f}'} frames")
+            if not low_s <= read_symbols <= high_s:
+                reasons.append(f"DROP_SYMBOLS {read_symbols}, the output lacks "
+                               f"{low_s if low_s == high_s else f'{low_s} to {high_s}'} symbols")
+
     # every symbol the model released from the RTL's first frame on
     if delivery:
         rtl_count = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
@@ -300,6 +394,72 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
     return info, reasons
 
 
+def read_drop_counts(directory, channels):
+    """Last DROP_FRAMES and DROP_SYMBOLS read of each channel from apb_reads.txt."""
+    values = {}
+    with open(os.path.join(directory, "apb_reads.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 5:
+                raise ValueError(f"apb_reads.txt: bad line {line.strip()!r}")
+            addr, data, error = int(fields[2], 16), int(fields[3], 16), int(fields[4])
+            if addr < CHANNEL_BASE or error:
+                continue
+            number, offset = divmod(addr - CHANNEL_BASE, CHANNEL_STRIDE)
+            if offset in (DROP_FRAMES, DROP_SYMBOLS):
+                values[(number, offset)] = data
+    counts = {}
+    for number in channels:
+        if (number, DROP_FRAMES) in values and (number, DROP_SYMBOLS) in values:
+            counts[number] = (values[(number, DROP_FRAMES)], values[(number, DROP_SYMBOLS)])
+        else:
+            counts[number] = "missing"
+    return counts
+
+
+def corruptions(rtl, number, drops):
+    """Faulty versions of one channel's output, each of which the check must reject:
+    (name, table, drop counts)."""
+    rows = np.flatnonzero(rtl[:, 1] == number)
+    spans, _ = frames.split_frames(rtl[rows, 6])
+    lengths = [stop - start for start, stop in spans]
+    if len(spans) < 3:
+        return []
+    full = max(lengths)
+
+    # the first whole frame after a short one, else the second frame
+    pick = next((i for i in range(1, len(spans)) if lengths[i] == full and lengths[i - 1] < full), 1)
+    start, stop = spans[pick]
+    middle = rows[(start + stop) // 2]
+    result = []
+
+    table = np.delete(rtl, middle, axis=0)
+    result.append(("one symbol missing inside a whole frame", table, drops))
+
+    table = np.delete(rtl, rows[start + (stop - start) // 3:start + (stop - start) // 3 + 20], axis=0)
+    result.append(("a drop of 20 symbols that resumes before the next frame start", table, drops))
+
+    table = rtl.copy()
+    table[rows[start], 6] = 0
+    result.append(("a frame start flag lost", table, drops))
+
+    table = np.delete(rtl, rows[start:start + 8], axis=0)
+    table[rows[start + 8] - 8, 6] = 1
+    result.append(("a frame whose first 8 symbols are dropped", table, drops))
+
+    table = np.insert(rtl, rows[stop - 1] + 1, rtl[rows[start:stop]], axis=0)
+    result.append(("a frame delivered twice", table, drops))
+
+    if drops not in (None, "missing"):
+        result.append(("DROP_FRAMES one too high", rtl, (drops[0] + 1, drops[1])))
+        result.append(("DROP_SYMBOLS one too low", rtl, (drops[0], drops[1] - 1)))
+    return result
+
+
+def range_text(pair):
+    return f"{pair[0]}" if pair[0] == pair[1] else f"{pair[0]} to {pair[1]}"
+
+
 def channel_set(text):
     channels = set()
     for part in filter(None, text.split(",")):
@@ -316,8 +476,14 @@ def main(argv=None):
     parser.add_argument("--delivery", action="store_true",
                         help="require every symbol the model released from the RTL's first frame on")
     parser.add_argument("--stall", default="",
-                        help="cycles FIRST-END of a stalled output: frames near it may be cut short "
-                             "on overflowing channels, every other frame must arrive in full")
+                        help="cycles FIRST-END[,FIRST-END...] of stalled outputs: frames near them may "
+                             "be cut short on overflowing channels, every other frame must arrive in full")
+    parser.add_argument("--drop-counts", action="store_true",
+                        help="compare DROP_FRAMES and DROP_SYMBOLS read at the end with the frames "
+                             "and symbols that the output lacks against the model")
+    parser.add_argument("--self-test", action="store_true",
+                        help="after a pass, require the check to reject faulty copies of the output "
+                             "of every overflowing channel")
     parser.add_argument("--overflow", default="",
                         help="channels (such as 0-5) whose output FIFO must overflow at the stall")
     parser.add_argument("--allow-silent", default="",
@@ -328,8 +494,10 @@ def main(argv=None):
     overflow = channel_set(args.overflow)
     stall = None
     if args.stall:
-        first, _, end = args.stall.partition("-")
-        stall = (int(first), int(end))
+        stall = []
+        for window in args.stall.split(","):
+            first, _, end = window.partition("-")
+            stall.append((int(first), int(end)))
 
     try:
         with open(os.path.join(directory, "meta.json")) as handle:
@@ -348,6 +516,14 @@ def main(argv=None):
     if strangers:
         failures.append(f"output for channels not in the scenario: {strangers}")
 
+    drop_counts = {}
+    if args.drop_counts:
+        try:
+            drop_counts = read_drop_counts(directory, known)
+        except (OSError, ValueError) as error:
+            failures.append(f"drop counts could not be read: {error}")
+            drop_counts = {number: "missing" for number in known}
+
     header = (f"{'ch':>3} {'mod':>4} {'EsN0':>5} {'frames':>7} {'symbols':>8} {'SER':>9} "
               f"{'theory':>9} {'lock':>6} {'agree':>7} {'dLLR':>5}  result")
     print(header)
@@ -356,9 +532,9 @@ def main(argv=None):
         info_meta = meta["channels"][str(number)]
         try:
             truth, beats = load_truth(directory, number)
-            info, reasons = check_channel(number, truth, beats, rtl, model, info_meta,
-                                          args.allow_drops or stall is not None, args.delivery,
-                                          stall, number in overflow)
+            options = dict(allow_drops=args.allow_drops or stall is not None, delivery=args.delivery,
+                           stall=stall, overflow=number in overflow, drops=drop_counts.get(number))
+            info, reasons = check_channel(number, truth, beats, rtl, model, info_meta, **options)
         except (KeyError, ValueError, IndexError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
         order = MOD_ORDER[info_meta["mod"]]
@@ -378,8 +554,27 @@ def main(argv=None):
         if stall is not None:
             print(f"    stall: ch {number} lost {info.get('lost_at_stall', 0)} frames at the stall, "
                   f"overflow {'expected' if number in overflow else 'not allowed'}", flush=True)
+        if args.drop_counts and "drop_frames" in info:
+            read = info.get("drop_read")
+            print(f"    drops: ch {number} read {'-' if read is None else read[0]} frames and "
+                  f"{'-' if read is None else read[1]} symbols, output lacks {range_text(info['drop_frames'])} "
+                  f"frames and {range_text(info['drop_symbols'])} symbols "
+                  f"(output latency {info['latency']} cycles)", flush=True)
         if args.delivery:
             delivered[number] = (info.get("expected", 0), info.get("delivered", 0), info.get("flushed", 0))
+
+        # the check must reject faulty copies of an overflowing channel's output
+        if args.self_test and number in overflow and not reasons:
+            cases = corruptions(rtl, number, options["drops"])
+            if not cases:
+                failures.append(f"ch {number}: self-test found too few frames to corrupt")
+            for name, table, drops in cases:
+                _, caught = check_channel(number, truth, beats, table, model, info_meta,
+                                          **dict(options, drops=drops))
+                print(f"    self-test: ch {number}, {name}: "
+                      f"{'rejected, ' + caught[0] if caught else 'NOT rejected'}", flush=True)
+                if not caught:
+                    failures.append(f"ch {number}: self-test case '{name}' passes the check")
 
     if args.delivery:
         expected = sum(totals[0] for totals in delivered.values())

@@ -113,6 +113,9 @@ def main(argv=None):
     parser.add_argument("--cycles", type=int)
     parser.add_argument("--port-counts", action="store_true",
                         help="read IN_ACCEPTED and IN_DISCARDED at the end and expect the model's counts")
+    parser.add_argument("--drop-counts", action="store_true",
+                        help="read DROP_FRAMES and DROP_SYMBOLS of every channel once the output "
+                             "has drained, for the checker to compare with the output")
     parser.add_argument("--out-count", action="store_true",
                         help="read OUT_SYMBOLS once the output has drained and expect the beats "
                              "that the testbench saw")
@@ -226,6 +229,15 @@ def main(argv=None):
         cycle = max(last, scen.cycles) + OUT_COUNT_DELAY
         lines.append(f"{cycle} R {registers.ADDR_OUT_SYMBOLS:04x} beats ok")
         log(f"OUT_SYMBOLS read at cycle {cycle}, expected equal to the output beats seen")
+    if args.drop_counts:
+        # the values depend on the output timing, so the checker compares them after the run
+        cycle = max(int(line.split()[0]) for line in lines) + registers.TRANSFER_GAP
+        cycle = max(cycle, scen.cycles + OUT_COUNT_DELAY)
+        for number in sorted(scen.channels):
+            for name in ("DROP_FRAMES", "DROP_SYMBOLS"):
+                lines.append(f"{cycle} R {registers.channel_addr(number, name):04x} - ok")
+                cycle += registers.TRANSFER_GAP
+        log(f"DROP_FRAMES and DROP_SYMBOLS of {len(scen.channels)} channels read up to cycle {cycle}")
     with open(os.path.join(args.out, "apb.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     log("wrote slots.txt and apb.txt")

@@ -29,7 +29,9 @@ module tb_apb_driver #(
   } apb_state_t;
 
   string      path;
+  string      reads_path;
   int         file;
+  int         reads_file;
   int         line_number;
   apb_state_t state;
   int         access_cycles;
@@ -109,6 +111,9 @@ module tb_apb_driver #(
     line_number   = 0;
     access_cycles = 0;
     if (!$value$plusargs("dir=%s", path)) $fatal(1, "apb: +dir= not given");
+    reads_path = {path, "/apb_reads.txt"};
+    reads_file = $fopen(reads_path, "w");
+    if (reads_file == 0) $fatal(1, "apb: cannot write %s", reads_path);
     path = {path, "/apb.txt"};
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "apb: cannot open %s", path);
@@ -137,6 +142,10 @@ module tb_apb_driver #(
           $display("apb: line %0d read %h: %0d, equal to the output beats seen", next_line,
                    next_addr, prdata);
         end
+        // Log every read for the checks that need values known only after the run
+        if (!next_write)
+          $fwrite(reads_file, "%0d %0d %04h %08h %0d\n", next_line, cycle, next_addr, prdata,
+                  pslverr);
         transfers++;
         if (pslverr) refused++;
         state = IDLE;
@@ -177,5 +186,7 @@ module tb_apb_driver #(
       end
     end
   end
+
+  final $fclose(reads_file);
 
 endmodule

@@ -27,8 +27,40 @@ module tb_out_monitor (
   int          seed;
   int          run_left;
   logic        run_ready;
-  int          stall_from;
-  int          stall_until;
+  string       stall_text;
+  int          stall_from[$];
+  int          stall_until[$];
+
+  // Parse FIRST-END[,FIRST-END...] into the stall windows
+  function automatic void parse_stalls(input string text);
+    string part;
+    int    dash;
+    int    first;
+    int    last;
+    part = "";
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        dash = -1;
+        for (int k = 0; k < part.len(); k++) if (part[k] == "-") dash = k;
+        first = dash > 0 ? part.substr(0, dash - 1).atoi() : 0;
+        last  = dash > 0 ? part.substr(dash + 1, part.len() - 1).atoi() : 0;
+        if (dash <= 0 || last <= first)
+          $fatal(1, "monitor: bad stall window '%s' in +stalls=%s", part, text);
+        if (stall_until.size() > 0 && first < stall_until[$])
+          $fatal(1, "monitor: stall windows in +stalls=%s overlap or are out of order", text);
+        stall_from.push_back(first);
+        stall_until.push_back(last);
+        part = "";
+      end else begin
+        part = {part, string'(text[i])};
+      end
+    end
+  endfunction
+
+  function automatic logic in_stall(input int at);
+    foreach (stall_from[i]) if (at >= stall_from[i] && at < stall_until[i]) return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic int unsigned next_random();
     rng = rng ^ (rng << 13);
@@ -54,10 +86,11 @@ module tb_out_monitor (
       default:  $fatal(1, "monitor: unknown +tready=%s", mode_name);
     endcase
     if (mode == READY_WINDOW) begin
-      if (!$value$plusargs("stall_from=%d", stall_from) ||
-          !$value$plusargs("stall_until=%d", stall_until) || stall_until <= stall_from)
-        $fatal(1, "monitor: +tready=window needs +stall_from= below +stall_until=");
-      $display("monitor: TREADY low from cycle %0d to %0d", stall_from, stall_until - 1);
+      if (!$value$plusargs("stalls=%s", stall_text))
+        $fatal(1, "monitor: +tready=window needs +stalls=FIRST-END[,FIRST-END...]");
+      parse_stalls(stall_text);
+      foreach (stall_from[i])
+        $display("monitor: TREADY low from cycle %0d to %0d", stall_from[i], stall_until[i] - 1);
     end
     rng = 32'h9E37_79B9 ^ seed;
     if (rng == 0) rng = 1;
@@ -82,7 +115,7 @@ module tb_out_monitor (
           run_left--;
           m_axis_tready = run_ready;
         end
-        READY_WINDOW: m_axis_tready = cycle < stall_from || cycle >= stall_until;
+        READY_WINDOW: m_axis_tready = !in_stall(cycle);
         default: begin
           // Stall for at least 1100 cycles, so a 16-entry FIFO overflows whenever its
           // channel emits a symbol every 64 cycles or faster

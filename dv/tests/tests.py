@@ -8,7 +8,7 @@
 #   build        default build
 #   seed         default seed
 #   tready       output TREADY pattern: always, random, stall or window
-#   stall        (first, end) cycles of TREADY low for the window pattern
+#   stall        list of (first, end) cycles of TREADY low for the window pattern
 #   reset_at     cycle at which a reset in mid-traffic starts, 16 cycles long
 #   xcheck       rerun from all-zero and all-one initial state and require the same outputs
 #   ci           part of make test
@@ -134,10 +134,39 @@ TESTS = [
         tready="window",
         # TREADY low for 1,500 cycles while channels 1 and 4 restart. Their losses
         # fall in the frame that the restart flushes, so only 0, 2, 3 and 5 must show an overflow.
-        stall=(240000, 241500),
+        stall=[(240000, 241500)],
         gen_args=["--port-counts", "--out-count"],
         check_args=["--stall", "240000-241500", "--overflow", "0,2,3,5"],
         ci=True,
+    ),
+    dict(
+        name="stall_restart_drops",
+        scen="scen/stall8.txt",
+        build="small",
+        seed=81,
+        tready="window",
+        # stall_restart with DROP_FRAMES and DROP_SYMBOLS read at the end. The restarted
+        # channels 1 and 4 must show the overflow before their restart in DROP_FRAMES.
+        stall=[(240000, 241500)],
+        gen_args=["--port-counts", "--out-count", "--drop-counts"],
+        check_args=["--stall", "240000-241500", "--overflow", "0,2,3,5", "--drop-counts"],
+        ci=True,
+        known_issue="DROP_FRAMES and DROP_SYMBOLS are not built, so their reads are refused",
+    ),
+    dict(
+        name="fifo_overflow",
+        scen="scen/fifo8.txt",
+        build="small",
+        seed=91,
+        tready="window",
+        # Channel 0 overflows at each stall: in mid-frame, across a frame start and just
+        # after a frame start. The slow channels 1 to 3 hold at most 13 symbols per stall.
+        stall=[(158000, 159200), (175900, 177100), (189000, 190200)],
+        gen_args=["--port-counts", "--out-count", "--drop-counts"],
+        check_args=["--stall", "158000-159200,175900-177100,189000-190200", "--overflow", "0",
+                    "--drop-counts", "--self-test"],
+        ci=True,
+        known_issue="DROP_FRAMES and DROP_SYMBOLS are not built, so their reads are refused",
     ),
     dict(
         name="mix8",
