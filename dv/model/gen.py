@@ -113,6 +113,9 @@ def main(argv=None):
     parser.add_argument("--cycles", type=int)
     parser.add_argument("--port-counts", action="store_true",
                         help="read IN_ACCEPTED and IN_DISCARDED at the end and expect the model's counts")
+    parser.add_argument("--restart-probe", action="store_true",
+                        help="follow every restart write at once with a second restart, which must be "
+                             "refused, and a CTRL read")
     parser.add_argument("--drop-counts", action="store_true",
                         help="read DROP_FRAMES and DROP_SYMBOLS of every channel once the output "
                              "has drained, for the checker to compare with the output")
@@ -140,7 +143,7 @@ def main(argv=None):
 
     # slots and register program
     owner = schedule.build(scen)
-    program = registers.Program(scen, args.build)
+    program = registers.Program(scen, args.build, args.restart_probe)
     log(f"schedule built, {len(program.transfers)} APB transfers")
     if args.port_counts and any(c.kind == "commit" for c in program.controls):
         print("gen: --port-counts needs a scenario without register commits", file=sys.stderr)

@@ -277,9 +277,10 @@ def assign_sets(scen):
 
 
 class Program:
-    def __init__(self, scen, build):
+    def __init__(self, scen, build, restart_probe=False):
         self.scen = scen
         self.build = build
+        self.restart_probe = restart_probe
         self.sets = assign_sets(scen)
         self.coef_sets = {index: rrc_taps(r) for r, index in self.sets.items()}
         for index in range(4):
@@ -355,8 +356,17 @@ class Program:
             elif event.action == "restart":
                 if not self.enabled[number]:
                     raise ProgramError(f"line {event.line}: restart of disabled ch {number}")
-                self._apply(event.cycle, number, CTRL_ENABLE | CTRL_RESTART, "restart",
-                            self.shadow[number])
+                transfer = self._apply(event.cycle, number, CTRL_ENABLE | CTRL_RESTART, "restart",
+                                       self.shadow[number])
+
+                # Start the next transfers in the first cycle after the apply hold-off. A
+                # second restart within the guard is refused, and CTRL still reads enabled.
+                if self.restart_probe and transfer.ok:
+                    ctrl = channel_addr(number, "CTRL")
+                    self.transfers.append(Transfer(transfer.cycle, True, ctrl, CTRL_ENABLE | CTRL_RESTART,
+                                                   ok=False, note="refused restart"))
+                    self.transfers.append(Transfer(transfer.cycle, False, ctrl, CTRL_ENABLE))
+                    self.next_free += 2 * TRANSFER_GAP
             else:
                 ch = scen.channel_at(number, event.cycle)
                 words = channel_words(ch, self.sets[ch.rolloff])

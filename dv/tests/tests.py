@@ -268,6 +268,18 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="restart_first",
+        scen="scen/restart_first.txt",
+        build="small",
+        seed=17,
+        tready="always",
+        # The channel's first beat after the hold-off and a refused second restart share
+        # the first cycle after the hold-off
+        gen_args=["--port-counts", "--restart-probe"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
         name="nco_wrap",
         scen="scen/nco_wrap.txt",
         build="large",
