@@ -217,7 +217,7 @@ def output_latency(cycles, m_cycle_frames, stalls):
 
 
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
-                  stall=None, overflow=False, drops=None):
+                  stall=None, overflow=False, drops=None, frame_llr=False):
     reasons = []
     info = {}
 
@@ -377,6 +377,9 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         total += a.size
         diff_sum += float(np.sum(np.abs(a - b)))
         diff_count += a.size
+        if frame_llr and a.size and float(np.mean(np.abs(a - b))) > LLR_DIFF_MAX:
+            reasons.append(f"frame {frame}: mean LLR difference {float(np.mean(np.abs(a - b))):.2f} "
+                           f"steps above {LLR_DIFF_MAX}")
         low_esn0 |= frame_esn0(truth, frame) < AGREEMENT_ESN0
     agreement = agree / total if total else None
     mean_diff = diff_sum / diff_count if diff_count else None
@@ -481,6 +484,9 @@ def main(argv=None):
     parser.add_argument("--drop-counts", action="store_true",
                         help="compare DROP_FRAMES and DROP_SYMBOLS read at the end with the frames "
                              "and symbols that the output lacks against the model")
+    parser.add_argument("--frame-llr", action="store_true",
+                        help="hold the mean LLR difference of every frame, not only of the run, "
+                             "to the bound, so that one frame demapped with other fields fails")
     parser.add_argument("--self-test", action="store_true",
                         help="after a pass, require the check to reject faulty copies of the output "
                              "of every overflowing channel")
@@ -533,7 +539,8 @@ def main(argv=None):
         try:
             truth, beats = load_truth(directory, number)
             options = dict(allow_drops=args.allow_drops or stall is not None, delivery=args.delivery,
-                           stall=stall, overflow=number in overflow, drops=drop_counts.get(number))
+                           stall=stall, overflow=number in overflow, drops=drop_counts.get(number),
+                           frame_llr=args.frame_llr)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta, **options)
         except (KeyError, ValueError, IndexError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
@@ -554,6 +561,10 @@ def main(argv=None):
         if stall is not None:
             print(f"    stall: ch {number} lost {info.get('lost_at_stall', 0)} frames at the stall, "
                   f"overflow {'expected' if number in overflow else 'not allowed'}", flush=True)
+        for index, session in enumerate(info_meta["sessions"]):
+            for access, symbol, beat in session.get("commits_applied", []):
+                print(f"    commit: ch {number} session {index}, written in cycle {access}, "
+                      f"new fields from symbol {symbol}", flush=True)
         if args.drop_counts and "drop_frames" in info:
             read = info.get("drop_read")
             print(f"    drops: ch {number} read {'-' if read is None else read[0]} frames and "

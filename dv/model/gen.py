@@ -53,7 +53,7 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
         result = run_session(samples[start:end], beats[start:end], cfg,
                              [(c[0], c[1]) for c in commits])
         result.start = start
-        result.stop = end
+        result.stop = end if result.restart_beat is None else start + result.restart_beat
         result.ended_by = "commit" if result.stop_commit is not None else ended_by
         result.access = active["access"]
         sessions.append(result)
@@ -65,8 +65,14 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
             commit_cycle = result.stop_commit[0]
             position = next(c[2] for c in commits if c[0] == commit_cycle)
             control = controls[position]
-            new_start = int(np.searchsorted(beats, control.access + APPLY_DELAY))
-            active = {"start": new_start, "words": control.words, "access": control.access}
+            if result.restart_beat is not None:
+                # a committed SPS starts the new session at the switch beat, no beat discarded
+                new_start = start + result.restart_beat
+                access = int(beats[new_start]) if new_start < len(beats) else control.access
+            else:
+                new_start = int(np.searchsorted(beats, control.access + APPLY_DELAY))
+                access = control.access
+            active = {"start": new_start, "words": control.words, "access": access}
             index = position + 1
             continue
         active = None
@@ -116,6 +122,9 @@ def main(argv=None):
     parser.add_argument("--restart-probe", action="store_true",
                         help="follow every restart write at once with a second restart, which must be "
                              "refused, and a CTRL read")
+    parser.add_argument("--commit-probe", action="store_true",
+                        help="follow every commit write at once with a shadow write and a second "
+                             "commit, which must be refused while the commit is pending")
     parser.add_argument("--drop-counts", action="store_true",
                         help="read DROP_FRAMES and DROP_SYMBOLS of every channel once the output "
                              "has drained, for the checker to compare with the output")
@@ -143,7 +152,7 @@ def main(argv=None):
 
     # slots and register program
     owner = schedule.build(scen)
-    program = registers.Program(scen, args.build, args.restart_probe)
+    program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe)
     log(f"schedule built, {len(program.transfers)} APB transfers")
     if args.port_counts and any(c.kind == "commit" for c in program.controls):
         print("gen: --port-counts needs a scenario without register commits", file=sys.stderr)

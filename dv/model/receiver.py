@@ -13,6 +13,13 @@ A_REF = 512.0
 LOOP_DELAY = 16
 MF_DELAY = 8
 POST_DELAY = 24
+# A commit is decided at the first on-time symbol that reaches the frame sync 17
+# cycles or more after the write's access phase starts. A symbol reaches the frame
+# sync this many cycles after the input beat that makes the timing front emit it.
+COMMIT_DELAY = 17
+COMMIT_MARGIN = 24
+FRAME_SYNC_DELAY = {3: 48, 2: 43}
+SWITCH_BEATS = 64
 AGC_BLOCK = 256
 GAIN_BLOCK = 32
 SYMBOL_GAIN_LIMIT = 8.0
@@ -67,7 +74,7 @@ def gain_factor(gain):
 
 
 # ingress and AGC
-def ingress(samples, cfg):
+def ingress(samples, cfg, agc_switch=None):
     target = math.log2(2048.0 ** 2) - cfg.agc_target / 16.0
     step = 2.0 ** -cfg.agc_shift
     out = np.empty(len(samples), dtype=complex)
@@ -80,6 +87,11 @@ def ingress(samples, cfg):
             break
         power = float(np.mean(chunk.real ** 2 + chunk.imag ** 2))
         level = math.log2(power) if power > 0 else 0.0
+
+        # committed AGC fields act from the block whose last beat is the switch beat or later
+        if agc_switch is not None and start + AGC_BLOCK - 1 >= agc_switch[0]:
+            target = math.log2(2048.0 ** 2) - agc_switch[1] / 16.0
+            step = 2.0 ** -agc_switch[2]
         update = gains[block + 1] + (target - level) / 2 * step
         gains.append(min(max(quantize_log(update), -8.0), 16.0))
     return out, np.array(gains)
@@ -170,6 +182,8 @@ class SessionResult:
     lock_beat: int = None
     stop_beat: int = None
     stop_commit: object = None
+    restart_beat: int = None
+    agc_rerun: object = None
     commits_applied: list = field(default_factory=list)
     events: list = field(default_factory=list)
     trace: dict = field(default_factory=dict)
@@ -179,13 +193,23 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
     """Process one session of a channel's accepted samples.
 
     samples are the complex 16-bit inputs of the session, beat_cycles their
-    input cycles, commits a list of (cycle, config) written during the session.
+    input cycles, commits a list of (access cycle, config) written during the session.
+    A commit that changes the AGC fields is decided before its switch beat, so the
+    session is run again with the ingress switching there.
     """
+    result = _run_session(samples, beat_cycles, cfg, commits, None)
+    if result.agc_rerun is not None:
+        result = _run_session(samples, beat_cycles, cfg, commits, result.agc_rerun)
+    return result
+
+
+def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     result = SessionResult()
     commits = list(commits)
+    fs_delay = FRAME_SYNC_DELAY[cfg.stages]
 
     # vectorized front end
-    ingress_out, agc_gains = ingress(samples, cfg)
+    ingress_out, agc_gains = ingress(samples, cfg, agc_switch)
     xd, k, ratio = decimate(ingress_out, cfg.sps, cfg.stages)
     result.trace["agc_gains"] = agc_gains
     result.trace["stages"] = k
@@ -270,14 +294,18 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
         beat = (n + 1) * scale_pow - 1
         cycle = beat_cycles[beat]
 
-        # commits written to the channel
-        if commits and cycle > commits[0][0] and pending is None:
+        # a session that a committed SPS ends stops at the switch beat
+        if result.restart_beat is not None and beat >= result.restart_beat:
+            break
+
+        # commits written to the channel, in SEARCH a restart, else pending
+        if commits and cycle + fs_delay >= commits[0][0] and pending is None:
             commit_cycle, new_cfg = commits.pop(0)
             if fs_state == SEARCH:
                 result.stop_beat = beat
                 result.stop_commit = (commit_cycle, new_cfg)
                 break
-            pending = (commit_cycle, new_cfg)
+            pending = {"access": commit_cycle, "cfg": new_cfg, "apply": None}
 
         x3, x2, x1, x0 = x2, x1, x0, xd[n]
         visit = []
@@ -331,9 +359,11 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
                 continue
             target = visit[0]
         is_on, label, index = target
+        j = label - MF_DELAY
+        if pending is not None and pending["apply"] is not None and j >= pending["apply"]:
+            taps = pending["cfg"].taps
         mf = complex(np.dot(taps, zbuf[index - 32:index + 1]))
         yg = complex(round12(np.array([mf * gain]))[0])
-        j = label - MF_DELAY
 
         if not is_on:
             mid_label = j
@@ -370,11 +400,24 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
                 carrier_int = 0.0
                 timing_track = False
             elif action == "config":
-                cfg = pending_cfg
+                new_cfg = pending["cfg"]
+                result.commits_applied.append((pending["access"], j, beat))
+
+                # a committed SPS starts a new session at the switch beat, AGC fields switch there
+                if new_cfg.sps != cfg.sps:
+                    result.restart_beat = beat + SWITCH_BEATS
+                    result.stop_beat = result.restart_beat
+                    result.stop_commit = (pending["access"], new_cfg)
+                elif (new_cfg.agc_target, new_cfg.agc_shift) != (cfg.agc_target, cfg.agc_shift) \
+                        and agc_switch is None:
+                    result.agc_rerun = (beat + SWITCH_BEATS, new_cfg.agc_target, new_cfg.agc_shift)
+                cfg = new_cfg
+                taps = cfg.taps
                 order = cfg.mod_order
                 uw = cfg.uw_symbols()
                 search_threshold = cfg.search_th * 1.5 * cfg.uw_len / 256
                 k_fll = cfg.fll_gain
+                pending = None
             kp_t, ki_t, kp_c, ki_c = gains_now()
 
         # timing back
@@ -408,6 +451,19 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
         y_on[q] = yg
         hard[q] = (1 if yg.real >= 0 else -1) + 1j * (1 if yg.imag >= 0 else -1)
         state_trace[q] = fs_state
+
+        # apply symbol of a pending commit, from the state in which symbol j meets the frame sync
+        if pending is not None and pending["apply"] is None \
+                and cycle + fs_delay >= pending["access"] + COMMIT_DELAY:
+            if fs_state == SEARCH:
+                apply = j + COMMIT_MARGIN
+            elif expected - j >= COMMIT_MARGIN:
+                apply = expected + 1
+            else:
+                apply = expected + cfg.frame_len + 1
+            pending["apply"] = apply
+            back_events.setdefault(apply, []).insert(0, "config")
+            result.events.append(("commit", j, beat, apply))
 
         # frame sync
         nuw = cfg.uw_len
@@ -478,17 +534,10 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
                     else:
                         release = True
 
-            # pending commit takes effect after this unique word
-            if pending is not None and cycle >= pending[0]:
-                pending_cfg = pending[1]
-                back_events.setdefault(j + 1, []).insert(0, "config")
-                if pending_cfg.sps != cfg.sps:
-                    t_nom = decimation_ratio_check(cfg.sps, pending_cfg.sps) / 2
-                taps = pending_cfg.taps
-                result.commits_applied.append((pending[0], j, beat))
-                pending = None
-                next_len = pending_cfg.frame_len
-                next_uw = pending_cfg.uw_len
+            # the frame after a unique word that ends just before the apply symbol follows the new fields
+            if pending is not None and pending["apply"] == j + 1:
+                next_len = pending["cfg"].frame_len
+                next_uw = pending["cfg"].uw_len
             else:
                 next_len = cfg.frame_len
                 next_uw = cfg.uw_len
@@ -527,8 +576,3 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
     })
     return result
 
-
-def decimation_ratio_check(old_sps, new_sps):
-    if decimation_stages(old_sps) != decimation_stages(new_sps):
-        raise NotImplementedError("a commit in lock that changes the decimation is not modelled")
-    return new_sps / 2 ** decimation_stages(new_sps)

@@ -277,10 +277,11 @@ def assign_sets(scen):
 
 
 class Program:
-    def __init__(self, scen, build, restart_probe=False):
+    def __init__(self, scen, build, restart_probe=False, commit_probe=False):
         self.scen = scen
         self.build = build
         self.restart_probe = restart_probe
+        self.commit_probe = commit_probe
         self.sets = assign_sets(scen)
         self.coef_sets = {index: rrc_taps(r) for r, index in self.sets.items()}
         for index in range(4):
@@ -377,7 +378,18 @@ class Program:
                 if not changed:
                     continue
                 if self.enabled[number]:
-                    self._apply(event.cycle, number, CTRL_ENABLE | CTRL_COMMIT, "commit", words)
+                    transfer = self._apply(event.cycle, number, CTRL_ENABLE | CTRL_COMMIT, "commit", words)
+
+                    # While the commit is pending, a shadow write and a second commit are refused
+                    if self.commit_probe and transfer.ok:
+                        mode = channel_addr(number, "MODE")
+                        ctrl = channel_addr(number, "CTRL")
+                        self.transfers.append(Transfer(transfer.cycle, True, mode, words["MODE"] ^ 0x300,
+                                                       ok=False, note="refused shadow write"))
+                        self.transfers.append(Transfer(transfer.cycle, True, ctrl, CTRL_ENABLE | CTRL_COMMIT,
+                                                       ok=False, note="refused commit"))
+                        self.transfers.append(Transfer(transfer.cycle, False, mode, words["MODE"]))
+                        self.next_free += 3 * TRANSFER_GAP
 
         # read the counters at the end for the log
         for addr in (ADDR_IN_ACCEPTED, ADDR_IN_DISCARDED, ADDR_OUT_SYMBOLS):

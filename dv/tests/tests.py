@@ -280,6 +280,18 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="commit_uw",
+        scen="scen/commit_uw.txt",
+        build="small",
+        seed=23,
+        tready="always",
+        # Each commit is followed by a shadow write and a second commit, both refused
+        gen_args=["--commit-probe"],
+        check_args=["--delivery", "--frame-llr"],
+        ci=True,
+        known_issue="a commit in LOCK restarts the channel at once instead of waiting for the unique word",
+    ),
+    dict(
         name="nco_wrap",
         scen="scen/nco_wrap.txt",
         build="large",
