@@ -101,6 +101,17 @@ Failing tests
        bits, so its error rate is the algorithm's at roll-off 0.05 (see the
        Gardner weakness below). The other 62 channels pass.
 
+   * - ``fifo_overflow`` and ``stall_restart_drops`` (in continuous
+       integration, reported as XFAIL). The reads of ``DROP_FRAMES`` and
+       ``DROP_SYMBOLS`` end with ``PSLVERR``.
+     - The per-channel counters are not built yet. Every other check of both
+       tests passes (``make sim BUILD=small TEST=fifo_overflow SEED=91``).
+
+   * - ``commit_uw`` (in continuous integration, reported as XFAIL). The
+       shadow write after the commit write is accepted.
+     - A commit in LOCK is applied at once by a restart (see the features not
+       yet built).
+
 Weaknesses
 ==========
 
@@ -176,9 +187,33 @@ Weaknesses
        +-1/32 limit.
      - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel
        had 7 model and 9 RTL symbol errors in 1,736 symbols.
-   * - The restart-under-stall test cannot read per-channel drop counts, so it
-       cannot show that a restarted channel overflowed before its restart.
-     - The per-channel counters are not built yet.
+   * - ``DROP_SYMBOLS`` of a channel restarted while its output is stalled is
+       checked within a range, not exactly (up to 10 symbols wide in
+       ``stall_restart_drops``).
+     - The symbols of the old session still in the pipeline at the restart are
+       neither output nor counted, and their number cannot be seen at the ports.
+       The range is taken from the longest delay from the model's release cycle
+       to the port seen in the same run.
+   * - The overflow checks compare delivered frames with the model's by the
+       sign of their LLRs, with a slack of 2 symbols and 1% of the frame. A
+       symbol missing within the last few symbols of a frame, or two symbols
+       swapped, passes as a frame cut at that point.
+     - The RTL's fixed point and the model's floating point disagree on a few
+       bits per frame, so an exact comparison is not possible.
+   * - The model decides a commit from its own frame sync state, not the state
+       that ``STATUS`` reads in the write's setup cycle, and it does not model
+       ``COMMIT_PENDING``. The APB program counts a pending commit for the
+       256-cycle rule and cannot know which later writes a pending commit
+       refuses.
+     - A commit written within a few symbols of a change of the frame sync
+       state, or a later write that depends on the pending state, is modelled
+       wrongly. ``commit_uw`` places its writes away from both.
+   * - The transmitter changes the modulation or frame format at the first
+       frame whose unique word ends more than ten symbols after the event
+       cycle, not at the frame that the commit rule chooses.
+     - A scenario that commits ``MOD`` with the transmitter can differ from
+       the model by one frame near the commit. ``commit_uw`` changes only
+       ``LLR_SHIFT``, which the transmitter does not see.
    * - The rounding mutant M06 of the timing front is caught by 3 of 631,476
        samples of its unit test.
      - The x/6 prescale moves by 1/256 of a sample step and rarely crosses a

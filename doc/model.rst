@@ -134,10 +134,19 @@ with the same delays in samples and symbols.
 
 The receiver sees only the accepted samples of its own channel. Session
 starts, ``off`` events and commits are taken from the APB program at their
-access cycles. A commit that arrives in SEARCH restarts the channel. A commit
-in VERIFY or LOCK takes effect after the next expected unique word that the
-model processes at or after the commit cycle. A pending commit that changes
-the number of halfband stages is not modelled and stops the run.
+access cycles. A commit whose frame sync state is SEARCH when the write's
+access phase starts restarts the channel. A commit in VERIFY or LOCK is held
+pending and applied at the symbol ``A`` that the specification's rule chooses
+(Configuration, "Apply at the unique word"). The model takes symbol ``j`` to
+reach the frame sync 48 cycles (large build) or 43 cycles (small build) after
+the input beat that makes the timing front emit it, decides ``A`` from the state
+and the expected unique-word end at the first such symbol 17 cycles or more
+after the access, and switches the matched-filter set at the output of symbol
+``A`` and every other field at symbol ``A``. A changed ``SPS`` ends the session
+at switch beat ``s_A`` and starts a new one there, and changed AGC fields rerun
+the session with the ingress switching at ``s_A``. The model does not track
+``COMMIT_PENDING``, so the APB program cannot tell which later writes a pending
+commit refuses, and it counts a pending commit for the 256-cycle rule.
 
 The transmitter shapes each symbol with the continuous root-raised-cosine
 pulse (span of 16 symbols each side) evaluated at the exact sample instants,

@@ -141,9 +141,41 @@ Top-level tests
        frames away from the stall, an overflow on four channels and no loss on
        the slow ones, ``IN_ACCEPTED``, ``IN_DISCARDED`` and ``OUT_SYMBOLS``
        exact
+   * - ``stall_restart_drops``
+     - ``stall_restart`` with ``DROP_FRAMES`` and ``DROP_SYMBOLS`` of every
+       channel read once the output has drained
+     - As ``stall_restart``, and both counters equal to the frames and symbols
+       that the output lacks against the model (see below)
+   * - ``fifo_overflow``
+     - ``m_axis_tready`` low for 1,200 cycles three times while channel 0 sends
+       a symbol every 8 cycles and channels 1 to 3 one every 96 or 128 cycles.
+       The stalls cut a frame in mid-frame, cover a frame start, and begin just
+       before a frame start.
+     - Channel 0 loses frames at every stall and nowhere else, the frames lost at
+       one stall are consecutive, only the first keeps a prefix, and that prefix
+       is the start of the model's frame. Channels 1 to 3 lose nothing and pass
+       the comparison with the model. ``DROP_FRAMES`` and ``DROP_SYMBOLS`` equal
+       the output's losses, and the check rejects seven faulty copies of channel
+       0's output.
    * - ``restart_beat``
      - A restart write whose first access cycle carries a beat of the channel
      - The beat is accepted and counted in the old session
+   * - ``restart_first``
+     - A restart write whose channel has its first beat after the hold-off in
+       cycle ``t + 17``, in which a second restart of the channel also starts
+     - The beat starts the new session, the beats of cycles ``t + 1`` to
+       ``t + 16`` are discarded (``IN_ACCEPTED`` and ``IN_DISCARDED`` exact),
+       the second restart is refused, ``CTRL`` reads 1, and the comparison with
+       the model and full delivery pass
+   * - ``commit_uw``
+     - ``LLR_SHIFT`` committed in LOCK on three channels so that the first
+       symbol that the commit reaches at the frame sync is 25, 24 and 23
+       symbols before a unique-word end. Each commit write is followed at once
+       by a shadow write, a second commit and a read of ``MODE``.
+     - The first frame with the new ``LLR_SHIFT`` is the one after that unique
+       word on the first two channels and one frame later on the third. Every
+       frame is held to the mean LLR difference bound. The shadow write and the
+       second commit are refused and ``MODE`` keeps the committed value.
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset
@@ -151,7 +183,7 @@ Top-level tests
    * - ``reset_mid``
      - A global reset in mid-traffic
      - No beat counted during reset, an APB access and an input beat in the
-       first cycle after it
+       first cycle after it, the beat counted as discarded
 
 ``make test`` runs the unit tests and the top-level tests marked for
 continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
@@ -168,8 +200,32 @@ margins of both loops at the 16-symbol delay for BLT up to 0.01.
 target 3, and ``python3 -m dv.model.level`` sweeps the input level of one
 channel.
 
+Drop counts
+===========
+
+With ``--drop-counts`` the generator reads ``DROP_FRAMES`` and ``DROP_SYMBOLS``
+of every channel after the output has drained, and the testbench logs every
+APB read to ``apb_reads.txt``. The checker counts, from the RTL's first frame
+on, every model frame that the output lacks in part or in whole, and the symbols
+missing from it. Both counters must equal these totals.
+
+A frame that a restart ends is counted as a range. Its FIFO contents are
+flushed and counted, but the symbols still in the pipeline are neither output
+nor counted. The checker takes the longest delay from the model's release
+cycle to the port, over symbols that left away from every stall, as the bound
+of that pipeline delay. The frame adds one to ``DROP_FRAMES`` when more of its
+symbols reached the stalled output before the restart than the FIFO and the
+port hold, and zero or one otherwise.
+
 Checks on the checks
 ====================
+
+``fifo_overflow`` runs the check with ``--self-test``. After a pass, the checker
+applies seven faults to channel 0's output one at a time (a symbol missing
+inside a whole frame, a drop of 20 symbols that resumes before the next frame
+start, a lost frame start flag, a frame missing its first 8 symbols, a frame
+delivered twice, and each drop counter off by one) and fails unless the check
+rejects every one.
 
 ``python3 scripts/bypass.py run`` removes one unit's function or opens one loop
 in a copy of the RTL and runs ``qpsk_sps4`` and ``qpsk_sps37`` on it. Each
@@ -187,7 +243,7 @@ not written yet:
   from every ambiguity);
 * an 8PSK cycle slip before, inside and after the unique word (``uw_slip``);
 * a 30 dB input step up and down (``input_step_30db``);
-* a channel restart in mid-traffic followed by an input beat and an APB
-  access in the first cycle after the restart's hold-off ends;
+* a global reset while the output carries traffic and symbols wait in the
+  output FIFOs (``reset_mid`` resets before any channel has locked);
 * a reset while a mailbox entry of the channel is pending, and two restarts in
   a row, after which the old entry never acts.
