@@ -174,7 +174,7 @@ Top-level tests
        by a shadow write, a second commit and a read of ``MODE``.
      - The first frame with the new ``LLR_SHIFT`` is the one after that unique
        word on the first two channels and one frame later on the third. Every
-       frame is held to the mean LLR difference bound. The shadow write and the
+       frame is held to a mean LLR difference of 6 steps. The shadow write and the
        second commit are refused and ``MODE`` keeps the committed value.
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
@@ -184,6 +184,16 @@ Top-level tests
      - A global reset in mid-traffic
      - No beat counted during reset, an APB access and an input beat in the
        first cycle after it, the beat counted as discarded
+   * - ``reset_traffic``
+     - A global reset while three locked channels have symbols waiting behind
+       a stalled output, with a beat and a read of ``CTRL`` in the first cycle
+       after it, then every channel configured and enabled again
+     - ``CTRL``, ``MODE`` and ``IN_ACCEPTED`` read their reset values, the
+       frames before the reset are delivered in full except the one that the
+       reset cuts, the new sessions pass the comparison with the model and full
+       delivery, ``IN_ACCEPTED`` and ``IN_DISCARDED`` count only beats after
+       the reset, and the outputs are the same from random, all-zero and
+       all-one initial state
 
 ``make test`` runs the unit tests and the top-level tests marked for
 continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
@@ -243,7 +253,5 @@ not written yet:
   from every ambiguity);
 * an 8PSK cycle slip before, inside and after the unique word (``uw_slip``);
 * a 30 dB input step up and down (``input_step_30db``);
-* a global reset while the output carries traffic and symbols wait in the
-  output FIFOs (``reset_mid`` resets before any channel has locked);
 * a reset while a mailbox entry of the channel is pending, and two restarts in
   a row, after which the old entry never acts.

@@ -16,6 +16,9 @@ from .wavegen import Truth
 AGREEMENT_MIN = 0.995
 AGREEMENT_ESN0 = 10.0
 LLR_DIFF_MAX = 3.0
+# Per-frame bound of --frame-llr. A frame demapped with the other LLR_SHIFT differs
+# by 10 steps or more, and single frames of passing runs reach about 5.
+FRAME_LLR_DIFF_MAX = 6.0
 FIRST_FRAME_SLACK = 2
 THEORY_MARGIN_DB = 0.5
 STALL_MARGIN = 2000
@@ -98,7 +101,7 @@ def flushed_frames_of(model_by_frame, sessions, m_session):
     for index, session in enumerate(sessions):
         # A restart flushes what is still in the pipeline and the output FIFO,
         # so the frame in flight may end early or be missing.
-        if session.get("ended_by") in ("restart", "commit"):
+        if session.get("ended_by") in ("restart", "commit", "reset"):
             frames_of_session = [f for f, (start, _) in model_by_frame.items()
                                  if m_session[start] == index]
             if frames_of_session:
@@ -377,9 +380,9 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         total += a.size
         diff_sum += float(np.sum(np.abs(a - b)))
         diff_count += a.size
-        if frame_llr and a.size and float(np.mean(np.abs(a - b))) > LLR_DIFF_MAX:
+        if frame_llr and a.size and float(np.mean(np.abs(a - b))) > FRAME_LLR_DIFF_MAX:
             reasons.append(f"frame {frame}: mean LLR difference {float(np.mean(np.abs(a - b))):.2f} "
-                           f"steps above {LLR_DIFF_MAX}")
+                           f"steps above {FRAME_LLR_DIFF_MAX}")
         low_esn0 |= frame_esn0(truth, frame) < AGREEMENT_ESN0
     agreement = agree / total if total else None
     mean_diff = diff_sum / diff_count if diff_count else None

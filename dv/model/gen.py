@@ -125,6 +125,9 @@ def main(argv=None):
     parser.add_argument("--commit-probe", action="store_true",
                         help="follow every commit write at once with a shadow write and a second "
                              "commit, which must be refused while the commit is pending")
+    parser.add_argument("--reset-at", type=int,
+                        help="cycle of a 16-cycle global reset in mid-traffic, after which every "
+                             "channel is configured and enabled again")
     parser.add_argument("--drop-counts", action="store_true",
                         help="read DROP_FRAMES and DROP_SYMBOLS of every channel once the output "
                              "has drained, for the checker to compare with the output")
@@ -152,7 +155,7 @@ def main(argv=None):
 
     # slots and register program
     owner = schedule.build(scen)
-    program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe)
+    program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe, args.reset_at)
     log(f"schedule built, {len(program.transfers)} APB transfers")
     if args.port_counts and any(c.kind == "commit" for c in program.controls):
         print("gen: --port-counts needs a scenario without register commits", file=sys.stderr)
@@ -171,7 +174,9 @@ def main(argv=None):
         samples = i.astype(float) + 1j * q.astype(float)
         sessions = channel_sessions(number, beats, samples, program.controls, program.coef_sets, log,
                                     info["stages"])
-        accepted += sum(s.stop - s.start for s in sessions)
+        # a reset clears the input counters, so only later sessions count
+        first_beat = 0 if args.reset_at is None else int(np.searchsorted(beats, args.reset_at))
+        accepted += sum(s.stop - s.start for s in sessions if s.start >= first_beat)
 
         outputs = []
         for index, result in enumerate(sessions):
@@ -227,7 +232,8 @@ def main(argv=None):
     port_counts = None
     if args.port_counts:
         # read the input counters once the last beat has passed the ingress
-        sent = int(np.sum(owner >= 0))
+        counted = owner if args.reset_at is None else owner[args.reset_at + registers.RESET_LENGTH:]
+        sent = int(np.sum(counted >= 0))
         port_counts = {"sent": sent, "accepted": accepted, "discarded": sent - accepted}
         cycle = max(scen.cycles, program.transfers[-1].cycle + registers.TRANSFER_GAP) + COUNT_READ_DELAY
         lines.append(f"{cycle} R {registers.ADDR_IN_ACCEPTED:04x} {accepted & 0xFFFFFFFF:08x} ok")

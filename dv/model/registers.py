@@ -45,6 +45,8 @@ CTRL_RESTART = 2
 CTRL_COMMIT = 4
 
 UW_DEFAULT = (0x7A687E0E << 32) | 0xD4F208B8
+MODE_DEFAULT = 0x00003301
+RESET_LENGTH = 16
 AGC_DEFAULT = 0x00000270
 THRESH_DEFAULT = 0x000080A0
 FLL_LOOP_GAIN = 2.0 ** -10
@@ -277,11 +279,14 @@ def assign_sets(scen):
 
 
 class Program:
-    def __init__(self, scen, build, restart_probe=False, commit_probe=False):
+    def __init__(self, scen, build, restart_probe=False, commit_probe=False, reset_at=None,
+                 reset_length=RESET_LENGTH):
         self.scen = scen
         self.build = build
         self.restart_probe = restart_probe
         self.commit_probe = commit_probe
+        self.reset_at = reset_at
+        self.reset_length = reset_length
         self.sets = assign_sets(scen)
         self.coef_sets = {index: rrc_taps(r) for r, index in self.sets.items()}
         for index in range(4):
@@ -312,34 +317,59 @@ class Program:
             self.controls.append(Control(transfer.cycle + 1, channel, kind, dict(words), transfer))
         return transfer
 
-    def _generate(self):
+    def _bring_up(self, cycle, after_reset=False):
         scen = self.scen
 
         # identify the block
-        self._add(0, False, ADDR_ID, ID_VALUE)
-        self._add(0, False, ADDR_BUILD, build_word(self.build))
+        self._add(cycle, False, ADDR_ID, ID_VALUE)
+        self._add(cycle, False, ADDR_BUILD, build_word(self.build))
 
         # load the coefficient sets in use
         for rolloff, index in sorted(self.sets.items(), key=lambda item: item[1]):
             for tap, value in enumerate(self.coef_sets[index]):
-                self._add(0, True, coef_addr(index, tap), value & 0xFFFF)
+                self._add(cycle, True, coef_addr(index, tap), value & 0xFFFF)
 
         # configure every channel
         for number in sorted(scen.channels):
-            ch = scen.channels[number]
+            ch = scen.channel_at(number, cycle)
             words = channel_words(ch, self.sets[ch.rolloff])
             for name in SHADOW_ORDER:
-                self._add(0, True, channel_addr(number, name), words[name])
+                self._add(cycle, True, channel_addr(number, name), words[name])
             self.shadow[number] = words
             self.enabled[number] = False
 
         # enable in channel order, unless the first event turns a channel on
         for number in sorted(scen.channels):
             first = [e for e in scen.events if e.channel == number and e.action in ("on", "off")]
-            if first and first[0].action == "on":
+            if first and first[0].action == "on" and not after_reset:
                 continue
-            self._apply(0, number, CTRL_ENABLE, "enable", self.shadow[number])
+            self._apply(cycle, number, CTRL_ENABLE, "enable", self.shadow[number])
             self.enabled[number] = True
+
+    def _reset(self):
+        """A global reset in mid-traffic, after which every channel is configured and
+        enabled again."""
+        if self.next_free > self.reset_at - TRANSFER_GAP:
+            raise ProgramError(f"APB program still busy at the reset in cycle {self.reset_at}")
+        if any(event.cycle >= self.reset_at for event in self.scen.events):
+            raise ProgramError("events after the reset are not supported")
+        for number in sorted(self.scen.channels):
+            if self.enabled[number]:
+                self.controls.append(Control(self.reset_at - 1, number, "reset", dict(self.shadow[number])))
+        self.last_apply = {}
+
+        # registers read their reset values in the first cycle after reset
+        first = self.reset_at + self.reset_length
+        self.next_free = first
+        number = min(self.scen.channels)
+        self._add(first, False, channel_addr(number, "CTRL"), 0)
+        self._add(first, False, channel_addr(number, "MODE"), MODE_DEFAULT)
+        self._add(first, False, ADDR_IN_ACCEPTED, 0)
+        self._bring_up(first, after_reset=True)
+
+    def _generate(self):
+        scen = self.scen
+        self._bring_up(0)
 
         # events
         for event in scen.events:
@@ -390,6 +420,9 @@ class Program:
                                                        ok=False, note="refused commit"))
                         self.transfers.append(Transfer(transfer.cycle, False, mode, words["MODE"]))
                         self.next_free += 3 * TRANSFER_GAP
+
+        if self.reset_at is not None:
+            self._reset()
 
         # read the counters at the end for the log
         for addr in (ADDR_IN_ACCEPTED, ADDR_IN_DISCARDED, ADDR_OUT_SYMBOLS):

@@ -42,6 +42,22 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="reset_traffic",
+        scen="scen/reset_traffic.txt",
+        build="small",
+        seed=29,
+        tready="window",
+        # Reset from cycle 36,000 to 36,015 while every channel is locked and its symbols
+        # wait behind a stalled output. The APB program reads reset values in cycle 36,016,
+        # which carries a beat, then configures and enables every channel again.
+        stall=[(35800, 36100)],
+        reset_at=36000,
+        xcheck=True,
+        gen_args=["--port-counts", "--reset-at", "36000"],
+        check_args=["--delivery", "--stall", "35800-36100"],
+        ci=True,
+    ),
+    dict(
         name="qpsk_sps4",
         scen="scen/qpsk_sps4.txt",
         build="large",
