@@ -170,10 +170,13 @@ Top-level tests
    * - ``commit_uw``
      - ``LLR_SHIFT`` committed in LOCK on three channels so that the first
        symbol that the commit reaches at the frame sync is 25, 24 and 23
-       symbols before a unique-word end. Each commit write is followed at once
-       by a shadow write, a second commit and a read of ``MODE``.
+       symbols before a unique-word end, and ``MOD`` committed in mid-frame on
+       a fourth channel whose transmitter changes to 8PSK at the next frame.
+       Each commit write is followed at once by a shadow write, a second
+       commit and a read of ``MODE``.
      - The first frame with the new ``LLR_SHIFT`` is the one after that unique
-       word on the first two channels and one frame later on the third. Every
+       word on the first two channels and one frame later on the third, and
+       the fourth channel's frames carry the transmitted modulation. Every
        frame is held to a mean LLR difference of 6 steps. The shadow write and the
        second commit are refused and ``MODE`` keeps the committed value.
    * - ``reset_apb``
