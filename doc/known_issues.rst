@@ -107,8 +107,10 @@ Failing tests
      - The per-channel counters are not built yet. Every other check of both
        tests passes (``make sim BUILD=small TEST=fifo_overflow SEED=91``).
 
-   * - ``commit_uw`` (in continuous integration, reported as XFAIL). The
-       shadow write after the commit write is accepted.
+   * - ``commit_uw`` and ``commit_sps`` (in continuous integration, reported
+       as XFAIL). The shadow write after the commit write is accepted, and
+       ``IN_ACCEPTED`` of ``commit_sps`` is 4 below the model's, the beats of
+       the 16 cycles after the commit write.
      - A commit in LOCK is applied at once by a restart (see the features not
        yet built).
 

@@ -146,7 +146,9 @@ after the access, and switches the matched-filter set at the output of symbol
 at switch beat ``s_A`` and starts a new one there, and changed AGC fields rerun
 the session with the ingress switching at ``s_A``. The model does not track
 ``COMMIT_PENDING``, so the APB program cannot tell which later writes a pending
-commit refuses, and it counts a pending commit for the 256-cycle rule.
+commit refuses, and it counts a pending commit for the 256-cycle rule. The
+input counts of a run with commits count the beats of the 16 cycles after a
+commit in SEARCH as discarded, and no beat for a pending commit.
 
 The transmitter shapes each symbol with the continuous root-raised-cosine
 pulse (span of 16 symbols each side) evaluated at the exact sample instants,

@@ -179,6 +179,14 @@ Top-level tests
        the fourth channel's frames carry the transmitted modulation. Every
        frame is held to a mean LLR difference of 6 steps. The shadow write and the
        second commit are refused and ``MODE`` keeps the committed value.
+       ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, so no commit discards a
+       beat.
+   * - ``commit_sps``
+     - ``SPS`` committed in LOCK, then the same channel started clean at the
+       switch beat ``s_A`` that the reference model computes
+     - The session that the commit starts is bit-identical to the clean start,
+       ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, and the comparison with
+       the model and full delivery pass
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset

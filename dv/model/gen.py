@@ -53,7 +53,13 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
         result = run_session(samples[start:end], beats[start:end], cfg,
                              [(c[0], c[1]) for c in commits])
         result.start = start
-        result.stop = end if result.restart_beat is None else start + result.restart_beat
+        if result.restart_beat is not None:
+            result.stop = start + result.restart_beat
+        elif result.stop_commit is not None:
+            # a commit in SEARCH restarts the channel at its access cycle
+            result.stop = int(np.searchsorted(beats, result.stop_commit[0], side="right"))
+        else:
+            result.stop = end
         result.ended_by = "commit" if result.stop_commit is not None else ended_by
         result.access = active["access"]
         sessions.append(result)
@@ -157,9 +163,6 @@ def main(argv=None):
     owner = schedule.build(scen)
     program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe, args.reset_at)
     log(f"schedule built, {len(program.transfers)} APB transfers")
-    if args.port_counts and any(c.kind == "commit" for c in program.controls):
-        print("gen: --port-counts needs a scenario without register commits", file=sys.stderr)
-        return 2
 
     # waveforms and model, channel by channel
     channel_samples, channel_beats, truths = {}, {}, {}

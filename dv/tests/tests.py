@@ -302,8 +302,24 @@ TESTS = [
         seed=23,
         tready="always",
         # Each commit is followed by a shadow write and a second commit, both refused
-        gen_args=["--commit-probe"],
+        gen_args=["--port-counts", "--commit-probe"],
         check_args=["--delivery", "--frame-llr"],
+        ci=True,
+        known_issue="a commit in LOCK restarts the channel at once instead of waiting for the unique word",
+    ),
+    dict(
+        name="commit_sps",
+        scen="scen/commit_sps.txt",
+        alone="scen/commit_sps_alone.txt",
+        channel=0,
+        session=1,
+        build="small",
+        seed=33,
+        tready="always",
+        # The committed SPS starts a new session at switch beat 5,331 (cycle 21,327), where
+        # the alone run enables the channel
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
         ci=True,
         known_issue="a commit in LOCK restarts the channel at once instead of waiting for the unique word",
     ),
