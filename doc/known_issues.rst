@@ -213,9 +213,10 @@ Weaknesses
    * - The transmitter changes the modulation or frame format at the first
        frame whose unique word ends more than ten symbols after the event
        cycle, not at the frame that the commit rule chooses.
-     - A scenario that commits ``MOD`` with the transmitter can differ from
-       the model by one frame near the commit. ``commit_uw`` changes only
-       ``LLR_SHIFT``, which the transmitter does not see.
+     - A scenario that commits ``MOD`` with the transmitter less than 24
+       symbols ahead of a unique-word end differs from the model by one frame.
+       ``commit_uw`` commits ``MOD`` only in mid-frame, where both choose the
+       same frame.
    * - The rounding mutant M06 of the timing front is caught by 3 of 631,476
        samples of its unit test.
      - The x/6 prescale moves by 1/256 of a sample step and rarely crosses a
