@@ -217,6 +217,13 @@ Weaknesses
        symbols ahead of a unique-word end differs from the model by one frame.
        ``commit_uw`` commits ``MOD`` only in mid-frame, where both choose the
        same frame.
+   * - Single frames can differ from the model by several LLR steps on
+       average while every bit agrees. The largest seen is 4.65 steps over the
+       448 symbols of frame 8 of channel 0 in ``reset_traffic``, against 0.6
+       for the channel's other frames.
+     - Not analysed. The bound of the specification is a mean over the run,
+       which that run meets (1.32 steps). ``commit_uw`` holds single frames to
+       6 steps.
    * - The rounding mutant M06 of the timing front is caught by 3 of 631,476
        samples of its unit test.
      - The x/6 prescale moves by 1/256 of a sample step and rarely crosses a
