@@ -173,12 +173,13 @@ Top-level tests
        symbols before a unique-word end, and ``MOD`` committed in mid-frame on
        a fourth channel whose transmitter changes to 8PSK at the next frame.
        Each commit write is followed at once by a shadow write, a second
-       commit and a read of ``MODE``.
+       commit and reads of ``MODE`` and ``STATUS``.
      - The first frame with the new ``LLR_SHIFT`` is the one after that unique
        word on the first two channels and one frame later on the third, and
        the fourth channel's frames carry the transmitted modulation. Every
        frame is held to a mean LLR difference of 6 steps. The shadow write and the
-       second commit are refused and ``MODE`` keeps the committed value.
+       second commit are refused, ``MODE`` keeps the committed value, and
+       ``COMMIT_PENDING`` reads 1 after the write and 0 at the end of the run.
        ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, so no commit discards a
        beat.
    * - ``commit_sps``

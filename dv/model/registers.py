@@ -43,6 +43,8 @@ OFFSETS = {"CTRL": CTRL, "MODE": MODE, "SPS": SPS, "FRAME": FRAME, "UW0": UW0, "
 CTRL_ENABLE = 1
 CTRL_RESTART = 2
 CTRL_COMMIT = 4
+STATUS_COMMIT_PENDING = 1 << 3
+PENDING_READ_MARGIN = 256
 
 UW_DEFAULT = (0x7A687E0E << 32) | 0xD4F208B8
 MODE_DEFAULT = 0x00003301
@@ -242,11 +244,14 @@ class Transfer:
     data: int
     ok: bool = True
     note: str = ""
+    mask: int = None
 
     def line(self):
         if self.write:
             return f"{self.cycle} W {self.addr:04x} {self.data:08x} {'ok' if self.ok else 'err'}"
         data = "-" if self.data is None else f"{self.data:08x}"
+        if self.data is not None and self.mask is not None:
+            data += f"/{self.mask:08x}"
         return f"{self.cycle} R {self.addr:04x} {data} {'ok' if self.ok else 'err'}"
 
 
@@ -287,6 +292,7 @@ class Program:
         self.commit_probe = commit_probe
         self.reset_at = reset_at
         self.reset_length = reset_length
+        self.pending_checks = []
         self.sets = assign_sets(scen)
         self.coef_sets = {index: rrc_taps(r) for r, index in self.sets.items()}
         for index in range(4):
@@ -299,9 +305,9 @@ class Program:
         self.shadow = {}
         self._generate()
 
-    def _add(self, cycle, write, addr, data, ok=True, note="", apply=False):
+    def _add(self, cycle, write, addr, data, ok=True, note="", apply=False, mask=None):
         start = max(cycle, self.next_free + (APPLY_GAP if apply else 0) if self.transfers else cycle)
-        transfer = Transfer(start, write, addr, data, ok, note)
+        transfer = Transfer(start, write, addr, data, ok, note, mask)
         self.transfers.append(transfer)
         self.next_free = start + (APPLY_BUSY if apply else TRANSFER_GAP)
         return transfer
@@ -419,10 +425,18 @@ class Program:
                         self.transfers.append(Transfer(transfer.cycle, True, ctrl, CTRL_ENABLE | CTRL_COMMIT,
                                                        ok=False, note="refused commit"))
                         self.transfers.append(Transfer(transfer.cycle, False, mode, words["MODE"]))
-                        self.next_free += 3 * TRANSFER_GAP
+                        self.transfers.append(Transfer(transfer.cycle, False, channel_addr(number, "STATUS"),
+                                                       STATUS_COMMIT_PENDING, mask=STATUS_COMMIT_PENDING))
+                        self.next_free += 4 * TRANSFER_GAP
+                        self.pending_checks.append(number)
 
         if self.reset_at is not None:
             self._reset()
+
+        # every probed commit has been applied by the end of the stimulus
+        for number in self.pending_checks:
+            self._add(scen.cycles - PENDING_READ_MARGIN, False, channel_addr(number, "STATUS"), 0,
+                      mask=STATUS_COMMIT_PENDING)
 
         # read the counters at the end for the log
         for addr in (ADDR_IN_ACCEPTED, ADDR_IN_DISCARDED, ADDR_OUT_SYMBOLS):

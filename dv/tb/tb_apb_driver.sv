@@ -42,6 +42,7 @@ module tb_apb_driver #(
   logic       next_write;
   logic [15:0] next_addr;
   logic [31:0] next_data;
+  logic [31:0] next_mask;
   logic       next_check_data;
   logic       next_check_beats;
   logic       next_error;
@@ -87,6 +88,19 @@ module tb_apb_driver #(
       if (next_write && !next_check_data)
         $fatal(1, "apb: %s line %0d writes no data", path, line_number);
       next_data = '0;
+      next_mask = '1;
+
+      // Read data DATA/MASK compares only the bits set in MASK
+      if (next_check_data && !next_write) begin
+        for (int i = 0; i < words[3].len(); i++) begin
+          if (words[3][i] == "/") begin
+            if ($sscanf(words[3].substr(i + 1, words[3].len() - 1), "%h", next_mask) != 1)
+              $fatal(1, "apb: %s line %0d has a bad mask", path, line_number);
+            words[3] = words[3].substr(0, i - 1);
+            break;
+          end
+        end
+      end
       if (next_check_data && $sscanf(words[3], "%h", next_data) != 1)
         $fatal(1, "apb: %s line %0d has bad data", path, line_number);
       next_strobe = 4'hF;
@@ -130,9 +144,9 @@ module tb_apb_driver #(
         if (pslverr !== next_error)
           $fatal(1, "apb: line %0d cycle %0d %0s %h: PSLVERR %0b, expected %0b", next_line, cycle,
                  next_write ? "write" : "read", next_addr, pslverr, next_error);
-        if (!next_write && next_check_data && prdata !== next_data)
-          $fatal(1, "apb: line %0d cycle %0d read %h: got %h, expected %h", next_line, cycle,
-                 next_addr, prdata, next_data);
+        if (!next_write && next_check_data && (prdata & next_mask) !== (next_data & next_mask))
+          $fatal(1, "apb: line %0d cycle %0d read %h: got %h, expected %h under mask %h", next_line,
+                 cycle, next_addr, prdata, next_data, next_mask);
 
         // Compare with the output beats seen so far, for OUT_SYMBOLS after the drain
         if (!next_write && next_check_beats) begin
