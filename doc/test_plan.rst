@@ -167,6 +167,14 @@ Top-level tests
        ``t + 16`` are discarded (``IN_ACCEPTED`` and ``IN_DISCARDED`` exact),
        the second restart is refused, ``CTRL`` reads 1, and the comparison with
        the model and full delivery pass
+   * - ``restart_post``
+     - Two restarts of a channel 260 cycles apart, the first 14 cycles after
+       the model's frame sync has locked the channel and 7 cycles before the
+       carrier front reaches the posted symbol, then the same channel started
+       clean at the second restart
+     - The session after the second restart is bit-identical to the clean
+       start, so no post of the first session acts later, ``IN_ACCEPTED`` and
+       ``IN_DISCARDED`` are exact
    * - ``commit_uw``
      - ``LLR_SHIFT`` committed in LOCK on three channels so that the first
        symbol that the commit reaches at the frame sync is 25, 24 and 23
@@ -265,5 +273,5 @@ not written yet:
   from every ambiguity);
 * an 8PSK cycle slip before, inside and after the unique word (``uw_slip``);
 * a 30 dB input step up and down (``input_step_30db``);
-* a reset while a mailbox entry of the channel is pending, and two restarts in
-  a row, after which the old entry never acts.
+* a restart in the exact cycle of a frame sync post, which cannot be placed
+  from the ports because the post's cycle is not specified.
