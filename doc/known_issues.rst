@@ -202,8 +202,8 @@ Weaknesses
        swapped, passes as a frame cut at that point.
      - The RTL's fixed point and the model's floating point disagree on a few
        bits per frame, so an exact comparison is not possible.
-   * - The model decides a commit from its own frame sync state, not the state
-       that ``STATUS`` reads in the write's setup cycle, and it does not model
+   * - The model decides a commit from its own frame sync state, not from the
+       RTL's state in the write's setup cycle, and it does not model
        ``COMMIT_PENDING``. The APB program counts a pending commit for the
        256-cycle rule and cannot know which later writes a pending commit
        refuses.
