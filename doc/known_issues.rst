@@ -121,6 +121,18 @@ Failing tests
        read as constant 0. ``IRQ_STATUS`` now shows ``DISCARD`` and
        ``REFUSED`` (0x2 after the first discarded beat, 0x6 at cycle 400), and
        the other two addresses are now mapped.
+   * - ``fifo_overflow`` and ``stall_restart_drops`` (in continuous
+       integration, reported as XFAIL). The reads of ``DROP_FRAMES`` and
+       ``DROP_SYMBOLS`` end with ``PSLVERR``.
+     - The per-channel counters are not built yet. Every other check of both
+       tests passes (``make sim BUILD=small TEST=fifo_overflow SEED=91``).
+
+   * - ``commit_uw`` and ``commit_sps`` (in continuous integration, reported
+       as XFAIL). The shadow write after the commit write is accepted, and
+       ``IN_ACCEPTED`` of ``commit_sps`` is 4 below the model's, the beats of
+       the 16 cycles after the commit write.
+     - A commit in LOCK is applied at once by a restart (see the features not
+       yet built).
 
 Weaknesses
 ==========
@@ -250,6 +262,41 @@ Weaknesses
    * - The restart-under-stall test cannot read per-channel drop counts, so it
        cannot show that a restarted channel overflowed before its restart.
      - The per-channel counters are not built yet.
+   * - ``DROP_SYMBOLS`` of a channel restarted while its output is stalled is
+       checked within a range, not exactly (up to 10 symbols wide in
+       ``stall_restart_drops``).
+     - The symbols of the old session still in the pipeline at the restart are
+       neither output nor counted, and their number cannot be seen at the ports.
+       The range is taken from the longest delay from the model's release cycle
+       to the port seen in the same run.
+   * - The overflow checks compare delivered frames with the model's by the
+       sign of their LLRs, with a slack of 2 symbols and 1% of the frame. A
+       symbol missing within the last few symbols of a frame, or two symbols
+       swapped, passes as a frame cut at that point.
+     - The RTL's fixed point and the model's floating point disagree on a few
+       bits per frame, so an exact comparison is not possible.
+   * - The model decides a commit from its own frame sync state, not from the
+       RTL's state in the write's setup cycle, and it does not model
+       ``COMMIT_PENDING``. The APB program counts a pending commit for the
+       256-cycle rule and cannot know which later writes a pending commit
+       refuses.
+     - A commit written within a few symbols of a change of the frame sync
+       state, or a later write that depends on the pending state, is modelled
+       wrongly. ``commit_uw`` places its writes away from both.
+   * - The transmitter changes the modulation or frame format at the first
+       frame whose unique word ends more than ten symbols after the event
+       cycle, not at the frame that the commit rule chooses.
+     - A scenario that commits ``MOD`` with the transmitter less than 24
+       symbols ahead of a unique-word end differs from the model by one frame.
+       ``commit_uw`` commits ``MOD`` only in mid-frame, where both choose the
+       same frame.
+   * - Single frames can differ from the model by several LLR steps on
+       average while every bit agrees. The largest seen is 4.65 steps over the
+       448 symbols of frame 8 of channel 0 in ``reset_traffic``, against 0.6
+       for the channel's other frames.
+     - Not analysed. The bound of the specification is a mean over the run,
+       which that run meets (1.32 steps). ``commit_uw`` holds single frames to
+       6 steps.
    * - The rounding mutant M06 of the timing front is caught by 3 of 631,476
        samples of its unit test.
      - The x/6 prescale moves by 1/256 of a sample step and rarely crosses a

@@ -163,6 +163,22 @@ Top-level tests
        frames away from the stall, an overflow on four channels and no loss on
        the slow ones, ``IN_ACCEPTED``, ``IN_DISCARDED`` and ``OUT_SYMBOLS``
        exact
+   * - ``stall_restart_drops``
+     - ``stall_restart`` with ``DROP_FRAMES`` and ``DROP_SYMBOLS`` of every
+       channel read once the output has drained
+     - As ``stall_restart``, and both counters equal to the frames and symbols
+       that the output lacks against the model (see below)
+   * - ``fifo_overflow``
+     - ``m_axis_tready`` low for 1,200 cycles three times while channel 0 sends
+       a symbol every 8 cycles and channels 1 to 3 one every 96 or 128 cycles.
+       The stalls cut a frame in mid-frame, cover a frame start, and begin just
+       before a frame start.
+     - Channel 0 loses frames at every stall and nowhere else, the frames lost at
+       one stall are consecutive, only the first keeps a prefix, and that prefix
+       is the start of the model's frame. Channels 1 to 3 lose nothing and pass
+       the comparison with the model. ``DROP_FRAMES`` and ``DROP_SYMBOLS`` equal
+       the output's losses, and the check rejects seven faulty copies of channel
+       0's output.
    * - ``restart_beat``
      - A restart write whose first access cycle carries a beat of the channel
      - The beat is accepted and counted in the old session
@@ -170,6 +186,42 @@ Top-level tests
      - Target 2 on 20,000 symbols per point: BPSK, QPSK and 8PSK at 2.0, 3.7 and
        7.98 samples per symbol and 8PSK at 15.9, roll-off 0.20, 200 ppm
      - As above, and the statistical bound on the loss described below
+   * - ``restart_first``
+     - A restart write whose channel has its first beat after the hold-off in
+       cycle ``t + 17``, in which a second restart of the channel also starts
+     - The beat starts the new session, the beats of cycles ``t + 1`` to
+       ``t + 16`` are discarded (``IN_ACCEPTED`` and ``IN_DISCARDED`` exact),
+       the second restart is refused, ``CTRL`` reads 1, and the comparison with
+       the model and full delivery pass
+   * - ``restart_post``
+     - Two restarts of a channel 260 cycles apart, the first 14 cycles after
+       the model's frame sync has locked the channel and 7 cycles before the
+       carrier front reaches the posted symbol, then the same channel started
+       clean at the second restart
+     - The session after the second restart is bit-identical to the clean
+       start, so no post of the first session acts later, ``IN_ACCEPTED`` and
+       ``IN_DISCARDED`` are exact
+   * - ``commit_uw``
+     - ``LLR_SHIFT`` committed in LOCK on three channels so that the first
+       symbol that the commit reaches at the frame sync is 25, 24 and 23
+       symbols before a unique-word end, and ``MOD`` committed in mid-frame on
+       a fourth channel whose transmitter changes to 8PSK at the next frame.
+       Each commit write is followed at once by a shadow write, a second
+       commit and reads of ``MODE`` and ``STATUS``.
+     - The first frame with the new ``LLR_SHIFT`` is the one after that unique
+       word on the first two channels and one frame later on the third, and
+       the fourth channel's frames carry the transmitted modulation. Every
+       frame is held to a mean LLR difference of 6 steps. The shadow write and the
+       second commit are refused, ``MODE`` keeps the committed value, and
+       ``COMMIT_PENDING`` reads 1 after the write and 0 at the end of the run.
+       ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, so no commit discards a
+       beat.
+   * - ``commit_sps``
+     - ``SPS`` committed in LOCK, then the same channel started clean at the
+       switch beat ``s_A`` that the reference model computes
+     - The session that the commit starts is bit-identical to the clean start,
+       ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, and the comparison with
+       the model and full delivery pass
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset
@@ -216,6 +268,17 @@ Top-level tests
      - ``SLIPS``, ``UW_MISSES`` and ``LOSSES`` equal the model's events,
        ``SYMBOLS_OUT`` equals the beats of the channel seen at the port, drops
        are 0, and ``CH_IRQ_STATUS`` holds exactly the model's events
+       first cycle after it, the beat counted as discarded
+   * - ``reset_traffic``
+     - A global reset while three locked channels have symbols waiting behind
+       a stalled output, with a beat and a read of ``CTRL`` in the first cycle
+       after it, then every channel configured and enabled again
+     - ``CTRL``, ``MODE`` and ``IN_ACCEPTED`` read their reset values, the
+       frames before the reset are delivered in full except the one that the
+       reset cuts, the new sessions pass the comparison with the model and full
+       delivery, ``IN_ACCEPTED`` and ``IN_DISCARDED`` count only beats after
+       the reset, and the outputs are the same from random, all-zero and
+       all-one initial state
 
 ``make test`` runs the unit tests and the top-level tests marked for
 continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
@@ -282,8 +345,32 @@ target 3 at one input level (``--level``). Target 3 is checked at -45, -35,
 sweeps the input level of one channel, and with ``--steps`` it measures the
 AGC recovery after each level step of a scenario.
 
+Drop counts
+===========
+
+With ``--drop-counts`` the generator reads ``DROP_FRAMES`` and ``DROP_SYMBOLS``
+of every channel after the output has drained, and the testbench logs every
+APB read to ``apb_reads.txt``. The checker counts, from the RTL's first frame
+on, every model frame that the output lacks in part or in whole, and the symbols
+missing from it. Both counters must equal these totals.
+
+A frame that a restart ends is counted as a range. Its FIFO contents are
+flushed and counted, but the symbols still in the pipeline are neither output
+nor counted. The checker takes the longest delay from the model's release
+cycle to the port, over symbols that left away from every stall, as the bound
+of that pipeline delay. The frame adds one to ``DROP_FRAMES`` when more of its
+symbols reached the stalled output before the restart than the FIFO and the
+port hold, and zero or one otherwise.
+
 Checks on the checks
 ====================
+
+``fifo_overflow`` runs the check with ``--self-test``. After a pass, the checker
+applies seven faults to channel 0's output one at a time (a symbol missing
+inside a whole frame, a drop of 20 symbols that resumes before the next frame
+start, a lost frame start flag, a frame missing its first 8 symbols, a frame
+delivered twice, and each drop counter off by one) and fails unless the check
+rejects every one.
 
 ``python3 scripts/bypass.py run`` removes one unit's function or opens one loop
 in a copy of the RTL and runs ``qpsk_sps4``, ``qpsk_sps37``, ``level_low`` and
@@ -307,3 +394,6 @@ not written yet:
   access in the first cycle after the restart's hold-off ends;
 * a reset while a mailbox entry of the channel is pending, and two restarts in
   a row, after which the old entry never acts.
+* a 30 dB input step up and down (``input_step_30db``);
+* a restart in the exact cycle of a frame sync post, which cannot be placed
+  from the ports because the post's cycle is not specified.

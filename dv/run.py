@@ -300,7 +300,7 @@ def simulate(binary, test, test_dir, init, log_name):
     if test.get("keep_going"):
         command.append("+apb_keep_going")
     if "stall" in test:
-        command += [f"+stall_from={test['stall'][0]}", f"+stall_until={test['stall'][1]}"]
+        command.append("+stalls=" + ",".join(f"{first}-{end}" for first, end in test["stall"]))
     if build_root(test["build"]) != "build":
         command.append("+verilator+coverage+file+" + os.path.join(ROOT, test_dir, f"coverage_{init[0]}.dat"))
     log_path = os.path.join(ROOT, test_dir, log_name)

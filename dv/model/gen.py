@@ -92,7 +92,13 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
         result = run_session(samples[start:end], beats[start:end], cfg,
                              [(c[0], c[1]) for c in commits])
         result.start = start
-        result.stop = end
+        if result.restart_beat is not None:
+            result.stop = start + result.restart_beat
+        elif result.stop_commit is not None:
+            # a commit in SEARCH restarts the channel at its access cycle
+            result.stop = int(np.searchsorted(beats, result.stop_commit[0], side="right"))
+        else:
+            result.stop = end
         result.ended_by = "commit" if result.stop_commit is not None else ended_by
         result.access = active["access"]
         sessions.append(result)
@@ -104,8 +110,14 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
             commit_cycle = result.stop_commit[0]
             position = next(c[2] for c in commits if c[0] == commit_cycle)
             control = controls[position]
-            new_start = int(np.searchsorted(beats, control.access + APPLY_DELAY))
-            active = {"start": new_start, "words": control.words, "access": control.access}
+            if result.restart_beat is not None:
+                # a committed SPS starts the new session at the switch beat, no beat discarded
+                new_start = start + result.restart_beat
+                access = int(beats[new_start]) if new_start < len(beats) else control.access
+            else:
+                new_start = int(np.searchsorted(beats, control.access + APPLY_DELAY))
+                access = control.access
+            active = {"start": new_start, "words": control.words, "access": access}
             index = position + 1
             continue
         active = None
@@ -165,6 +177,18 @@ def main(argv=None):
     parser.add_argument("--agc-read", action="store_true",
                         help="read each channel's AGC_GAIN at the end and expect the model's gain "
                              f"within {AGC_READ_TOLERANCE} steps of 1/64")
+    parser.add_argument("--restart-probe", action="store_true",
+                        help="follow every restart write at once with a second restart, which must be "
+                             "refused, and a CTRL read")
+    parser.add_argument("--commit-probe", action="store_true",
+                        help="follow every commit write at once with a shadow write and a second "
+                             "commit, which must be refused while the commit is pending")
+    parser.add_argument("--reset-at", type=int,
+                        help="cycle of a 16-cycle global reset in mid-traffic, after which every "
+                             "channel is configured and enabled again")
+    parser.add_argument("--drop-counts", action="store_true",
+                        help="read DROP_FRAMES and DROP_SYMBOLS of every channel once the output "
+                             "has drained, for the checker to compare with the output")
     parser.add_argument("--out-count", action="store_true",
                         help="read OUT_SYMBOLS once the output has drained and expect the beats "
                              "that the testbench saw")
@@ -194,11 +218,8 @@ def main(argv=None):
 
     # slots and register program
     owner = schedule.build(scen)
-    program = registers.Program(scen, args.build)
+    program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe, args.reset_at)
     log(f"schedule built, {len(program.transfers)} APB transfers")
-    if args.port_counts and any(c.kind == "commit" for c in program.controls):
-        print("gen: --port-counts needs a scenario without register commits", file=sys.stderr)
-        return 2
 
     # waveforms and model, channel by channel
     channel_samples, channel_beats, truths = {}, {}, {}
@@ -215,7 +236,9 @@ def main(argv=None):
         samples = i.astype(float) + 1j * q.astype(float)
         sessions = channel_sessions(number, beats, samples, program.controls, program.coef_sets, log,
                                     info["stages"])
-        accepted += sum(s.stop - s.start for s in sessions)
+        # a reset clears the input counters, so only later sessions count
+        first_beat = 0 if args.reset_at is None else int(np.searchsorted(beats, args.reset_at))
+        accepted += sum(s.stop - s.start for s in sessions if s.start >= first_beat)
         if sessions and sessions[-1].ended_by is None:
             final_gains[number] = (sessions[-1], beats)
 
@@ -274,7 +297,8 @@ def main(argv=None):
     port_counts = None
     if args.port_counts:
         # read the input counters once the last beat has passed the ingress
-        sent = int(np.sum(owner >= 0))
+        counted = owner if args.reset_at is None else owner[args.reset_at + registers.RESET_LENGTH:]
+        sent = int(np.sum(counted >= 0))
         port_counts = {"sent": sent, "accepted": accepted, "discarded": sent - accepted}
         cycle = max(scen.cycles, program.transfers[-1].cycle + registers.TRANSFER_GAP) + COUNT_READ_DELAY
         lines.append(f"{cycle} R {registers.ADDR_IN_ACCEPTED:04x} {accepted & 0xFFFFFFFF:08x} ok")
@@ -306,6 +330,15 @@ def main(argv=None):
         except ValueError as error:
             print(f"gen: {error}", file=sys.stderr)
             return 2
+    if args.drop_counts:
+        # the values depend on the output timing, so the checker compares them after the run
+        cycle = max(int(line.split()[0]) for line in lines) + registers.TRANSFER_GAP
+        cycle = max(cycle, scen.cycles + OUT_COUNT_DELAY)
+        for number in sorted(scen.channels):
+            for name in ("DROP_FRAMES", "DROP_SYMBOLS"):
+                lines.append(f"{cycle} R {registers.channel_addr(number, name):04x} - ok")
+                cycle += registers.TRANSFER_GAP
+        log(f"DROP_FRAMES and DROP_SYMBOLS of {len(scen.channels)} channels read up to cycle {cycle}")
     if args.agc_read:
         # read before every change of the waveform alone, and once the input has stopped
         last = max(int(line.split()[0]) for line in lines)

@@ -33,17 +33,24 @@ AGC = 0x24
 THRESH = 0x28
 STATUS = 0x40
 AGC_GAIN = 0x4C
+DROP_FRAMES = 0x50
+DROP_SYMBOLS = 0x54
 
 SHADOW_ORDER = ("MODE", "SPS", "FRAME", "UW0", "UW1", "TLOOP", "CLOOP", "ACQ", "AGC", "THRESH")
 OFFSETS = {"CTRL": CTRL, "MODE": MODE, "SPS": SPS, "FRAME": FRAME, "UW0": UW0, "UW1": UW1,
            "TLOOP": TLOOP, "CLOOP": CLOOP, "ACQ": ACQ, "AGC": AGC, "THRESH": THRESH,
-           "STATUS": STATUS, "AGC_GAIN": AGC_GAIN}
+           "STATUS": STATUS, "AGC_GAIN": AGC_GAIN, "DROP_FRAMES": DROP_FRAMES,
+           "DROP_SYMBOLS": DROP_SYMBOLS}
 
 CTRL_ENABLE = 1
 CTRL_RESTART = 2
 CTRL_COMMIT = 4
+STATUS_COMMIT_PENDING = 1 << 3
+PENDING_READ_MARGIN = 256
 
 UW_DEFAULT = (0x7A687E0E << 32) | 0xD4F208B8
+MODE_DEFAULT = 0x00003301
+RESET_LENGTH = 16
 AGC_DEFAULT = 0x00000270
 THRESH_DEFAULT = 0x000040A0
 FLL_LOOP_GAIN = 2.0 ** -7
@@ -239,11 +246,14 @@ class Transfer:
     data: int
     ok: bool = True
     note: str = ""
+    mask: int = None
 
     def line(self):
         if self.write:
             return f"{self.cycle} W {self.addr:04x} {self.data:08x} {'ok' if self.ok else 'err'}"
         data = "-" if self.data is None else f"{self.data:08x}"
+        if self.data is not None and self.mask is not None:
+            data += f"/{self.mask:08x}"
         return f"{self.cycle} R {self.addr:04x} {data} {'ok' if self.ok else 'err'}"
 
 
@@ -276,9 +286,15 @@ def assign_sets(scen):
 
 
 class Program:
-    def __init__(self, scen, build):
+    def __init__(self, scen, build, restart_probe=False, commit_probe=False, reset_at=None,
+                 reset_length=RESET_LENGTH):
         self.scen = scen
         self.build = build
+        self.restart_probe = restart_probe
+        self.commit_probe = commit_probe
+        self.reset_at = reset_at
+        self.reset_length = reset_length
+        self.pending_checks = []
         self.sets = assign_sets(scen)
         self.coef_sets = {index: rrc_taps(r) for r, index in self.sets.items()}
         for index in range(4):
@@ -291,9 +307,9 @@ class Program:
         self.shadow = {}
         self._generate()
 
-    def _add(self, cycle, write, addr, data, ok=True, note="", apply=False):
+    def _add(self, cycle, write, addr, data, ok=True, note="", apply=False, mask=None):
         start = max(cycle, self.next_free + (APPLY_GAP if apply else 0) if self.transfers else cycle)
-        transfer = Transfer(start, write, addr, data, ok, note)
+        transfer = Transfer(start, write, addr, data, ok, note, mask)
         self.transfers.append(transfer)
         self.next_free = start + (APPLY_BUSY if apply else TRANSFER_GAP)
         return transfer
@@ -309,34 +325,59 @@ class Program:
             self.controls.append(Control(transfer.cycle + 1, channel, kind, dict(words), transfer))
         return transfer
 
-    def _generate(self):
+    def _bring_up(self, cycle, after_reset=False):
         scen = self.scen
 
         # identify the block
-        self._add(0, False, ADDR_ID, ID_VALUE)
-        self._add(0, False, ADDR_BUILD, build_word(self.build))
+        self._add(cycle, False, ADDR_ID, ID_VALUE)
+        self._add(cycle, False, ADDR_BUILD, build_word(self.build))
 
         # load the coefficient sets in use
         for rolloff, index in sorted(self.sets.items(), key=lambda item: item[1]):
             for tap, value in enumerate(self.coef_sets[index]):
-                self._add(0, True, coef_addr(index, tap), value & 0xFFFF)
+                self._add(cycle, True, coef_addr(index, tap), value & 0xFFFF)
 
         # configure every channel
         for number in sorted(scen.channels):
-            ch = scen.channels[number]
+            ch = scen.channel_at(number, cycle)
             words = channel_words(ch, self.sets[ch.rolloff])
             for name in SHADOW_ORDER:
-                self._add(0, True, channel_addr(number, name), words[name])
+                self._add(cycle, True, channel_addr(number, name), words[name])
             self.shadow[number] = words
             self.enabled[number] = False
 
         # enable in channel order, unless the first event turns a channel on
         for number in sorted(scen.channels):
             first = [e for e in scen.events if e.channel == number and e.action in ("on", "off")]
-            if first and first[0].action == "on":
+            if first and first[0].action == "on" and not after_reset:
                 continue
-            self._apply(0, number, CTRL_ENABLE, "enable", self.shadow[number])
+            self._apply(cycle, number, CTRL_ENABLE, "enable", self.shadow[number])
             self.enabled[number] = True
+
+    def _reset(self):
+        """A global reset in mid-traffic, after which every channel is configured and
+        enabled again."""
+        if self.next_free > self.reset_at - TRANSFER_GAP:
+            raise ProgramError(f"APB program still busy at the reset in cycle {self.reset_at}")
+        if any(event.cycle >= self.reset_at for event in self.scen.events):
+            raise ProgramError("events after the reset are not supported")
+        for number in sorted(self.scen.channels):
+            if self.enabled[number]:
+                self.controls.append(Control(self.reset_at - 1, number, "reset", dict(self.shadow[number])))
+        self.last_apply = {}
+
+        # registers read their reset values in the first cycle after reset
+        first = self.reset_at + self.reset_length
+        self.next_free = first
+        number = min(self.scen.channels)
+        self._add(first, False, channel_addr(number, "CTRL"), 0)
+        self._add(first, False, channel_addr(number, "MODE"), MODE_DEFAULT)
+        self._add(first, False, ADDR_IN_ACCEPTED, 0)
+        self._bring_up(first, after_reset=True)
+
+    def _generate(self):
+        scen = self.scen
+        self._bring_up(0)
 
         # events
         for event in scen.events:
@@ -354,8 +395,17 @@ class Program:
             elif event.action == "restart":
                 if not self.enabled[number]:
                     raise ProgramError(f"line {event.line}: restart of disabled ch {number}")
-                self._apply(event.cycle, number, CTRL_ENABLE | CTRL_RESTART, "restart",
-                            self.shadow[number])
+                transfer = self._apply(event.cycle, number, CTRL_ENABLE | CTRL_RESTART, "restart",
+                                       self.shadow[number])
+
+                # Start the next transfers in the first cycle after the apply hold-off. A
+                # second restart within the guard is refused, and CTRL still reads enabled.
+                if self.restart_probe and transfer.ok:
+                    ctrl = channel_addr(number, "CTRL")
+                    self.transfers.append(Transfer(transfer.cycle, True, ctrl, CTRL_ENABLE | CTRL_RESTART,
+                                                   ok=False, note="refused restart"))
+                    self.transfers.append(Transfer(transfer.cycle, False, ctrl, CTRL_ENABLE))
+                    self.next_free += 2 * TRANSFER_GAP
             else:
                 ch = scen.channel_at(number, event.cycle)
                 words = channel_words(ch, self.sets[ch.rolloff])
@@ -366,7 +416,29 @@ class Program:
                 if not changed:
                     continue
                 if self.enabled[number]:
-                    self._apply(event.cycle, number, CTRL_ENABLE | CTRL_COMMIT, "commit", words)
+                    transfer = self._apply(event.cycle, number, CTRL_ENABLE | CTRL_COMMIT, "commit", words)
+
+                    # While the commit is pending, a shadow write and a second commit are refused
+                    if self.commit_probe and transfer.ok:
+                        mode = channel_addr(number, "MODE")
+                        ctrl = channel_addr(number, "CTRL")
+                        self.transfers.append(Transfer(transfer.cycle, True, mode, words["MODE"] ^ 0x300,
+                                                       ok=False, note="refused shadow write"))
+                        self.transfers.append(Transfer(transfer.cycle, True, ctrl, CTRL_ENABLE | CTRL_COMMIT,
+                                                       ok=False, note="refused commit"))
+                        self.transfers.append(Transfer(transfer.cycle, False, mode, words["MODE"]))
+                        self.transfers.append(Transfer(transfer.cycle, False, channel_addr(number, "STATUS"),
+                                                       STATUS_COMMIT_PENDING, mask=STATUS_COMMIT_PENDING))
+                        self.next_free += 4 * TRANSFER_GAP
+                        self.pending_checks.append(number)
+
+        if self.reset_at is not None:
+            self._reset()
+
+        # every probed commit has been applied by the end of the stimulus
+        for number in self.pending_checks:
+            self._add(scen.cycles - PENDING_READ_MARGIN, False, channel_addr(number, "STATUS"), 0,
+                      mask=STATUS_COMMIT_PENDING)
 
         # read the counters at the end for the log
         for addr in (ADDR_IN_ACCEPTED, ADDR_IN_DISCARDED, ADDR_OUT_SYMBOLS):

@@ -32,7 +32,9 @@ module tb_apb_driver #(
   } apb_state_t;
 
   string      path;
+  string      reads_path;
   int         file;
+  int         reads_file;
   int         line_number;
   apb_state_t state;
   int         access_cycles;
@@ -126,6 +128,19 @@ module tb_apb_driver #(
       if (next_write && !next_check_data)
         $fatal(1, "apb: %s line %0d writes no data", path, line_number);
       next_data = '0;
+      next_mask = '1;
+
+      // Read data DATA/MASK compares only the bits set in MASK
+      if (next_check_data && !next_write) begin
+        for (int i = 0; i < words[3].len(); i++) begin
+          if (words[3][i] == "/") begin
+            if ($sscanf(words[3].substr(i + 1, words[3].len() - 1), "%h", next_mask) != 1)
+              $fatal(1, "apb: %s line %0d has a bad mask", path, line_number);
+            words[3] = words[3].substr(0, i - 1);
+            break;
+          end
+        end
+      end
       if (next_check_data && $sscanf(words[3], "%h", next_data) != 1)
         $fatal(1, "apb: %s line %0d has bad data", path, line_number);
 
@@ -135,7 +150,6 @@ module tb_apb_driver #(
 
       // The sixth word is the strobe of a write and the compare mask of a read
       next_strobe = 4'hF;
-      next_mask   = '1;
       if (words.size() == 6 && next_write && $sscanf(words[5], "%h", next_strobe) != 1)
         $fatal(1, "apb: %s line %0d has a bad strobe", path, line_number);
       if (words.size() == 6 && !next_write && $sscanf(words[5], "%h", next_mask) != 1)
@@ -162,6 +176,9 @@ module tb_apb_driver #(
     mismatches    = 0;
     keep_going    = $test$plusargs("apb_keep_going");
     if (!$value$plusargs("dir=%s", path)) $fatal(1, "apb: +dir= not given");
+    reads_path = {path, "/apb_reads.txt"};
+    reads_file = $fopen(reads_path, "w");
+    if (reads_file == 0) $fatal(1, "apb: cannot write %s", reads_path);
     path = {path, "/apb.txt"};
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "apb: cannot open %s", path);
@@ -211,6 +228,10 @@ module tb_apb_driver #(
             $display("apb: line %0d read %h: %0d, equal to the beats of ch %0d", next_line,
                      next_addr, prdata, next_beats_channel);
         end
+        // Log every read for the checks that need values known only after the run
+        if (!next_write)
+          $fwrite(reads_file, "%0d %0d %04h %08h %0d\n", next_line, cycle, next_addr, prdata,
+                  pslverr);
         transfers++;
         if (pslverr) refused++;
         state = IDLE;
@@ -264,5 +285,7 @@ module tb_apb_driver #(
       end
     end
   end
+
+  final $fclose(reads_file);
 
 endmodule

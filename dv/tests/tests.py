@@ -9,7 +9,7 @@
 #   build        default build
 #   seed         default seed
 #   tready       output TREADY pattern: always, random, stall or window
-#   stall        (first, end) cycles of TREADY low for the window pattern
+#   stall        list of (first, end) cycles of TREADY low for the window pattern
 #   reset_at     cycle at which a reset in mid-traffic starts, 16 cycles long
 #   xcheck       rerun from all-zero and all-one initial state and require the same outputs
 #   ci           part of make test
@@ -131,6 +131,22 @@ TESTS = [
         tready="always",
         reset_at=400,
         xcheck=True,
+        ci=True,
+    ),
+    dict(
+        name="reset_traffic",
+        scen="scen/reset_traffic.txt",
+        build="small",
+        seed=29,
+        tready="window",
+        # Reset from cycle 36,000 to 36,015 while every channel is locked and its symbols
+        # wait behind a stalled output. The APB program reads reset values in cycle 36,016,
+        # which carries a beat, then configures and enables every channel again.
+        stall=[(35800, 36100)],
+        reset_at=36000,
+        xcheck=True,
+        gen_args=["--port-counts", "--reset-at", "36000"],
+        check_args=["--delivery", "--stall", "35800-36100"],
         ci=True,
     ),
     dict(
@@ -260,10 +276,39 @@ TESTS = [
         tready="window",
         # TREADY low for 1,500 cycles while channels 1 and 4 restart. Their losses
         # fall in the frame that the restart flushes, so only 0, 2, 3 and 5 must show an overflow.
-        stall=(240000, 241500),
+        stall=[(240000, 241500)],
         gen_args=["--port-counts", "--out-count"],
         check_args=["--stall", "240000-241500", "--overflow", "0,2,3,5"],
         ci=True,
+    ),
+    dict(
+        name="stall_restart_drops",
+        scen="scen/stall8.txt",
+        build="small",
+        seed=81,
+        tready="window",
+        # stall_restart with DROP_FRAMES and DROP_SYMBOLS read at the end. The restarted
+        # channels 1 and 4 must show the overflow before their restart in DROP_FRAMES.
+        stall=[(240000, 241500)],
+        gen_args=["--port-counts", "--out-count", "--drop-counts"],
+        check_args=["--stall", "240000-241500", "--overflow", "0,2,3,5", "--drop-counts"],
+        ci=True,
+        known_issue="DROP_FRAMES and DROP_SYMBOLS are not built, so their reads are refused",
+    ),
+    dict(
+        name="fifo_overflow",
+        scen="scen/fifo8.txt",
+        build="small",
+        seed=91,
+        tready="window",
+        # Channel 0 overflows at each stall: in mid-frame, across a frame start and just
+        # after a frame start. The slow channels 1 to 3 hold at most 13 symbols per stall.
+        stall=[(158000, 159200), (175900, 177100), (189000, 190200)],
+        gen_args=["--port-counts", "--out-count", "--drop-counts"],
+        check_args=["--stall", "158000-159200,175900-177100,189000-190200", "--overflow", "0",
+                    "--drop-counts", "--self-test"],
+        ci=True,
+        known_issue="DROP_FRAMES and DROP_SYMBOLS are not built, so their reads are refused",
     ),
     dict(
         name="mix8",
@@ -363,6 +408,59 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=True,
+    ),
+    dict(
+        name="restart_first",
+        scen="scen/restart_first.txt",
+        build="small",
+        seed=17,
+        tready="always",
+        # The channel's first beat after the hold-off and a refused second restart share
+        # the first cycle after the hold-off
+        gen_args=["--port-counts", "--restart-probe"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="restart_post",
+        scen="scen/restart_post.txt",
+        alone="scen/restart_post_alone.txt",
+        channel=0,
+        session=2,
+        build="small",
+        seed=19,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="commit_uw",
+        scen="scen/commit_uw.txt",
+        build="small",
+        seed=23,
+        tready="always",
+        # Each commit is followed by a shadow write and a second commit, both refused
+        gen_args=["--port-counts", "--commit-probe"],
+        check_args=["--delivery", "--frame-llr"],
+        ci=True,
+        known_issue="a commit in LOCK restarts the channel at once instead of waiting for the unique word",
+    ),
+    dict(
+        name="commit_sps",
+        scen="scen/commit_sps.txt",
+        alone="scen/commit_sps_alone.txt",
+        channel=0,
+        session=1,
+        build="small",
+        seed=33,
+        tready="always",
+        # The committed SPS starts a new session at switch beat 5,331 (cycle 21,327), where
+        # the alone run enables the channel
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+        known_issue="a commit in LOCK restarts the channel at once instead of waiting for the unique word",
     ),
     dict(
         name="nco_wrap",
