@@ -30,7 +30,7 @@ def load_truth(directory, number):
     with np.load(os.path.join(directory, "truth.npz")) as data:
         fields = {name: data[f"{name}_{number}"] for name in
                   ("symbols", "orders", "centres", "frame_start", "frame_uw", "frame_len",
-                   "frame_mod", "esn0")}
+                   "frame_mod", "esn0", "jumps")}
         beats = data[f"beats_{number}"]
     return Truth(channel=number, carrier=None, **fields), beats
 
@@ -149,8 +149,43 @@ def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first,
     return reasons, lost_near
 
 
+def error_bound(symbols, order, esn0):
+    """Symbol errors allowed in a span by the specification's bound on theory."""
+    expected = symbols * theory.ser(order, esn0 - THEORY_MARGIN_DB)
+    return expected + 3 * math.sqrt(expected) + 3
+
+
+def slip_frames(truth):
+    """Frames whose first payload symbol must carry the slip flag: each carrier
+    jump is caught at the first unique word that ends after it."""
+    ends = truth.frame_start + truth.frame_uw - 1
+    return {int(np.searchsorted(ends, symbol)) for symbol, _ in truth.jumps}
+
+
+def check_slips(truth, rframes, sofs, slips, model_by_frame, m_slip, rtl_first, model_first):
+    """Slip flags of the RTL and the model against the carrier jumps of the truth."""
+    reasons = []
+    stray = np.flatnonzero((slips == 1) & (sofs == 0))
+    if len(stray):
+        reasons.append(f"{len(stray)} slip flags on symbols that start no frame, first at output "
+                       f"symbol {stray[0]}")
+    expected = slip_frames(truth)
+    rtl_flagged = {item["frame"] for item in rframes if item["frame"] >= 0 and slips[item["start"]]}
+    model_flagged = {frame for frame, (start, _) in model_by_frame.items() if m_slip[start]}
+    if rtl_first is not None:
+        want = {f for f in expected if f >= rtl_first}
+        if rtl_flagged != want:
+            reasons.append(f"RTL slip flags on frames {sorted(rtl_flagged)}, expected {sorted(want)}")
+    if model_first is not None:
+        want = {f for f in expected if f >= model_first}
+        if model_flagged != want:
+            reasons.append(f"model slip flags on frames {sorted(model_flagged)}, expected {sorted(want)}")
+    return reasons, sorted(rtl_flagged)
+
+
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
-                  stall=None, overflow=False):
+                  stall=None, overflow=False, slips_checked=False, frame_bound=False,
+                  first_frame=False):
     reasons = []
     info = {}
 
@@ -205,6 +240,7 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
     # symbol errors against theory
     errors = symbols = 0
     bound_lambda = 0.0
+    frame_errors = []
     for item in rframes:
         start, stop, frame = item["start"], item["stop"], item["frame"]
         if frame < 0:
@@ -216,11 +252,23 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         symbols += n
         order = MOD_ORDER[int(truth.frame_mod[frame])]
         bound_lambda += n * theory.ser(order, frame_esn0(truth, frame) - THEORY_MARGIN_DB)
+        frame_errors.append((frame, e, n, error_bound(n, order, frame_esn0(truth, frame))))
     bound = bound_lambda + 3 * math.sqrt(bound_lambda) + 3
     info.update(frames=len(rframes), symbols=symbols, errors=errors, bound=bound,
                 model_frames=len(model_spans))
     if errors > bound:
         reasons.append(f"{errors} symbol errors in {symbols} symbols, bound {bound:.1f}")
+
+    # error bursts within one frame
+    bursts = [row for row in frame_errors if row[1] > row[3]]
+    if first_frame and frame_errors and frame_errors[0][1] > frame_errors[0][3]:
+        frame, e, n, limit = frame_errors[0]
+        reasons.append(f"first frame {frame}: {e} symbol errors in {n}, frame bound {limit:.1f}")
+    if frame_bound and bursts:
+        frame, e, n, limit = bursts[0]
+        reasons.append(f"{len(bursts)} frames above the frame bound, first frame {frame} with {e} "
+                       f"symbol errors in {n}, bound {limit:.1f}")
+    info["worst_frame"] = max(frame_errors, key=lambda row: row[1] - row[3]) if frame_errors else None
 
     # first released frame
     model_first = min(model_by_frame) if model_by_frame else None
@@ -234,6 +282,14 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         reasons.append(f"first frame {rtl_first}, model {model_first}")
 
     flushed_frames = flushed_frames_of(model_by_frame, meta["sessions"], model["session"][select])
+
+    # slip flags against the carrier jumps
+    if slips_checked:
+        slip_reasons, flagged = check_slips(truth, rframes, sofs, slips, model_by_frame,
+                                            model["slip"][select], rtl_first, model_first)
+        reasons += slip_reasons
+        info["slip_frames"] = flagged
+        info["jumps"] = [int(symbol) for symbol, _ in truth.jumps]
 
     # frames around a stalled output
     if stall is not None:
@@ -320,6 +376,13 @@ def main(argv=None):
                              "on overflowing channels, every other frame must arrive in full")
     parser.add_argument("--overflow", default="",
                         help="channels (such as 0-5) whose output FIFO must overflow at the stall")
+    parser.add_argument("--slips", action="store_true",
+                        help="require slip flags, in the RTL and the model, exactly on the first frame "
+                             "after each carrier jump's next unique word and nowhere else")
+    parser.add_argument("--frame-bound", action="store_true",
+                        help="hold every released frame to the error bound of the specification")
+    parser.add_argument("--first-frame", action="store_true",
+                        help="hold the first released frame to the error bound of the specification")
     parser.add_argument("--allow-silent", default="",
                         help="channels (such as 1-63) that may release no frame in this run")
     args = parser.parse_args(argv)
@@ -358,7 +421,8 @@ def main(argv=None):
             truth, beats = load_truth(directory, number)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta,
                                           args.allow_drops or stall is not None, args.delivery,
-                                          stall, number in overflow)
+                                          stall, number in overflow, args.slips, args.frame_bound,
+                                          args.first_frame)
         except (KeyError, ValueError, IndexError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
         order = MOD_ORDER[info_meta["mod"]]
@@ -375,6 +439,13 @@ def main(argv=None):
         if not info.get("frames") and not info.get("model_frames") and number not in silent:
             reasons.append("neither the RTL nor the model released a frame")
         failures += [f"ch {number}: {reason}" for reason in reasons]
+        if args.slips:
+            print(f"    slips: ch {number} flagged frames {info.get('slip_frames', [])}, "
+                  f"transmitted jumps at symbols {info.get('jumps', [])}", flush=True)
+        if (args.frame_bound or args.first_frame) and info.get("worst_frame"):
+            frame, e, n, limit = info["worst_frame"]
+            print(f"    frames: ch {number} worst frame {frame} with {e} errors in {n}, bound {limit:.1f}",
+                  flush=True)
         if stall is not None:
             print(f"    stall: ch {number} lost {info.get('lost_at_stall', 0)} frames at the stall, "
                   f"overflow {'expected' if number in overflow else 'not allowed'}", flush=True)

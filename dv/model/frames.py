@@ -22,7 +22,7 @@ def bits_to_index(bits, order):
 
 def truth_bits(truth, frame):
     order = MOD_ORDER[int(truth.frame_mod[frame])]
-    return np.array(GRAY[order])[truth.payload(frame)]
+    return np.array(GRAY[order])[truth.received(frame)]
 
 
 def split_frames(sof):

@@ -13,6 +13,7 @@ from .receiver import decimated_time, run_session
 
 APPLY_DELAY = 17
 COUNT_READ_DELAY = 64
+SLIP_READ_DELAY = 2000
 OUT_COUNT_DELAY = 4000
 
 
@@ -116,6 +117,8 @@ def main(argv=None):
     parser.add_argument("--out-count", action="store_true",
                         help="read OUT_SYMBOLS once the output has drained and expect the beats "
                              "that the testbench saw")
+    parser.add_argument("--slip-count", action="store_true",
+                        help="read every channel's SLIPS at the end and expect the model's count")
     args = parser.parse_args(argv)
     began = time.time()
 
@@ -145,7 +148,7 @@ def main(argv=None):
 
     # waveforms and model, channel by channel
     channel_samples, channel_beats, truths = {}, {}, {}
-    model_rows, meta_channels, traces = [], {}, {}
+    model_rows, meta_channels, traces, slip_counts = [], {}, {}, {}
     accepted = 0
     for number in sorted(scen.channels):
         beats = schedule.beat_cycles(owner, number)
@@ -180,6 +183,7 @@ def main(argv=None):
             errors += e
             symbols += n
 
+        slip_counts[number] = sum(1 for s in sessions for e in s.events if e[0] == "slip")
         ch = scen.channels[number]
         lock = [(s.lock_symbol, int(beats[s.start + s.lock_beat]) if s.lock_beat is not None else None)
                 for s in sessions]
@@ -220,6 +224,15 @@ def main(argv=None):
                      f"{(sent - accepted) & 0xFFFFFFFF:08x} ok")
         log(f"port counts: {sent} beats sent, {accepted} accepted, {sent - accepted} discarded, "
             f"read at cycle {cycle}")
+    if args.slip_count:
+        # the last unique word of the input has passed the frame sync long before these reads
+        cycle = max(max(int(line.split()[0]) for line in lines) + registers.TRANSFER_GAP,
+                    scen.cycles + SLIP_READ_DELAY)
+        for number in sorted(scen.channels):
+            lines.append(f"{cycle} R {registers.channel_addr(number, 'SLIPS'):04x} "
+                         f"{slip_counts[number] & 0xFFFFFFFF:08x} ok")
+            cycle += registers.TRANSFER_GAP
+        log(f"SLIPS read for every channel, model counts {slip_counts}")
     if args.out_count:
         # the output drains long before this read, so no beat races it
         last = max(int(line.split()[0]) for line in lines)
@@ -238,7 +251,7 @@ def main(argv=None):
     truth_arrays = {}
     for number, truth in truths.items():
         for name in ("symbols", "orders", "centres", "frame_start", "frame_uw", "frame_len",
-                     "frame_mod", "esn0"):
+                     "frame_mod", "esn0", "jumps"):
             truth_arrays[f"{name}_{number}"] = getattr(truth, name)
         truth_arrays[f"beats_{number}"] = channel_beats[number]
     np.savez_compressed(os.path.join(args.out, "truth.npz"), **truth_arrays)

@@ -20,6 +20,8 @@ TIMING_STEP_LIMIT = 1.0 / 32
 TIMING_INTEGRATOR_LIMIT = 1.0 / 16
 
 SEARCH, VERIFY, LOCK = 0, 1, 2
+# A turn between unique-word quarters above atan(2^-s) is a jump
+JUMP_SHIFT = {2: 0, 4: 1, 8: 2}
 FREQUENCY, HOLD, PHASE_ACQ, PHASE_TRACK = 0, 1, 2, 3
 
 HALFBAND_HALVES = {
@@ -429,8 +431,18 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
             post_symbol = j + POST_DELAY
             release = False
 
+            # locate a phase jump between quarters, in LOCK only
+            jump = 0
+            if fs_state == LOCK:
+                shift = JUMP_SHIFT[order]
+                for m in range(1, 4):
+                    turn = pm[m] * np.conj(pm[m - 1])
+                    if 2 ** shift * abs(turn.imag) > turn.real:
+                        jump = m
+            partial = pm[jump:].sum()
+
             if found:
-                amplitude = abs(total) / nuw
+                amplitude = abs(partial) / (nuw * (4 - jump) // 4)
                 sigma2 = max(energy / nuw - amplitude ** 2, amplitude ** 2 / 1024)
 
             if fs_state == VERIFY:
@@ -453,7 +465,7 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
             else:
                 if found:
                     misses = 0
-                    ph = cmath.phase(total) / (2 * math.pi)
+                    ph = cmath.phase(partial) / (2 * math.pi)
                     slip = round(ph * order)
                     step = ph if order == 8 else slip / order
                     if step != 0:

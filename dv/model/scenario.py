@@ -7,7 +7,9 @@ MODS = {"bpsk": 0, "qpsk": 1, "8psk": 2}
 MOD_ORDER = {0: 2, 1: 4, 2: 8, 3: 4}
 MOD_NAMES = {0: "bpsk", 1: "qpsk", 2: "8psk", 3: "qpsk"}
 
-TX_FIELDS = ("cfo", "sto", "esn0", "level", "phase")
+TX_FIELDS = ("cfo", "sto", "esn0", "level", "phase", "slip")
+# Keys that act once at their event and are not carried to later settings
+EVENT_ONLY = ("slip",)
 FRAME_FIELDS = ("mod", "sps", "rolloff", "uw", "frame")
 
 
@@ -33,6 +35,7 @@ class Channel:
     slots: tuple = None
     llr_shift: int = 3
     miss: int = 3
+    slip: float = 0.0
     line: int = 0
 
 
@@ -57,8 +60,13 @@ class Scenario:
         ch = self.channels[number]
         for event in self.events:
             if event.channel == number and event.cycle <= cycle and event.fields:
-                ch = replace(ch, **event.fields)
+                ch = replace(ch, **settings(event.fields))
         return ch
+
+
+def settings(fields):
+    """Event fields that persist after their event."""
+    return {key: value for key, value in fields.items() if key not in EVENT_ONLY}
 
 
 def _number(text, what, lineno, integer=False):
@@ -89,7 +97,7 @@ def _parse_value(key, text, lineno):
         return (a, b)
     if key in ("uw", "frame", "llr_shift", "miss"):
         return _number(text, key, lineno, integer=True)
-    if key in ("sps", "rolloff", "cfo", "esn0", "blt_c", "blt_t", "level", "phase"):
+    if key in ("sps", "rolloff", "cfo", "esn0", "blt_c", "blt_t", "level", "phase", "slip"):
         return _number(text, key, lineno)
     raise ScenarioError(f"line {lineno}: unknown key '{key}'")
 
@@ -149,7 +157,10 @@ def parse(text, num_ch=64, max_sps=32, path=""):
                 raise ScenarioError(f"line {lineno}: channel {number} not below {num_ch}")
             if number in scen.channels:
                 raise ScenarioError(f"line {lineno}: channel {number} defined twice")
-            ch = replace(Channel(number=number, line=lineno), **_fields(tokens[2:], lineno))
+            fields = _fields(tokens[2:], lineno)
+            if "slip" in fields:
+                raise ScenarioError(f"line {lineno}: slip is an event, not a channel setting")
+            ch = replace(Channel(number=number, line=lineno), **fields)
             _check_channel(ch, lineno, max_sps)
             scen.channels[number] = ch
 

@@ -5,7 +5,7 @@ from dataclasses import dataclass, replace
 import numpy as np
 
 from .registers import UW_DEFAULT, rrc_pulse
-from .scenario import MOD_ORDER
+from .scenario import MOD_ORDER, settings
 
 PULSE_SPAN = 16
 FULL_SCALE = 32768.0
@@ -37,6 +37,22 @@ class Truth:
     frame_mod: np.ndarray
     carrier: np.ndarray       # carrier phase in cycles per beat
     esn0: np.ndarray          # Es/N0 in dB per beat
+    jumps: np.ndarray = None  # carrier phase jumps: first symbol after the jump, degrees
+
+    def received(self, frame):
+        """Payload point indices as a receiver sees them before the next unique word
+        can correct a carrier jump inside this frame's payload."""
+        symbols = self.payload(frame).copy()
+        if self.jumps is None:
+            return symbols
+        start = self.frame_start[frame] + self.frame_uw[frame]
+        stop = self.frame_start[frame] + self.frame_len[frame]
+        order = MOD_ORDER[int(self.frame_mod[frame])]
+        for symbol, degrees in self.jumps:
+            steps = degrees * order / 360.0
+            if start <= symbol < stop and steps == round(steps):
+                symbols[int(symbol) - start:] = (symbols[int(symbol) - start:] + int(round(steps))) % order
+        return symbols
 
     def payload(self, frame):
         start = self.frame_start[frame] + self.frame_uw[frame]
@@ -51,7 +67,7 @@ def _segments(scen, channel, cycles):
     for event in scen.events:
         if event.channel != channel or not event.fields:
             continue
-        ch = replace(ch, **event.fields)
+        ch = replace(ch, **settings(event.fields))
         beat = int(np.searchsorted(cycles, event.cycle))
         changes.append((beat, ch, event))
     return changes
@@ -131,9 +147,14 @@ def generate(scen, channel, cycles, seed):
     cfo = per_beat("cfo")
     increment = cfo / sps_act[beat_ch]
     carrier = np.concatenate(([0.0], np.cumsum(increment[:-1]))) + initial_phase / 360.0
+    jumps = []
     for beat, p, *event in changes[1:]:
         if event and "phase" in event[0].fields and beat < nbeats:
             carrier[beat:] += p.phase / 360.0 - carrier[beat]
+        # jump the carrier phase by a slip, relative to where it is
+        if event and "slip" in event[0].fields and beat < nbeats:
+            carrier[beat:] += event[0].fields["slip"] / 360.0
+            jumps.append((int(np.searchsorted(centres, beat)), event[0].fields["slip"]))
     signal *= np.exp(2j * np.pi * carrier)
 
     # noise over the whole input band
@@ -160,6 +181,7 @@ def generate(scen, channel, cycles, seed):
         frame_mod=np.array([p.mod for p in frame_params]),
         carrier=carrier,
         esn0=esn0,
+        jumps=np.array(jumps, dtype=float).reshape(-1, 2),
     )
     return i, q, truth
 

@@ -294,6 +294,17 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="uw_slip",
+        scen="scen/uw_slip.txt",
+        build="small",
+        seed=11,
+        tready="always",
+        gen_args=["--slip-count"],
+        check_args=["--delivery", "--slips"],
+        ci=True,
+        known_issue="slips inside the unique word are not located and SLIPS is not counted yet",
+    ),
+    dict(
         name="qpsk_sps2_blt10",
         scen="scen/qpsk_sps2_blt10.txt",
         build="large",
