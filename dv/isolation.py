@@ -63,10 +63,24 @@ def session_beats(directory, channel, start):
     return beats[len(early):]
 
 
-def compare(mix_dir, alone_dir, channel, index=None):
+def session_starts(directory, channel):
+    with open(os.path.join(directory, "meta.json")) as handle:
+        meta = json.load(handle)
+    sessions = meta["channels"].get(str(channel), {}).get("sessions", [])
+    return [item["start_beat"] for item in sessions]
+
+
+def compare(mix_dir, alone_dir, channel, index=None, whole=False):
     # check that both runs give the channel the same accepted samples
-    sessions = [session(mix_dir, channel, index), session(alone_dir, channel)]
-    starts = [item["start_beat"] for item in sessions]
+    if whole:
+        # every session of the channel, which must start at the same beats in both runs
+        both = [session_starts(d, channel) for d in (mix_dir, alone_dir)]
+        if not both[0] or both[0] != both[1]:
+            raise CompareError(f"sessions start at beats {both[0]} in the mix and {both[1]} alone")
+        starts = [both[0][0], both[1][0]]
+    else:
+        sessions = [session(mix_dir, channel, index), session(alone_dir, channel)]
+        starts = [item["start_beat"] for item in sessions]
     if starts[0] != starts[1]:
         raise CompareError(f"sessions start at beat {starts[0]} in the mix and {starts[1]} alone")
     inputs = [channel_samples(d, channel)[starts[0]:] for d in (mix_dir, alone_dir)]
@@ -79,7 +93,7 @@ def compare(mix_dir, alone_dir, channel, index=None):
           flush=True)
 
     # compare output beats in order, cycles ignored
-    if index is None:
+    if index is None or whole:
         mix = channel_beats(mix_dir, channel)
     else:
         mix = session_beats(mix_dir, channel, sessions[0]["access"])
@@ -106,9 +120,12 @@ def main(argv=None):
                         help="session of the channel in the mix run to compare, from 0")
     parser.add_argument("mix_dir")
     parser.add_argument("alone_dir")
+    parser.add_argument("--whole", action="store_true",
+                        help="compare every session of the channel, which must start at the same "
+                             "beats in both runs")
     args = parser.parse_args(argv)
     try:
-        compare(args.mix_dir, args.alone_dir, args.channel, args.session)
+        compare(args.mix_dir, args.alone_dir, args.channel, args.session, args.whole)
     except (CompareError, OSError, KeyError, ValueError) as error:
         print(f"isolation: FAIL: {error}")
         return 1

@@ -363,6 +363,8 @@ def run_test(test, build, seed, ber=False):
                 raise StepFailed(f"run alone failed: {reason}")
             alone_dir = os.path.join("build", "tests", f"{alone['name']}_{build}_s{seed}")
             session_args = ["--session", str(test["session"])] if "session" in test else []
+            if test.get("whole"):
+                session_args.append("--whole")
             python_step("isolation", ["dv.isolation", "--channel", str(test["channel"])]
                         + session_args + [test_dir, alone_dir], test_dir)
         result, reason = "PASS", ""

@@ -103,8 +103,8 @@ def generate(scen, channel, cycles, seed):
     symbol = 0
     frame_params = []
     while t < nbeats + PULSE_SPAN * 32:
-        # A frame takes a new modulation or format when the receiver will meet its
-        # unique word after the commit, about ten symbols after the word has ended.
+        # A frame takes a new modulation, format or symbol rate when the receiver will
+        # meet its unique word after the commit, about ten symbols after the word has ended.
         p = params[beat_ch[min(int(t), nbeats - 1)]]
         p = params[beat_ch[min(int(t + (p.uw + 10) * p.sps), nbeats - 1)]]
         frames.append(symbol)
@@ -112,7 +112,7 @@ def generate(scen, channel, cycles, seed):
         for _ in range(p.frame):
             centres.append(t)
             seg_now = beat_ch[min(max(int(t), 0), nbeats - 1)]
-            t += sps_act[seg_now]
+            t += p.sps * (1 + params[seg_now].sto * 1e-6)
         symbol += p.frame
     centres = np.array(centres)
 

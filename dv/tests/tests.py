@@ -15,11 +15,12 @@
 #   known_issue  one-line reason; the test still runs and reports XFAIL
 #   gen_args     extra options of dv.model.gen (--port-counts)
 #   check_args   extra options of dv.model.check (--delivery)
-#   alone        scenario with one channel of the test alone; its output beats
-#                for that channel must equal those of the test
+#   alone        scenario with one channel of the test alone or among other
+#                channels; its output beats for that channel must equal those of the test
 #   channel      the channel compared with the alone run
 #   session      the channel's session in the test compared with the alone run,
 #                from 0; without it the channel must have one session
+#   whole        compare every session of the channel, starting at the same beats
 
 TESTS = [
     dict(
@@ -291,7 +292,19 @@ TESTS = [
         build="large",
         seed=9,
         tready="always",
+        check_args=["--slips", "--first-frame"],
         ci=True,
+    ),
+    dict(
+        name="8psk_phases_small",
+        scen="scen/8psk_phases.txt",
+        build="small",
+        seed=19,
+        tready="always",
+        gen_args=["--slip-count"],
+        check_args=["--slips", "--first-frame"],
+        ci=True,
+        known_issue="SLIPS is not counted yet",
     ),
     dict(
         name="uw_slip",
@@ -303,6 +316,31 @@ TESTS = [
         check_args=["--delivery", "--slips"],
         ci=True,
         known_issue="slips inside the unique word are not located and SLIPS is not counted yet",
+    ),
+    dict(
+        name="mod_change",
+        scen="scen/mod_change.txt",
+        build="large",
+        seed=51,
+        tready="always",
+        check_args=["--delivery", "--frame-bound", "--slips"],
+        ci=True,
+        known_issue="a commit in lock restarts the channel instead of taking effect at the next unique word",
+    ),
+    dict(
+        name="sps_change",
+        scen="scen/sps_change.txt",
+        alone="scen/sps_change_other.txt",
+        channel=0,
+        whole=True,
+        build="small",
+        seed=52,
+        tready="always",
+        # The channels around the watched one start and stop, and may not lock
+        check_args=["--delivery", "--allow-silent", "1-7"],
+        ci=True,
+        known_issue="a commit in lock restarts the channel at once, and the model does not yet start "
+                    "the new session of an SPS change",
     ),
     dict(
         name="qpsk_sps2_blt10",
