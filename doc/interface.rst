@@ -973,8 +973,18 @@ event or a global setting. ``#`` starts a comment.
    * - ``llr_shift``, ``miss``
      - 3, 3
      - ``LLR_SHIFT`` and ``MISS_LIMIT``
+   * - ``slip``
+     - none
+     - Jump of the transmitted carrier phase in degrees, ``at`` lines only
 
 ``at T`` lines take effect at cycle ``T``. ``off`` clears ENABLE, ``on`` sets it,
 ``restart`` writes RESTART, and field changes write the shadow registers and
-COMMIT. Transmitter fields (``cfo``, ``sto``, ``esn0``, ``level``, ``phase``)
-change the waveform at the first sample of the channel at or after ``T``.
+COMMIT. Transmitter fields (``cfo``, ``sto``, ``esn0``, ``level``, ``phase``,
+``slip``) change the waveform at the first sample of the channel at or after
+``T``. ``phase`` sets the carrier phase, while ``slip`` adds to it, so
+``at 48900 ch 0 slip=45`` is an 8PSK cycle slip of one point. A change of
+``mod``, ``sps``, ``rolloff``, ``uw`` or ``frame`` takes effect in the
+transmitter at a frame start, with the first frame whose unique word ends more
+than ten symbols after ``T``. Place such an event well inside a payload, so
+that this frame is also the one at which the committed fields take effect in
+the receiver.

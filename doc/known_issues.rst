@@ -100,6 +100,36 @@ Failing tests
      - Not analysed yet. Channel 54 agrees with the model in 99.98% of its
        bits, so its error rate is the algorithm's at roll-off 0.05 (see the
        Gardner weakness below). The other 62 channels pass.
+   * - ``uw_slip``. Channel 1, whose second slip falls in the middle of the
+       third quarter of a unique word, gets its slip flag on frame 11 instead
+       of 10 and loses frame 10, and every ``SLIPS`` read is refused
+       (``make sim BUILD=small TEST=uw_slip SEED=11``).
+     - The frame sync does not locate a slip inside the unique word yet, and
+       the per-channel counters are not built. The slips before and after the
+       unique word are flagged on the expected frames.
+   * - ``uw_slip_bp``, the same scenario under random ``m_axis_tready``. No
+       beat of any channel leaves from cycle 51,199 to 58,677, and again for
+       about 6,200 cycles from cycle 60,636, so the output FIFOs overflow and
+       every channel loses the rest of frame 6 after 43 or 44 symbols
+       (``make sim BUILD=small TEST=uw_slip_bp SEED=11``).
+     - Not analysed. The random pattern holds ``m_axis_tready`` low for at most
+       64 cycles at a time, and the three channels need 0.19 beats per cycle.
+       The same happens without the slips, at seed 12 in frame 3, and not at
+       seed 13. With ``m_axis_tready`` always high every symbol is delivered.
+   * - ``8psk_phases_small``, ``8psk_phases`` on the small build with a read of
+       every channel's ``SLIPS``.
+     - The reads are refused, because the per-channel counters are not built.
+       The flag checks pass.
+   * - ``mod_change``. Every channel loses the rest of the frame in which its
+       commit arrives and the frames up to its new lock.
+     - A ``COMMIT`` in LOCK restarts the channel instead of being applied at
+       the next unique word.
+   * - ``sps_change``. The generator stops with an error before the
+       simulation.
+     - The model does not yet start the new session that a commit of a new
+       ``SPS`` calls for, and stops at a pending commit that changes the
+       number of halfband stages. The RTL also applies the commit by a
+       restart at once.
 
 Weaknesses
 ==========
@@ -179,6 +209,21 @@ Weaknesses
    * - The restart-under-stall test cannot read per-channel drop counts, so it
        cannot show that a restarted channel overflowed before its restart.
      - The per-channel counters are not built yet.
+   * - The RTL releases a channel's last symbol only when the channel's next
+       input beat arrives, so a symbol is held when the channel's input stops.
+     - Seen in a probe of ``sps_change`` with 3.7 instead of 5.0 samples per
+       symbol at seed 52. Channel 2 delivered 126 of the model's 127 symbols,
+       the last of which the model takes from the beat in cycle 89,992 of a
+       run that ends at cycle 90,000. With two more beats of the channel the
+       RTL delivers it. A channel that is disabled would therefore keep that
+       symbol, which no test has run.
+   * - A slip inside the last quarter of a unique word is not tested.
+     - The specification lets the frame sync find it there or at the next
+       unique word, so the test has no single expected frame for its flag.
+   * - The checker turns the transmitted points of a frame that carries a slip
+       only when the slip is a whole number of points of the modulation.
+     - A slip of 45 degrees on QPSK leaves the receiver's decisions between
+       two points, and no test uses one.
    * - The rounding mutant M06 of the timing front is caught by 3 of 631,476
        samples of its unit test.
      - The x/6 prescale moves by 1/256 of a sample step and rarely crosses a

@@ -87,6 +87,14 @@ when a frame that the model released is missing from the RTL output between
 the first and last RTL frame. Pass ``--allow-drops`` for tests that overflow
 an output FIFO on purpose.
 
+``--slips`` requires the slip flag, in the RTL output and in the model, on
+exactly the frames that follow the first unique word ending after each
+transmitted slip, and on no other symbol. ``--frame-bound`` holds every released
+frame to the error bound of the specification computed over that frame alone,
+and ``--first-frame`` holds the first released frame to it. ``gen
+--slip-count`` adds a read of every channel's ``SLIPS`` 2,000 cycles after the
+input ends, which must return the model's count.
+
 For a test that holds ``m_axis_tready`` low, pass the stalled cycles with
 ``--stall FIRST-END`` and the channels that must overflow with ``--overflow``.
 Every delivered frame must then match the start of the model's frame symbol
@@ -129,6 +137,9 @@ with the same delays in samples and symbols.
 * The carrier back has four modes: frequency, hold, phase acquisition and
   phase tracking. A SEARCH hit at symbol ``j`` switches it to hold at
   ``j + 24``, and a VERIFY miss switches it back to frequency mode at ``S``.
+* In LOCK the frame sync looks for a phase jump between the quarters of the
+  unique word and takes the amplitude and the residual phase from the quarters
+  after the last jump, as the specification states under Frame sync.
 * Released symbols are demapped with the max-log formula and quantized as
   the specification states, rounding halves away from zero.
 
@@ -143,10 +154,16 @@ The transmitter shapes each symbol with the continuous root-raised-cosine
 pulse (span of 16 symbols each side) evaluated at the exact sample instants,
 so the symbol clock offset needs no resampler. Es/N0 counts the noise over the
 whole input band, and ``level`` sets the total input rms, noise included, with
-0 dBFS at an rms of 32768. A change of modulation, roll-off or frame format
-takes effect at a frame boundary: the first frame whose unique word ends more
-than ten symbols after the event cycle carries the new format, to match when
-the receiver applies the commit.
+0 dBFS at an rms of 32768. A change of modulation, symbol rate, roll-off or
+frame format takes effect at a frame start, as the specification states under
+Scenario files. Every symbol of a frame is spaced by the frame's own samples per
+symbol, with the symbol clock offset in force at that symbol.
+
+A ``slip`` event adds its angle to the carrier phase from the event on, and the
+truth records the first symbol after the jump. The receiver can correct a slip
+only at the next unique word, so the checker compares the rest of the payload
+that carries the jump with the transmitted points turned by the slip, and
+compares every other frame with the transmitted points as they are.
 
 Matched-filter sets
 -------------------

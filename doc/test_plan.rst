@@ -100,7 +100,35 @@ Top-level tests
      - As above
    * - ``8psk_phases``
      - Eight 8PSK channels at 14 dB, carrier phases 5 + 45k degrees
-     - As above for every channel
+     - As above for every channel, no slip flag, and the first released frame
+       within the frame bound
+   * - ``8psk_phases_small``
+     - ``8psk_phases`` on the small build
+     - As ``8psk_phases``, and every channel's ``SLIPS`` reads 0
+   * - ``uw_slip``
+     - Three 8PSK channels on every fourth slot at 16 dB, with a slip of 45
+       degrees 15 symbols before a unique word, at its quarter boundary 32 and
+       15 symbols after it, then of -45 degrees at the same places four frames
+       later, the one inside the word at symbol 40
+     - As above, every frame within the frame bound, full delivery, the slip
+       flag on exactly the first frame after each slip's next unique word, and
+       every channel's ``SLIPS`` reads 2
+   * - ``uw_slip_bp``
+     - ``uw_slip`` under random backpressure
+     - As ``uw_slip``
+   * - ``mod_change``
+     - Sixteen channels at 16 dB committing a new modulation in LOCK: 8PSK to
+       QPSK from the eight carrier phases 5 + 45k degrees, and QPSK to BPSK
+       and QPSK to 8PSK from the four phases 10 + 90k degrees
+     - As above, full delivery, every frame within the frame bound, the
+       modulation field of every frame equal to the transmitted one, and no
+       slip flag
+   * - ``sps_change``
+     - A QPSK channel on every second slot committing 5.0 instead of 3.0
+       samples per symbol in LOCK, among channels that start, stop and
+       restart, then the same channel among other channels with other events
+     - As above for every channel that releases frames, full delivery, and the
+       channel's output bit-identical in both runs
    * - ``qpsk_sps2_blt10``
      - One QPSK channel at 2.0 samples per symbol and -200 ppm on every second
        slot, both loops at BLT 0.01
@@ -153,8 +181,16 @@ Top-level tests
      - No beat counted during reset, an APB access and an input beat in the
        first cycle after it
 
+The frame bound of ``--frame-bound`` is the specification's symbol error bound
+``lambda + 3 sqrt(lambda) + 3`` applied to one frame, with ``lambda`` taken
+over that frame's own symbols. For a 448-symbol payload at 16 dB it allows 5.8
+errors with 8PSK and 3.0 with QPSK or BPSK, so a frame demapped with the wrong
+modulation or a wrong phase ambiguity fails it.
+
 ``make test`` runs the unit tests and the top-level tests marked for
-continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
+continuous integration (``ci=True`` in ``dv/tests/tests.py``). A test marked
+``known_issue`` still runs and reports XFAIL, and the known issues give its
+reason. ``mix64``,
 ``full64`` and ``iso64`` take several minutes each and run on request with
 ``make sim``. The tracking scenarios ``track_bpsk``, ``track_qpsk`` and
 ``track_8psk`` (Es/N0 20 dB, BLT 0.002) run with ``make ber``.
@@ -183,9 +219,6 @@ Corner cases still to be written
 The requirements name these cases. They are planned as directed tests and are
 not written yet:
 
-* a modulation change in mid-stream (8PSK to QPSK, QPSK to BPSK, QPSK to 8PSK,
-  from every ambiguity);
-* an 8PSK cycle slip before, inside and after the unique word (``uw_slip``);
 * a 30 dB input step up and down (``input_step_30db``);
 * a channel restart in mid-traffic followed by an input beat and an APB
   access in the first cycle after the restart's hold-off ends;

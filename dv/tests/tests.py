@@ -313,9 +313,21 @@ TESTS = [
         seed=11,
         tready="always",
         gen_args=["--slip-count"],
-        check_args=["--delivery", "--slips"],
+        check_args=["--delivery", "--slips", "--frame-bound"],
         ci=True,
         known_issue="slips inside the unique word are not located and SLIPS is not counted yet",
+    ),
+    dict(
+        name="uw_slip_bp",
+        scen="scen/uw_slip.txt",
+        build="small",
+        seed=11,
+        tready="random",
+        gen_args=["--slip-count"],
+        check_args=["--delivery", "--slips", "--frame-bound"],
+        ci=True,
+        known_issue="under random TREADY the output stops for about 7,500 cycles and cuts a frame "
+                    "of every channel",
     ),
     dict(
         name="mod_change",
