@@ -139,6 +139,21 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - The RTL releases a channel's last symbol only when the channel's next
+       input beat arrives, so a symbol is held when the channel's input stops.
+     - Seen in a probe of ``sps_change`` with 3.7 instead of 5.0 samples per
+       symbol at seed 52. Channel 2 delivered 126 of the model's 127 symbols,
+       the last of which the model takes from the beat in cycle 89,992 of a
+       run that ends at cycle 90,000. With two more beats of the channel the
+       RTL delivers it. A channel that is disabled would therefore keep that
+       symbol, which no test has run.
+   * - A slip inside the last quarter of a unique word is not tested.
+     - The specification lets the frame sync find it there or at the next
+       unique word, so the test has no single expected frame for its flag.
+   * - The checker turns the transmitted points of a frame that carries a slip
+       only when the slip is a whole number of points of the modulation.
+     - A slip of 45 degrees on QPSK leaves the receiver's decisions between
+       two points, and no test uses one.
    * - Acquisition depends on the input level and on the noise seed. In the
        reference model the QPSK acceptance channel locks at symbol 2,094 at
        -35 dBFS and 5,166 at -20 dBFS, and not within the run at -45 dBFS
@@ -209,21 +224,6 @@ Weaknesses
    * - The restart-under-stall test cannot read per-channel drop counts, so it
        cannot show that a restarted channel overflowed before its restart.
      - The per-channel counters are not built yet.
-   * - The RTL releases a channel's last symbol only when the channel's next
-       input beat arrives, so a symbol is held when the channel's input stops.
-     - Seen in a probe of ``sps_change`` with 3.7 instead of 5.0 samples per
-       symbol at seed 52. Channel 2 delivered 126 of the model's 127 symbols,
-       the last of which the model takes from the beat in cycle 89,992 of a
-       run that ends at cycle 90,000. With two more beats of the channel the
-       RTL delivers it. A channel that is disabled would therefore keep that
-       symbol, which no test has run.
-   * - A slip inside the last quarter of a unique word is not tested.
-     - The specification lets the frame sync find it there or at the next
-       unique word, so the test has no single expected frame for its flag.
-   * - The checker turns the transmitted points of a frame that carries a slip
-       only when the slip is a whole number of points of the modulation.
-     - A slip of 45 degrees on QPSK leaves the receiver's decisions between
-       two points, and no test uses one.
    * - The rounding mutant M06 of the timing front is caught by 3 of 631,476
        samples of its unit test.
      - The x/6 prescale moves by 1/256 of a sample step and rarely crosses a

@@ -77,6 +77,75 @@ def used_fields(mod):
     return {2: 1, 4: 2, 8: 3}[MOD_ORDER[int(mod)]]
 
 
+def error_bound(symbols, order, esn0):
+    """Symbol errors allowed in a span by the specification's bound on theory."""
+    expected = symbols * theory.ser(order, esn0 - THEORY_MARGIN_DB)
+    return expected + 3 * math.sqrt(expected) + 3
+
+
+def slip_frames(truth):
+    """Frames whose first payload symbol must carry the slip flag: each carrier
+    jump is caught at the first unique word that ends after it."""
+    ends = truth.frame_start + truth.frame_uw - 1
+    return {int(np.searchsorted(ends, symbol)) for symbol, _ in truth.jumps}
+
+
+def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, first_frame):
+    """Per-frame error bound and slip flags of one channel."""
+    reasons = []
+    info = {}
+    mine = rtl[rtl[:, 1] == number]
+    llrs, mods, sofs, slips, cycles = mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 7], mine[:, 0]
+    rframes, _ = rtl_frames(truth, beats, llrs, mods, sofs, cycles)
+
+    # error bursts within one frame
+    frame_errors = []
+    for item in rframes:
+        frame = item["frame"]
+        if frame < 0:
+            continue
+        e, n = frames.symbol_errors(truth, frame, llrs[item["start"]:item["stop"]], mods[item["start"]])
+        order = MOD_ORDER[int(truth.frame_mod[frame])]
+        frame_errors.append((frame, e, n, error_bound(n, order, frame_esn0(truth, frame))))
+    if frame_errors:
+        info["first_frame"] = frame_errors[0]
+        info["worst_frame"] = max(frame_errors, key=lambda row: row[1] - row[3])
+    if first_frame and frame_errors and frame_errors[0][1] > frame_errors[0][3]:
+        frame, e, n, limit = frame_errors[0]
+        reasons.append(f"first frame {frame}: {e} symbol errors in {n}, frame bound {limit:.1f}")
+    bursts = [row for row in frame_errors if row[1] > row[3]]
+    if frame_bound and bursts:
+        frame, e, n, limit = bursts[0]
+        reasons.append(f"{len(bursts)} frames above the frame bound, first frame {frame} with {e} "
+                       f"symbol errors in {n}, bound {limit:.1f}")
+    if not slips_checked:
+        return info, reasons
+
+    # slip flags of the RTL and the model against the carrier jumps
+    stray = np.flatnonzero((slips == 1) & (sofs == 0))
+    if len(stray):
+        reasons.append(f"{len(stray)} slip flags on symbols that start no frame, first at output "
+                       f"symbol {stray[0]}")
+    select = model["ch"] == number
+    m_frame, m_sof, m_slip = model["tx_frame"][select], model["sof"][select], model["slip"][select]
+    model_flagged = {int(m_frame[i]) for i in np.flatnonzero((m_sof == 1) & (m_slip == 1))}
+    model_frames = {int(m_frame[i]) for i in np.flatnonzero(m_sof == 1) if m_frame[i] >= 0}
+    rtl_flagged = {item["frame"] for item in rframes if item["frame"] >= 0 and slips[item["start"]]}
+    rtl_first = next((item["frame"] for item in rframes if item["frame"] >= 0), None)
+    expected = slip_frames(truth)
+    if rtl_first is not None:
+        want = {f for f in expected if f >= rtl_first}
+        if rtl_flagged != want:
+            reasons.append(f"RTL slip flags on frames {sorted(rtl_flagged)}, expected {sorted(want)}")
+    if model_frames:
+        want = {f for f in expected if f >= min(model_frames)}
+        if model_flagged != want:
+            reasons.append(f"model slip flags on frames {sorted(model_flagged)}, expected {sorted(want)}")
+    info["slip_frames"] = sorted(rtl_flagged)
+    info["jumps"] = [int(symbol) for symbol, _ in truth.jumps]
+    return info, reasons
+
+
 def rtl_frames(truth, beats, llrs, mods, sofs, cycles):
     spans, lead = frames.split_frames(sofs)
     result = []
@@ -149,43 +218,8 @@ def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first,
     return reasons, lost_near
 
 
-def error_bound(symbols, order, esn0):
-    """Symbol errors allowed in a span by the specification's bound on theory."""
-    expected = symbols * theory.ser(order, esn0 - THEORY_MARGIN_DB)
-    return expected + 3 * math.sqrt(expected) + 3
-
-
-def slip_frames(truth):
-    """Frames whose first payload symbol must carry the slip flag: each carrier
-    jump is caught at the first unique word that ends after it."""
-    ends = truth.frame_start + truth.frame_uw - 1
-    return {int(np.searchsorted(ends, symbol)) for symbol, _ in truth.jumps}
-
-
-def check_slips(truth, rframes, sofs, slips, model_by_frame, m_slip, rtl_first, model_first):
-    """Slip flags of the RTL and the model against the carrier jumps of the truth."""
-    reasons = []
-    stray = np.flatnonzero((slips == 1) & (sofs == 0))
-    if len(stray):
-        reasons.append(f"{len(stray)} slip flags on symbols that start no frame, first at output "
-                       f"symbol {stray[0]}")
-    expected = slip_frames(truth)
-    rtl_flagged = {item["frame"] for item in rframes if item["frame"] >= 0 and slips[item["start"]]}
-    model_flagged = {frame for frame, (start, _) in model_by_frame.items() if m_slip[start]}
-    if rtl_first is not None:
-        want = {f for f in expected if f >= rtl_first}
-        if rtl_flagged != want:
-            reasons.append(f"RTL slip flags on frames {sorted(rtl_flagged)}, expected {sorted(want)}")
-    if model_first is not None:
-        want = {f for f in expected if f >= model_first}
-        if model_flagged != want:
-            reasons.append(f"model slip flags on frames {sorted(model_flagged)}, expected {sorted(want)}")
-    return reasons, sorted(rtl_flagged)
-
-
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
-                  stall=None, overflow=False, slips_checked=False, frame_bound=False,
-                  first_frame=False):
+                  stall=None, overflow=False):
     reasons = []
     info = {}
 
@@ -240,7 +274,6 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
     # symbol errors against theory
     errors = symbols = 0
     bound_lambda = 0.0
-    frame_errors = []
     for item in rframes:
         start, stop, frame = item["start"], item["stop"], item["frame"]
         if frame < 0:
@@ -252,23 +285,11 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         symbols += n
         order = MOD_ORDER[int(truth.frame_mod[frame])]
         bound_lambda += n * theory.ser(order, frame_esn0(truth, frame) - THEORY_MARGIN_DB)
-        frame_errors.append((frame, e, n, error_bound(n, order, frame_esn0(truth, frame))))
     bound = bound_lambda + 3 * math.sqrt(bound_lambda) + 3
     info.update(frames=len(rframes), symbols=symbols, errors=errors, bound=bound,
                 model_frames=len(model_spans))
     if errors > bound:
         reasons.append(f"{errors} symbol errors in {symbols} symbols, bound {bound:.1f}")
-
-    # error bursts within one frame
-    bursts = [row for row in frame_errors if row[1] > row[3]]
-    if first_frame and frame_errors and frame_errors[0][1] > frame_errors[0][3]:
-        frame, e, n, limit = frame_errors[0]
-        reasons.append(f"first frame {frame}: {e} symbol errors in {n}, frame bound {limit:.1f}")
-    if frame_bound and bursts:
-        frame, e, n, limit = bursts[0]
-        reasons.append(f"{len(bursts)} frames above the frame bound, first frame {frame} with {e} "
-                       f"symbol errors in {n}, bound {limit:.1f}")
-    info["worst_frame"] = max(frame_errors, key=lambda row: row[1] - row[3]) if frame_errors else None
 
     # first released frame
     model_first = min(model_by_frame) if model_by_frame else None
@@ -282,14 +303,6 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         reasons.append(f"first frame {rtl_first}, model {model_first}")
 
     flushed_frames = flushed_frames_of(model_by_frame, meta["sessions"], model["session"][select])
-
-    # slip flags against the carrier jumps
-    if slips_checked:
-        slip_reasons, flagged = check_slips(truth, rframes, sofs, slips, model_by_frame,
-                                            model["slip"][select], rtl_first, model_first)
-        reasons += slip_reasons
-        info["slip_frames"] = flagged
-        info["jumps"] = [int(symbol) for symbol, _ in truth.jumps]
 
     # frames around a stalled output
     if stall is not None:
@@ -376,6 +389,8 @@ def main(argv=None):
                              "on overflowing channels, every other frame must arrive in full")
     parser.add_argument("--overflow", default="",
                         help="channels (such as 0-5) whose output FIFO must overflow at the stall")
+    parser.add_argument("--allow-silent", default="",
+                        help="channels (such as 1-63) that may release no frame in this run")
     parser.add_argument("--slips", action="store_true",
                         help="require slip flags, in the RTL and the model, exactly on the first frame "
                              "after each carrier jump's next unique word and nowhere else")
@@ -383,8 +398,6 @@ def main(argv=None):
                         help="hold every released frame to the error bound of the specification")
     parser.add_argument("--first-frame", action="store_true",
                         help="hold the first released frame to the error bound of the specification")
-    parser.add_argument("--allow-silent", default="",
-                        help="channels (such as 1-63) that may release no frame in this run")
     args = parser.parse_args(argv)
     directory = args.dir
     silent = channel_set(args.allow_silent)
@@ -421,10 +434,19 @@ def main(argv=None):
             truth, beats = load_truth(directory, number)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta,
                                           args.allow_drops or stall is not None, args.delivery,
-                                          stall, number in overflow, args.slips, args.frame_bound,
-                                          args.first_frame)
+                                          stall, number in overflow)
         except (KeyError, ValueError, IndexError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
+
+        # frame bounds and slip flags
+        if info and (args.slips or args.frame_bound or args.first_frame):
+            try:
+                more_info, more_reasons = check_frames(number, truth, beats, rtl, model, args.slips,
+                                                       args.frame_bound, args.first_frame)
+            except (KeyError, ValueError, IndexError) as error:
+                more_info, more_reasons = {}, [f"frame and slip check could not run: {error}"]
+            info.update(more_info)
+            reasons += more_reasons
         order = MOD_ORDER[info_meta["mod"]]
         ser = info.get("errors", 0) / info["symbols"] if info.get("symbols") else float("nan")
         expected = theory.ser(order, info_meta["esn0"])
@@ -442,10 +464,14 @@ def main(argv=None):
         if args.slips:
             print(f"    slips: ch {number} flagged frames {info.get('slip_frames', [])}, "
                   f"transmitted jumps at symbols {info.get('jumps', [])}", flush=True)
-        if (args.frame_bound or args.first_frame) and info.get("worst_frame"):
-            frame, e, n, limit = info["worst_frame"]
-            print(f"    frames: ch {number} worst frame {frame} with {e} errors in {n}, bound {limit:.1f}",
+        if args.first_frame and info.get("first_frame"):
+            frame, e, n, limit = info["first_frame"]
+            print(f"    frames: ch {number} first frame {frame} with {e} errors in {n}, bound {limit:.1f}",
                   flush=True)
+        if args.frame_bound and info.get("worst_frame"):
+            frame, e, n, limit = info["worst_frame"]
+            print(f"    frames: ch {number} frame {frame} closest to its bound with {e} errors in {n}, "
+                  f"bound {limit:.1f}", flush=True)
         if stall is not None:
             print(f"    stall: ch {number} lost {info.get('lost_at_stall', 0)} frames at the stall, "
                   f"overflow {'expected' if number in overflow else 'not allowed'}", flush=True)
