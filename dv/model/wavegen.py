@@ -102,17 +102,24 @@ def generate(scen, channel, cycles, seed):
     t = timing_phase * sps_act[0]
     symbol = 0
     frame_params = []
+    frame_rates = []
     while t < nbeats + PULSE_SPAN * 32:
-        # A frame takes a new modulation, format or symbol rate when the receiver will
-        # meet its unique word after the commit, about ten symbols after the word has ended.
+        # A frame takes a new modulation or format when the receiver will meet its
+        # unique word after the commit, about ten symbols after the word has ended.
         p = params[beat_ch[min(int(t), nbeats - 1)]]
         p = params[beat_ch[min(int(t + (p.uw + 10) * p.sps), nbeats - 1)]]
+
+        # A new symbol rate follows one frame later. The receiver starts a new
+        # session for it after the unique word, and the frame that it cuts short
+        # there must still be at the old rate.
+        rate = frame_params[-1].sps if frame_params else p.sps
         frames.append(symbol)
         frame_params.append(p)
+        frame_rates.append(rate)
         for _ in range(p.frame):
             centres.append(t)
             seg_now = beat_ch[min(max(int(t), 0), nbeats - 1)]
-            t += p.sps * (1 + params[seg_now].sto * 1e-6)
+            t += rate * (1 + params[seg_now].sto * 1e-6)
         symbol += p.frame
     centres = np.array(centres)
 
@@ -122,7 +129,7 @@ def generate(scen, channel, cycles, seed):
     orders = np.zeros(nsym, dtype=np.int64)
     rolloff = np.zeros(nsym)
     width = np.zeros(nsym)
-    for start, p in zip(frames, frame_params):
+    for start, p, rate in zip(frames, frame_params, frame_rates):
         order = MOD_ORDER[p.mod]
         uw_bits = np.array([(UW_DEFAULT >> i) & 1 for i in range(p.uw)])
         payload = payload_rng.integers(0, order, p.frame - p.uw)
@@ -130,7 +137,7 @@ def generate(scen, channel, cycles, seed):
         indices[start + p.uw:start + p.frame] = payload
         orders[start:start + p.frame] = order
         rolloff[start:start + p.frame] = p.rolloff
-        width[start:start + p.frame] = p.sps * (1 + p.sto * 1e-6)
+        width[start:start + p.frame] = rate * (1 + p.sto * 1e-6)
     values = points(orders, indices)
 
     # pulse shaping at the exact sample instants
