@@ -150,9 +150,14 @@ def generate(scen, channel, cycles, seed):
         kv = k[valid]
         signal[valid] += values[kv] * rrc_pulse((n[valid] - centres[kv]) / width[kv], rolloff[kv])
 
+    # samples per symbol of each beat, following the transmitted symbol rate
+    frame_of_symbol = np.repeat(np.arange(len(frames)), [p.frame for p in frame_params])
+    symbol_rate = np.array(frame_rates)[frame_of_symbol]
+    beat_sps = sps_act[beat_ch] * (symbol_rate[np.clip(nearest, 0, nsym - 1)] / per_beat("sps"))
+
     # carrier offset and phase
     cfo = per_beat("cfo")
-    increment = cfo / sps_act[beat_ch]
+    increment = cfo / beat_sps
     carrier = np.concatenate(([0.0], np.cumsum(increment[:-1]))) + initial_phase / 360.0
     jumps = []
     for beat, p, *event in changes[1:]:
@@ -166,7 +171,7 @@ def generate(scen, channel, cycles, seed):
 
     # noise over the whole input band
     esn0 = per_beat("esn0")
-    noise_var = sps_act[beat_ch] / 10 ** (esn0 / 10)
+    noise_var = beat_sps / 10 ** (esn0 / 10)
     gaussian = noise_rng.standard_normal(2 * nbeats).reshape(-1, 2)
     noise = (gaussian[:, 0] + 1j * gaussian[:, 1]) * np.sqrt(noise_var / 2)
     received = signal + noise
