@@ -129,7 +129,8 @@ Failing tests
      - The model does not yet start the new session that a commit of a new
        ``SPS`` calls for, and stops at a pending commit that changes the
        number of halfband stages. The RTL also applies the commit by a
-       restart at once.
+       restart at once. Channel 2 also fails the delivery check on the last
+       symbol of the run (see the weaknesses).
 
 Weaknesses
 ==========
@@ -139,14 +140,16 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - The RTL releases a channel's last symbol only when the channel's next
-       input beat arrives, so a symbol is held when the channel's input stops.
-     - Seen in a probe of ``sps_change`` with 3.7 instead of 5.0 samples per
-       symbol at seed 52. Channel 2 delivered 126 of the model's 127 symbols,
-       the last of which the model takes from the beat in cycle 89,992 of a
-       run that ends at cycle 90,000. With two more beats of the channel the
-       RTL delivers it. A channel that is disabled would therefore keep that
-       symbol, which no test has run.
+   * - The delivery check can fail on the last symbol that the model takes
+       from a channel's last input beat, when that symbol's on-time output
+       falls close to the next decimated sample.
+     - Seen in ``sps_change`` at seed 52. Channel 2 delivers 126 of the
+       model's 127 symbols. The model's last on-time output comes from the
+       beat in cycle 89,992, 8 cycles before the input ends, at ``mu`` 0.92,
+       and two more beats of the channel (one more decimated sample) give the
+       RTL's 127th symbol too. The RTL's fixed-point timing loop puts that
+       output on the next sample, which is the likely cause, but this was not
+       shown. A disable cuts the input in the same way.
    * - A slip inside the last quarter of a unique word is not tested.
      - The specification lets the frame sync find it there or at the next
        unique word, so the test has no single expected frame for its flag.

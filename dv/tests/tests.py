@@ -351,8 +351,8 @@ TESTS = [
         # The channels around the watched one start and stop, and may not lock
         check_args=["--delivery", "--allow-silent", "1-7"],
         ci=True,
-        known_issue="a commit in lock restarts the channel at once, and the model does not yet start "
-                    "the new session of an SPS change",
+        known_issue="a commit in lock restarts the channel at once, the model does not yet start the "
+                    "new session of an SPS change, and ch 2 lacks the model's last symbol of the run",
     ),
     dict(
         name="qpsk_sps2_blt10",
