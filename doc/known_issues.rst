@@ -102,20 +102,23 @@ Failing tests
        Gardner weakness below). The other 62 channels pass.
    * - ``uw_slip``. Channel 1, whose second slip falls in the middle of the
        third quarter of a unique word, gets its slip flag on frame 11 instead
-       of 10 and loses frame 10, and every ``SLIPS`` read is refused
+       of 10 and loses frame 10. Channel 3 (QPSK), whose first slip falls on
+       the last quarter boundary, gets its flag on frame 7 instead of 6 and
+       loses frame 6. Every ``SLIPS`` read is refused
        (``make sim BUILD=small TEST=uw_slip SEED=11``).
      - The frame sync does not locate a slip inside the unique word yet, and
        the per-channel counters are not built. The slips before and after the
        unique word are flagged on the expected frames.
-   * - ``uw_slip_bp``, the same scenario under random ``m_axis_tready``. No
-       beat of any channel leaves from cycle 51,199 to 58,677, and again for
-       about 6,200 cycles from cycle 60,636, so the output FIFOs overflow and
-       every channel loses the rest of frame 6 after 43 or 44 symbols
-       (``make sim BUILD=small TEST=uw_slip_bp SEED=11``).
-     - Not analysed. The random pattern holds ``m_axis_tready`` low for at most
-       64 cycles at a time, and the three channels need 0.19 beats per cycle.
-       The same happens without the slips, at seed 12 in frame 3, and not at
-       seed 13. With ``m_axis_tready`` always high every symbol is delivered.
+   * - ``uw_slip_bp``, the same scenario under random ``m_axis_tready``. The
+       output FIFOs of all four channels overflow three times, and each
+       channel then drops the rest of its frame, for example frame 3 after 210
+       of 448 symbols (``make sim BUILD=small TEST=uw_slip_bp SEED=11``).
+     - Not analysed. The random pattern never holds ``m_axis_tready`` low for
+       more than 64 cycles, the output moves a beat in consecutive cycles, and
+       the four channels need 0.25 beats per cycle, so a 16-entry FIFO should
+       not fill. The same happens without the slips, and with three channels
+       at seeds 11 and 12 but not 13. With ``m_axis_tready`` always high every
+       symbol is delivered.
    * - ``8psk_phases_small``, ``8psk_phases`` on the small build with a read of
        every channel's ``SLIPS``.
      - The reads are refused, because the per-channel counters are not built.

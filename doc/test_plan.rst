@@ -109,7 +109,9 @@ Top-level tests
      - Three 8PSK channels on every fourth slot at 16 dB, with a slip of 45
        degrees 15 symbols before a unique word, at its quarter boundary 32 and
        15 symbols after it, then of -45 degrees at the same places four frames
-       later, the one inside the word at symbol 40
+       later, the one inside the word at symbol 40. A fourth channel, QPSK,
+       slips by 90 degrees at quarter boundary 48 and by -90 degrees at
+       boundary 16 of the same words.
      - As above, every frame within the frame bound, full delivery, the slip
        flag on exactly the first frame after each slip's next unique word, and
        every channel's ``SLIPS`` reads 2

@@ -326,8 +326,8 @@ TESTS = [
         gen_args=["--slip-count"],
         check_args=["--delivery", "--slips", "--frame-bound"],
         ci=True,
-        known_issue="under random TREADY the output stops for about 7,500 cycles and cuts a frame "
-                    "of every channel",
+        known_issue="under random TREADY the output FIFOs overflow and every channel loses the rest "
+                    "of three frames",
     ),
     dict(
         name="mod_change",
