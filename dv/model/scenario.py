@@ -35,7 +35,6 @@ class Channel:
     slots: tuple = None
     llr_shift: int = 3
     miss: int = 3
-    slip: float = 0.0
     line: int = 0
 
 
