@@ -983,8 +983,9 @@ COMMIT. Transmitter fields (``cfo``, ``sto``, ``esn0``, ``level``, ``phase``,
 ``slip``) change the waveform at the first sample of the channel at or after
 ``T``. ``phase`` sets the carrier phase, while ``slip`` adds to it, so
 ``at 48900 ch 0 slip=45`` is an 8PSK cycle slip of one point. A change of
-``mod``, ``sps``, ``rolloff``, ``uw`` or ``frame`` takes effect in the
-transmitter at a frame start, with the first frame whose unique word ends more
-than ten symbols after ``T``. Place such an event well inside a payload, so
-that this frame is also the one at which the committed fields take effect in
-the receiver.
+``mod``, ``rolloff``, ``uw`` or ``frame`` takes effect in the transmitter at a
+frame start, with the first frame whose unique word ends more than ten symbols
+after ``T``. Place such an event well inside a payload, so that this frame is
+also the one at which the committed fields take effect in the receiver. A new
+``sps`` takes effect one frame later, because the receiver first releases the
+start of that frame at the old rate and then starts a new session.
