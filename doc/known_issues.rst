@@ -92,14 +92,6 @@ Failing tests
        RTL's frames, so the RTL's fixed-point result falls on the other side
        of the threshold. Every other channel passes.
 
-   * - ``mixmod64`` (not in continuous integration). Channel 2 (8PSK at 3.7
-       samples per symbol, 16 dB, offset 0.040) releases its first frame three
-       frames after the model, and channel 54 (QPSK, roll-off 0.05, 10 dB) has
-       33 symbol errors in 5,868 symbols against the bound of 31.8
-       (``make sim BUILD=large TEST=mixmod64 SEED=65``).
-     - Not analysed yet. Channel 54 agrees with the model in 99.98% of its
-       bits, so its error rate is the algorithm's at roll-off 0.05 (see the
-       Gardner weakness below). The other 62 channels pass.
    * - ``uw_slip``. Channel 1, whose second slip falls in the middle of the
        third quarter of a unique word, gets its slip flag on frame 11 instead
        of 10 and loses frame 10. Channel 3 (QPSK), whose first slip falls on
@@ -134,6 +126,14 @@ Failing tests
        number of halfband stages. The RTL also applies the commit by a
        restart at once. Channel 2 also fails the delivery check on the last
        symbol of the run (see the weaknesses).
+   * - ``mixmod64`` (not in continuous integration). Channel 2 (8PSK at 3.7
+       samples per symbol, 16 dB, offset 0.040) releases its first frame three
+       frames after the model, and channel 54 (QPSK, roll-off 0.05, 10 dB) has
+       33 symbol errors in 5,868 symbols against the bound of 31.8
+       (``make sim BUILD=large TEST=mixmod64 SEED=65``).
+     - Not analysed yet. Channel 54 agrees with the model in 99.98% of its
+       bits, so its error rate is the algorithm's at roll-off 0.05 (see the
+       Gardner weakness below). The other 62 channels pass.
 
 Weaknesses
 ==========
@@ -143,23 +143,6 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - The delivery check can fail on the last symbol that the model takes
-       from a channel's last input beat, when that symbol's on-time output
-       falls close to the next decimated sample.
-     - Seen in ``sps_change`` at seed 52. Channel 2 delivers 126 of the
-       model's 127 symbols. The model's last on-time output comes from the
-       beat in cycle 89,992, 8 cycles before the input ends, at ``mu`` 0.92,
-       and two more beats of the channel (one more decimated sample) give the
-       RTL's 127th symbol too. The RTL's fixed-point timing loop puts that
-       output on the next sample, which is the likely cause, but this was not
-       shown. A disable cuts the input in the same way.
-   * - A slip inside the last quarter of a unique word is not tested.
-     - The specification lets the frame sync find it there or at the next
-       unique word, so the test has no single expected frame for its flag.
-   * - The checker turns the transmitted points of a frame that carries a slip
-       only when the slip is a whole number of points of the modulation.
-     - A slip of 45 degrees on QPSK leaves the receiver's decisions between
-       two points, and no test uses one.
    * - Acquisition depends on the input level and on the noise seed. In the
        reference model the QPSK acceptance channel locks at symbol 2,094 at
        -35 dBFS and 5,166 at -20 dBFS, and not within the run at -45 dBFS
@@ -204,6 +187,23 @@ Weaknesses
        this in every simulation and the ``ctx_pipe`` unit test runs these
        widths under the rule, but the forwarding proof covers only pipes with
        forwarding.
+   * - The delivery check can fail on the last symbol that the model takes
+       from a channel's last input beat, when that symbol's on-time output
+       falls close to the next decimated sample.
+     - Seen in ``sps_change`` at seed 52. Channel 2 delivers 126 of the
+       model's 127 symbols. The model's last on-time output comes from the
+       beat in cycle 89,992, 8 cycles before the input ends, at ``mu`` 0.92,
+       and two more beats of the channel (one more decimated sample) give the
+       RTL's 127th symbol too. The RTL's fixed-point timing loop puts that
+       output on the next sample, which is the likely cause, but this was not
+       shown. A disable cuts the input in the same way.
+   * - A slip inside the last quarter of a unique word is not tested.
+     - The specification lets the frame sync find it there or at the next
+       unique word, so the test has no single expected frame for its flag.
+   * - The checker turns the transmitted points of a frame that carries a slip
+       only when the slip is a whole number of points of the modulation.
+     - A slip of 45 degrees on QPSK leaves the receiver's decisions between
+       two points, and no test uses one.
    * - The frame sync's unique-word window takes each search hit from a note
        on the fourth symbol after the hit, identified by the two low bits of
        its symbol number.
