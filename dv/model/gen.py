@@ -146,9 +146,12 @@ def main(argv=None):
         print("gen: --port-counts needs a scenario without register commits", file=sys.stderr)
         return 2
 
+    # SLIPS expected per channel
+    slip_counts = {}
+
     # waveforms and model, channel by channel
     channel_samples, channel_beats, truths = {}, {}, {}
-    model_rows, meta_channels, traces, slip_counts = [], {}, {}, {}
+    model_rows, meta_channels, traces = [], {}, {}
     accepted = 0
     for number in sorted(scen.channels):
         beats = schedule.beat_cycles(owner, number)
