@@ -17,10 +17,10 @@
 #   check_args   extra options of dv.model.check (--delivery)
 #   alone        scenario with one channel of the test alone or among other
 #                channels; its output beats for that channel must equal those of the test
+#   whole        compare every session of the channel, starting at the same beats
 #   channel      the channel compared with the alone run
 #   session      the channel's session in the test compared with the alone run,
 #                from 0; without it the channel must have one session
-#   whole        compare every session of the channel, starting at the same beats
 
 TESTS = [
     dict(
@@ -296,6 +296,14 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="qpsk_sps2_blt10",
+        scen="scen/qpsk_sps2_blt10.txt",
+        build="large",
+        seed=10,
+        tready="always",
+        ci=True,
+    ),
+    dict(
         name="8psk_phases_small",
         scen="scen/8psk_phases.txt",
         build="small",
@@ -353,14 +361,6 @@ TESTS = [
         ci=True,
         known_issue="a commit in lock restarts the channel at once, the model does not yet start the "
                     "new session of an SPS change, and ch 2 lacks the model's last symbol of the run",
-    ),
-    dict(
-        name="qpsk_sps2_blt10",
-        scen="scen/qpsk_sps2_blt10.txt",
-        build="large",
-        seed=10,
-        tready="always",
-        ci=True,
     ),
 ]
 
