@@ -133,14 +133,15 @@ def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, f
     rtl_flagged = {item["frame"] for item in rframes if item["frame"] >= 0 and slips[item["start"]]}
     rtl_first = next((item["frame"] for item in rframes if item["frame"] >= 0), None)
     expected = slip_frames(truth)
-    if rtl_first is not None:
-        want = {f for f in expected if f >= rtl_first}
-        if rtl_flagged != want:
-            reasons.append(f"RTL slip flags on frames {sorted(rtl_flagged)}, expected {sorted(want)}")
-    if model_frames:
-        want = {f for f in expected if f >= min(model_frames)}
-        if model_flagged != want:
-            reasons.append(f"model slip flags on frames {sorted(model_flagged)}, expected {sorted(want)}")
+    firsts = [first for first in (rtl_first, min(model_frames, default=None)) if first is not None]
+    unchecked = sorted(f for f in expected if not firsts or f < max(firsts))
+    if unchecked:
+        reasons.append(f"slip flags expected on frames {unchecked}, before the first frame that both "
+                       f"released, so those slips are not checked")
+    if rtl_flagged != expected:
+        reasons.append(f"RTL slip flags on frames {sorted(rtl_flagged)}, expected {sorted(expected)}")
+    if model_flagged != expected:
+        reasons.append(f"model slip flags on frames {sorted(model_flagged)}, expected {sorted(expected)}")
     info["slip_frames"] = sorted(rtl_flagged)
     info["jumps"] = [int(symbol) for symbol, _ in truth.jumps]
     return info, reasons
