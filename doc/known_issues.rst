@@ -105,6 +105,40 @@ Failing tests
        at cycle 67,552. The model stays in LOCK and misses no unique word.
      - Not analysed yet.
 
+   * - ``uw_slip``. Channel 1, whose second slip falls in the middle of the
+       third quarter of a unique word, gets its slip flag on frame 11 instead
+       of 10 and loses frame 10. Channel 3 (QPSK), whose first slip falls on
+       the last quarter boundary, gets its flag on frame 7 instead of 6 and
+       loses frame 6. Every ``SLIPS`` read is refused
+       (``make sim BUILD=small TEST=uw_slip SEED=11``).
+     - The frame sync does not locate a slip inside the unique word yet, and
+       the per-channel counters are not built. The slips before and after the
+       unique word are flagged on the expected frames.
+   * - ``uw_slip_bp``, the same scenario under random ``m_axis_tready``. The
+       output FIFOs of all four channels overflow three times, and each
+       channel then drops the rest of its frame, for example frame 3 after 210
+       of 448 symbols (``make sim BUILD=small TEST=uw_slip_bp SEED=11``).
+     - Not analysed. The random pattern never holds ``m_axis_tready`` low for
+       more than 64 cycles, the output moves a beat in consecutive cycles, and
+       the four channels need 0.25 beats per cycle, so a 16-entry FIFO should
+       not fill. The same happens without the slips, and with three channels
+       at seeds 11 and 12 but not 13. With ``m_axis_tready`` always high every
+       symbol is delivered.
+   * - ``8psk_phases_small``, ``8psk_phases`` on the small build with a read of
+       every channel's ``SLIPS``.
+     - The reads are refused, because the per-channel counters are not built.
+       The flag checks pass.
+   * - ``mod_change``. Every channel loses the rest of the frame in which its
+       commit arrives and the frames up to its new lock.
+     - A ``COMMIT`` in LOCK restarts the channel instead of being applied at
+       the next unique word.
+   * - ``sps_change``. The generator stops with an error before the
+       simulation.
+     - The model does not yet start the new session that a commit of a new
+       ``SPS`` calls for, and stops at a pending commit that changes the
+       number of halfband stages. The RTL also applies the commit by a
+       restart at once. Channel 2 also fails the delivery check on the last
+       symbol of the run (see the weaknesses).
    * - ``mixmod64`` (not in continuous integration). Channel 2 (8PSK at 3.7
        samples per symbol, 16 dB, offset 0.040) releases its first frame three
        frames after the model, and channel 54 (QPSK, roll-off 0.05, 10 dB) has
@@ -194,6 +228,23 @@ Weaknesses
        this in every simulation and the ``ctx_pipe`` unit test runs these
        widths under the rule, but the forwarding proof covers only pipes with
        forwarding.
+   * - The delivery check can fail on the last symbol that the model takes
+       from a channel's last input beat, when that symbol's on-time output
+       falls close to the next decimated sample.
+     - Seen in ``sps_change`` at seed 52. Channel 2 delivers 126 of the
+       model's 127 symbols. The model's last on-time output comes from the
+       beat in cycle 89,992, 8 cycles before the input ends, at ``mu`` 0.92,
+       and two more beats of the channel (one more decimated sample) give the
+       RTL's 127th symbol too. The RTL's fixed-point timing loop puts that
+       output on the next sample, which is the likely cause, but this was not
+       shown. A disable cuts the input in the same way.
+   * - A slip inside the last quarter of a unique word is not tested.
+     - The specification lets the frame sync find it there or at the next
+       unique word, so the test has no single expected frame for its flag.
+   * - The checker turns the transmitted points of a frame that carries a slip
+       only when the slip is a whole number of points of the modulation.
+     - A slip of 45 degrees on QPSK leaves the receiver's decisions between
+       two points, and no test uses one.
    * - The frame sync's unique-word window takes each search hit from a note
        on the fourth symbol after the hit, identified by the two low bits of
        its symbol number.

@@ -35,7 +35,7 @@ def load_truth(directory, number):
     with np.load(os.path.join(directory, "truth.npz")) as data:
         fields = {name: data[f"{name}_{number}"] for name in
                   ("symbols", "orders", "centres", "frame_start", "frame_uw", "frame_len",
-                   "frame_mod", "esn0")}
+                   "frame_mod", "esn0", "jumps")}
         beats = data[f"beats_{number}"]
     return Truth(channel=number, carrier=None, **fields), beats
 
@@ -80,6 +80,76 @@ def frame_esn0(truth, frame):
 
 def used_fields(mod):
     return {2: 1, 4: 2, 8: 3}[MOD_ORDER[int(mod)]]
+
+
+def error_bound(symbols, order, esn0):
+    """Symbol errors allowed in a span by the specification's bound on theory."""
+    expected = symbols * theory.ser(order, esn0 - THEORY_MARGIN_DB)
+    return expected + 3 * math.sqrt(expected) + 3
+
+
+def slip_frames(truth):
+    """Frames whose first payload symbol must carry the slip flag: each carrier
+    jump is caught at the first unique word that ends after it."""
+    ends = truth.frame_start + truth.frame_uw - 1
+    return {int(np.searchsorted(ends, symbol)) for symbol, _ in truth.jumps}
+
+
+def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, first_frame):
+    """Per-frame error bound and slip flags of one channel."""
+    reasons = []
+    info = {}
+    mine = rtl[rtl[:, 1] == number]
+    llrs, mods, sofs, slips, cycles = mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 7], mine[:, 0]
+    rframes, _ = rtl_frames(truth, beats, llrs, mods, sofs, cycles)
+
+    # error bursts within one frame
+    frame_errors = []
+    for item in rframes:
+        frame = item["frame"]
+        if frame < 0:
+            continue
+        e, n = frames.symbol_errors(truth, frame, llrs[item["start"]:item["stop"]], mods[item["start"]])
+        order = MOD_ORDER[int(truth.frame_mod[frame])]
+        frame_errors.append((frame, e, n, error_bound(n, order, frame_esn0(truth, frame))))
+    if frame_errors:
+        info["first_frame"] = frame_errors[0]
+        info["worst_frame"] = max(frame_errors, key=lambda row: row[1] - row[3])
+    if first_frame and frame_errors and frame_errors[0][1] > frame_errors[0][3]:
+        frame, e, n, limit = frame_errors[0]
+        reasons.append(f"first frame {frame}: {e} symbol errors in {n}, frame bound {limit:.1f}")
+    bursts = [row for row in frame_errors if row[1] > row[3]]
+    if frame_bound and bursts:
+        frame, e, n, limit = bursts[0]
+        reasons.append(f"{len(bursts)} frames above the frame bound, first frame {frame} with {e} "
+                       f"symbol errors in {n}, bound {limit:.1f}")
+    if not slips_checked:
+        return info, reasons
+
+    # slip flags of the RTL and the model against the carrier jumps
+    stray = np.flatnonzero((slips == 1) & (sofs == 0))
+    if len(stray):
+        reasons.append(f"{len(stray)} slip flags on symbols that start no frame, first at output "
+                       f"symbol {stray[0]}")
+    select = model["ch"] == number
+    m_frame, m_sof, m_slip = model["tx_frame"][select], model["sof"][select], model["slip"][select]
+    model_flagged = {int(m_frame[i]) for i in np.flatnonzero((m_sof == 1) & (m_slip == 1))}
+    model_frames = {int(m_frame[i]) for i in np.flatnonzero(m_sof == 1) if m_frame[i] >= 0}
+    rtl_flagged = {item["frame"] for item in rframes if item["frame"] >= 0 and slips[item["start"]]}
+    rtl_first = next((item["frame"] for item in rframes if item["frame"] >= 0), None)
+    expected = slip_frames(truth)
+    firsts = [first for first in (rtl_first, min(model_frames, default=None)) if first is not None]
+    unchecked = sorted(f for f in expected if not firsts or f < max(firsts))
+    if unchecked:
+        reasons.append(f"slip flags expected on frames {unchecked}, before the first frame that both "
+                       f"released, so those slips are not checked")
+    if rtl_flagged != expected:
+        reasons.append(f"RTL slip flags on frames {sorted(rtl_flagged)}, expected {sorted(expected)}")
+    if model_flagged != expected:
+        reasons.append(f"model slip flags on frames {sorted(model_flagged)}, expected {sorted(expected)}")
+    info["slip_frames"] = sorted(rtl_flagged)
+    info["jumps"] = [int(symbol) for symbol, _ in truth.jumps]
+    return info, reasons
 
 
 def rtl_frames(truth, beats, llrs, mods, sofs, cycles):
@@ -530,6 +600,13 @@ def main(argv=None):
                              "the symbol error bound")
     parser.add_argument("--allow-silent", default="",
                         help="channels (such as 1-63) that may release no frame in this run")
+    parser.add_argument("--slips", action="store_true",
+                        help="require slip flags, in the RTL and the model, exactly on the first frame "
+                             "after each carrier jump's next unique word and nowhere else")
+    parser.add_argument("--frame-bound", action="store_true",
+                        help="hold every released frame to the error bound of the specification")
+    parser.add_argument("--first-frame", action="store_true",
+                        help="hold the first released frame to the error bound of the specification")
     args = parser.parse_args(argv)
     directory = args.dir
     silent = channel_set(args.allow_silent)
@@ -584,6 +661,16 @@ def main(argv=None):
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta, **options)
         except (KeyError, ValueError, IndexError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
+
+        # frame bounds and slip flags
+        if info and (args.slips or args.frame_bound or args.first_frame):
+            try:
+                more_info, more_reasons = check_frames(number, truth, beats, rtl, model, args.slips,
+                                                       args.frame_bound, args.first_frame)
+            except (KeyError, ValueError, IndexError) as error:
+                more_info, more_reasons = {}, [f"frame and slip check could not run: {error}"]
+            info.update(more_info)
+            reasons += more_reasons
         order = MOD_ORDER[info_meta["mod"]]
         ser = info.get("errors", 0) / info["symbols"] if info.get("symbols") else float("nan")
         expected = theory.ser(order, info_meta["esn0"])
@@ -598,6 +685,17 @@ def main(argv=None):
         if not info.get("frames") and not info.get("model_frames") and number not in silent:
             reasons.append("neither the RTL nor the model released a frame")
         failures += [f"ch {number}: {reason}" for reason in reasons]
+        if args.slips:
+            print(f"    slips: ch {number} flagged frames {info.get('slip_frames', [])}, "
+                  f"transmitted jumps at symbols {info.get('jumps', [])}", flush=True)
+        if args.first_frame and info.get("first_frame"):
+            frame, e, n, limit = info["first_frame"]
+            print(f"    frames: ch {number} first frame {frame} with {e} errors in {n}, bound {limit:.1f}",
+                  flush=True)
+        if args.frame_bound and info.get("worst_frame"):
+            frame, e, n, limit = info["worst_frame"]
+            print(f"    frames: ch {number} frame {frame} closest to its bound with {e} errors in {n}, "
+                  f"bound {limit:.1f}", flush=True)
         if stall is not None:
             print(f"    stall: ch {number} lost {info.get('lost_at_stall', 0)} frames at the stall, "
                   f"overflow {'expected' if number in overflow else 'not allowed'}", flush=True)

@@ -14,6 +14,7 @@ from .receiver import AGC_BLOCK, decimated_time, run_session
 
 APPLY_DELAY = 17
 COUNT_READ_DELAY = 64
+SLIP_READ_DELAY = 2000
 OUT_COUNT_DELAY = 4000
 AGC_READ_TOLERANCE = 8
 # Bus cycles of a transfer, and of a write that starts a session with its 16-cycle hold
@@ -195,8 +196,8 @@ def main(argv=None):
     parser.add_argument("--checks", action="append", default=[],
                         help="module whose checks(run) returns APB lines to add, such as "
                              "dv.tests.counters")
-    parser.add_argument("--reset-at", type=int,
-                        help="cycle of the testbench reset in mid-traffic, for the check modules")
+    parser.add_argument("--slip-count", action="store_true",
+                        help="read every channel's SLIPS at the end and expect the model's count")
     args = parser.parse_args(argv)
     began = time.time()
 
@@ -220,6 +221,9 @@ def main(argv=None):
     owner = schedule.build(scen)
     program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe, args.reset_at)
     log(f"schedule built, {len(program.transfers)} APB transfers")
+
+    # SLIPS expected per channel
+    slip_counts = {}
 
     # waveforms and model, channel by channel
     channel_samples, channel_beats, truths = {}, {}, {}
@@ -264,6 +268,7 @@ def main(argv=None):
             errors += e
             symbols += n
 
+        slip_counts[number] = sum(1 for s in sessions for e in s.events if e[0] == "slip")
         ch = scen.channels[number]
         lock = [(s.lock_symbol, int(beats[s.start + s.lock_beat]) if s.lock_beat is not None else None)
                 for s in sessions]
@@ -306,6 +311,15 @@ def main(argv=None):
                      f"{(sent - accepted) & 0xFFFFFFFF:08x} ok")
         log(f"port counts: {sent} beats sent, {accepted} accepted, {sent - accepted} discarded, "
             f"read at cycle {cycle}")
+    if args.slip_count:
+        # the last unique word of the input has passed the frame sync long before these reads
+        cycle = max(max(int(line.split()[0]) for line in lines) + registers.TRANSFER_GAP,
+                    scen.cycles + SLIP_READ_DELAY)
+        for number in sorted(scen.channels):
+            lines.append(f"{cycle} R {registers.channel_addr(number, 'SLIPS'):04x} "
+                         f"{slip_counts[number] & 0xFFFFFFFF:08x} ok")
+            cycle += registers.TRANSFER_GAP
+        log(f"SLIPS read for every channel, model counts {slip_counts}")
     if args.out_count:
         # the output drains long before this read, so no beat races it
         last = max(int(line.split()[0]) for line in lines)
@@ -371,7 +385,7 @@ def main(argv=None):
     truth_arrays = {}
     for number, truth in truths.items():
         for name in ("symbols", "orders", "centres", "frame_start", "frame_uw", "frame_len",
-                     "frame_mod", "esn0"):
+                     "frame_mod", "esn0", "jumps"):
             truth_arrays[f"{name}_{number}"] = getattr(truth, name)
         truth_arrays[f"beats_{number}"] = channel_beats[number]
     np.savez_compressed(os.path.join(args.out, "truth.npz"), **truth_arrays)

@@ -5,7 +5,7 @@ from dataclasses import dataclass, replace
 import numpy as np
 
 from .registers import UW_DEFAULT, rrc_pulse
-from .scenario import MOD_ORDER
+from .scenario import MOD_ORDER, settings
 
 PULSE_SPAN = 16
 FULL_SCALE = 32768.0
@@ -37,6 +37,22 @@ class Truth:
     frame_mod: np.ndarray
     carrier: np.ndarray       # carrier phase in cycles per beat
     esn0: np.ndarray          # Es/N0 in dB per beat
+    jumps: np.ndarray = None  # carrier phase jumps: first symbol after the jump, degrees
+
+    def received(self, frame):
+        """Payload point indices as a receiver sees them before the next unique word
+        can correct a carrier jump inside this frame's payload."""
+        symbols = self.payload(frame).copy()
+        if self.jumps is None:
+            return symbols
+        start = self.frame_start[frame] + self.frame_uw[frame]
+        stop = self.frame_start[frame] + self.frame_len[frame]
+        order = MOD_ORDER[int(self.frame_mod[frame])]
+        for symbol, degrees in self.jumps:
+            steps = degrees * order / 360.0
+            if start <= symbol < stop and steps == round(steps):
+                symbols[int(symbol) - start:] = (symbols[int(symbol) - start:] + int(round(steps))) % order
+        return symbols
 
     def payload(self, frame):
         start = self.frame_start[frame] + self.frame_uw[frame]
@@ -51,7 +67,7 @@ def _segments(scen, channel, cycles):
     for event in scen.events:
         if event.channel != channel or not event.fields:
             continue
-        ch = replace(ch, **event.fields)
+        ch = replace(ch, **settings(event.fields))
         beat = int(np.searchsorted(cycles, event.cycle))
         changes.append((beat, ch, event))
     return changes
@@ -86,17 +102,24 @@ def generate(scen, channel, cycles, seed):
     t = timing_phase * sps_act[0]
     symbol = 0
     frame_params = []
+    frame_rates = []
     while t < nbeats + PULSE_SPAN * 32:
         # A frame takes a new modulation or format when the receiver will meet its
         # unique word after the commit, about ten symbols after the word has ended.
         p = params[beat_ch[min(int(t), nbeats - 1)]]
         p = params[beat_ch[min(int(t + (p.uw + 10) * p.sps), nbeats - 1)]]
+
+        # A new symbol rate follows one frame later. The receiver starts a new
+        # session for it after the unique word, and the frame that it cuts short
+        # there must still be at the old rate.
+        rate = frame_params[-1].sps if frame_params else p.sps
         frames.append(symbol)
         frame_params.append(p)
+        frame_rates.append(rate)
         for _ in range(p.frame):
             centres.append(t)
             seg_now = beat_ch[min(max(int(t), 0), nbeats - 1)]
-            t += sps_act[seg_now]
+            t += rate * (1 + params[seg_now].sto * 1e-6)
         symbol += p.frame
     centres = np.array(centres)
 
@@ -106,7 +129,7 @@ def generate(scen, channel, cycles, seed):
     orders = np.zeros(nsym, dtype=np.int64)
     rolloff = np.zeros(nsym)
     width = np.zeros(nsym)
-    for start, p in zip(frames, frame_params):
+    for start, p, rate in zip(frames, frame_params, frame_rates):
         order = MOD_ORDER[p.mod]
         uw_bits = np.array([(UW_DEFAULT >> i) & 1 for i in range(p.uw)])
         payload = payload_rng.integers(0, order, p.frame - p.uw)
@@ -114,7 +137,7 @@ def generate(scen, channel, cycles, seed):
         indices[start + p.uw:start + p.frame] = payload
         orders[start:start + p.frame] = order
         rolloff[start:start + p.frame] = p.rolloff
-        width[start:start + p.frame] = p.sps * (1 + p.sto * 1e-6)
+        width[start:start + p.frame] = rate * (1 + p.sto * 1e-6)
     values = points(orders, indices)
 
     # pulse shaping at the exact sample instants
@@ -127,18 +150,28 @@ def generate(scen, channel, cycles, seed):
         kv = k[valid]
         signal[valid] += values[kv] * rrc_pulse((n[valid] - centres[kv]) / width[kv], rolloff[kv])
 
+    # samples per symbol of each beat, following the transmitted symbol rate
+    frame_of_symbol = np.repeat(np.arange(len(frames)), [p.frame for p in frame_params])
+    symbol_rate = np.array(frame_rates)[frame_of_symbol]
+    beat_sps = sps_act[beat_ch] * (symbol_rate[np.clip(nearest, 0, nsym - 1)] / per_beat("sps"))
+
     # carrier offset and phase
     cfo = per_beat("cfo")
-    increment = cfo / sps_act[beat_ch]
+    increment = cfo / beat_sps
     carrier = np.concatenate(([0.0], np.cumsum(increment[:-1]))) + initial_phase / 360.0
+    jumps = []
     for beat, p, *event in changes[1:]:
         if event and "phase" in event[0].fields and beat < nbeats:
             carrier[beat:] += p.phase / 360.0 - carrier[beat]
+        # jump the carrier phase by a slip, relative to where it is
+        if event and "slip" in event[0].fields and beat < nbeats:
+            carrier[beat:] += event[0].fields["slip"] / 360.0
+            jumps.append((int(np.searchsorted(centres, beat)), event[0].fields["slip"]))
     signal *= np.exp(2j * np.pi * carrier)
 
     # noise over the whole input band
     esn0 = per_beat("esn0")
-    noise_var = sps_act[beat_ch] / 10 ** (esn0 / 10)
+    noise_var = beat_sps / 10 ** (esn0 / 10)
     gaussian = noise_rng.standard_normal(2 * nbeats).reshape(-1, 2)
     noise = (gaussian[:, 0] + 1j * gaussian[:, 1]) * np.sqrt(noise_var / 2)
     received = signal + noise
@@ -160,6 +193,7 @@ def generate(scen, channel, cycles, seed):
         frame_mod=np.array([p.mod for p in frame_params]),
         carrier=carrier,
         esn0=esn0,
+        jumps=np.array(jumps, dtype=float).reshape(-1, 2),
     )
     return i, q, truth
 

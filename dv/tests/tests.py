@@ -16,8 +16,9 @@
 #   known_issue  one-line reason; the test still runs and reports XFAIL
 #   gen_args     extra options of dv.model.gen (--port-counts)
 #   check_args   extra options of dv.model.check (--delivery)
-#   alone        scenario with one channel of the test alone; its output beats
-#                for that channel must equal those of the test
+#   alone        scenario with one channel of the test alone or among other
+#                channels; its output beats for that channel must equal those of the test
+#   whole        compare every session of the channel, starting at the same beats
 #   channel      the channel compared with the alone run
 #   session      the channel's session in the test compared with the alone run,
 #                from 0; without it the channel must have one session
@@ -515,6 +516,7 @@ TESTS = [
         build="large",
         seed=9,
         tready="always",
+        check_args=["--slips", "--first-frame"],
         ci=True,
     ),
     dict(
@@ -535,6 +537,65 @@ TESTS = [
         seed=10,
         tready="always",
         ci=True,
+    ),
+    dict(
+        name="8psk_phases_small",
+        scen="scen/8psk_phases.txt",
+        build="small",
+        seed=19,
+        tready="always",
+        gen_args=["--slip-count"],
+        check_args=["--slips", "--first-frame"],
+        ci=True,
+        known_issue="SLIPS is not counted yet",
+    ),
+    dict(
+        name="uw_slip",
+        scen="scen/uw_slip.txt",
+        build="small",
+        seed=11,
+        tready="always",
+        gen_args=["--slip-count"],
+        check_args=["--delivery", "--slips", "--frame-bound"],
+        ci=True,
+        known_issue="slips inside the unique word are not located and SLIPS is not counted yet",
+    ),
+    dict(
+        name="uw_slip_bp",
+        scen="scen/uw_slip.txt",
+        build="small",
+        seed=11,
+        tready="random",
+        gen_args=["--slip-count"],
+        check_args=["--delivery", "--slips", "--frame-bound"],
+        ci=True,
+        known_issue="under random TREADY the output FIFOs overflow and every channel loses the rest "
+                    "of three frames",
+    ),
+    dict(
+        name="mod_change",
+        scen="scen/mod_change.txt",
+        build="large",
+        seed=51,
+        tready="always",
+        check_args=["--delivery", "--frame-bound", "--slips"],
+        ci=True,
+        known_issue="a commit in lock restarts the channel instead of taking effect at the next unique word",
+    ),
+    dict(
+        name="sps_change",
+        scen="scen/sps_change.txt",
+        alone="scen/sps_change_other.txt",
+        channel=0,
+        whole=True,
+        build="small",
+        seed=52,
+        tready="always",
+        # The channels around the watched one start and stop, and may not lock
+        check_args=["--delivery", "--allow-silent", "1-7"],
+        ci=True,
+        known_issue="a commit in lock restarts the channel at once, the model does not yet start the "
+                    "new session of an SPS change, and ch 2 lacks the model's last symbol of the run",
     ),
 ]
 
