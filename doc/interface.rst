@@ -909,7 +909,7 @@ Requests that meet
        the same cycle
      - The bit stays set
    * - A status update and a restart of the same channel in the same cycle
-     - The restart wins and the register reads 0; a unit never reports a status update of the
+     - The restart wins and the register reads 0. A unit never reports a status update of the
        old session after the restart
    * - A write to ``CH_IRQ_ENABLE`` and an event of the channel in the same cycle
      - The event sets its bit, the enable takes the written value, and ``irq`` follows both
