@@ -46,13 +46,26 @@ module ipk_count_bank_sva #(
 
   default disable iff (!rst_n);
 
+  // Channel indices stay in range
   a_ev_ch_range :
   assert property (ev_valid |-> ev_ch < NUM_CH);
 
   a_rd_exact :
   assert property (rd_valid && rd_ch < NUM_CH |=> rd_value == $past(expect_now))
-  else $error("count bank: channel %0d field %0d read %h, expected %h", $past(rd_ch),
-              $past(rd_field), rd_value, $past(expect_now));
+  else
+    $error(
+        "count bank: channel %0d field %0d read %h, expected %h",
+        $past(
+            rd_ch
+        ),
+        $past(
+            rd_field
+        ),
+        rd_value,
+        $past(
+            expect_now
+        )
+    );
 
   // Events of one channel in consecutive cycles, and a read that meets a write
   c_back_to_back :
@@ -101,6 +114,7 @@ module ipk_status_mirror_sva #(
 
   default disable iff (!rst_n);
 
+  // Channel indices stay in range
   a_wr_ch_range :
   assert property (wr_valid |-> wr_ch < NUM_CH);
 
@@ -149,6 +163,7 @@ module ipk_irq_sva #(
 
   default disable iff (!rst_n);
 
+  // One register write per transfer
   a_no_double_write :
   assert property (!(ch_clear_valid && ch_enable_valid));
 
@@ -192,13 +207,21 @@ module ipk_irq_sva #(
     // A bit falls only by a write of 1 to it, and rises only by an event
     a_clear_only_by_write :
     assert property (live_prev |-> (status_prev & ~status_reg[4*ch+:4] & ~clear_prev) == '0)
-    else $error("irq: ch %0d status %b from %b, clear %b", ch, status_reg[4*ch+:4], status_prev,
-                clear_prev);
+    else
+      $error(
+          "irq: ch %0d status %b from %b, clear %b",
+          ch,
+          status_reg[4*ch+:4],
+          status_prev,
+          clear_prev
+      );
 
     a_set_only_by_event :
     assert property (live_prev |-> (status_reg[4*ch+:4] & ~status_prev & ~set_prev) == '0)
-    else $error("irq: ch %0d status %b from %b, events %b", ch, status_reg[4*ch+:4], status_prev,
-                set_prev);
+    else
+      $error(
+          "irq: ch %0d status %b from %b, events %b", ch, status_reg[4*ch+:4], status_prev, set_prev
+      );
 
     c_clear_meets_event :
     cover property (|(set_now & clear_now));

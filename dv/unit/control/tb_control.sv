@@ -220,7 +220,9 @@ module control_env #(
 
   function automatic logic [31:0] channel_summary(int first);
     logic [31:0] value = '0;
-    for (int ch = first; ch < first + 32 && ch < NUM_CH; ch++) value[ch-first] = channel_pending(ch);
+    for (int ch = first; ch < first + 32 && ch < NUM_CH; ch++) begin
+      value[ch-first] = channel_pending(ch);
+    end
     return value;
   endfunction
 
@@ -264,7 +266,7 @@ module control_env #(
     int ch;
     int word;
     bit complete = psel && penable && pready;
-    ch = paddr[12:7];
+    ch   = paddr[12:7];
     word = paddr[6:2];
     if (complete && pwrite && !pslverr) begin
       if (paddr == 16'h0008) begin
@@ -934,8 +936,9 @@ module control_env #(
     repeat (200) @(posedge clk);
     read_all();
 
-    $display("tb %s: %0d accesses checked, %0d of them on moving registers, irq checked in %0d cycles",
-             NAME, checks, window_checks, irq_checks);
+    $display(
+        "tb %s: %0d accesses checked, %0d of them on moving registers, irq checked in %0d cycles",
+        NAME, checks, window_checks, irq_checks);
     done = 1'b1;
   end
 
