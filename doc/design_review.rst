@@ -104,7 +104,9 @@ architecture get the same review and add rows here.
      - Data corruption
      - The soft correlation is kept as four partials, which locate a slip
        inside the unique word.
-     - Not covered yet (``uw_slip``).
+     - Unit test ``frame_sync``: this 8PSK case and others before, inside and
+       after the unique word, each flagged on exactly one frame. The top-level
+       test ``uw_slip`` is not written yet.
    * - DR9
      - 8PSK at 14 dB with 5 degrees of phase error. The hard-decision correlator
        rounds to the wrong 45-degree ambiguity and reports a false slip.
