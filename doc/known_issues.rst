@@ -107,12 +107,16 @@ Failing tests
      - The per-channel counters are not built yet. Every other check of both
        tests passes (``make sim BUILD=small TEST=fifo_overflow SEED=91``).
 
-   * - ``commit_uw`` and ``commit_sps`` (in continuous integration, reported
-       as XFAIL). The shadow write after the commit write is accepted, and
-       ``IN_ACCEPTED`` of ``commit_sps`` is 4 below the model's, the beats of
-       the 16 cycles after the commit write.
+   * - ``commit_uw`` (in continuous integration, reported as XFAIL). The
+       shadow write after the commit write is accepted.
      - A commit in LOCK is applied at once by a restart (see the features not
        yet built).
+
+   * - ``commit_sps`` (in continuous integration, reported as XFAIL).
+       ``IN_ACCEPTED`` is 4 below the model's, the channel's beats of the 16
+       cycles after the commit write.
+     - A commit that changes ``SPS`` is applied at once by a restart, not by a
+       new session at the switch beat.
 
 Weaknesses
 ==========

@@ -334,7 +334,8 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=True,
-        known_issue="a commit in LOCK restarts the channel at once instead of waiting for the unique word",
+        known_issue="a commit that changes SPS restarts the channel at once instead of starting "
+                    "a new session at the switch beat",
     ),
     dict(
         name="nco_wrap",
