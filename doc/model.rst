@@ -90,12 +90,12 @@ an output FIFO on purpose.
 ``--slips`` requires the slip flag, in the RTL output and in the model, on
 exactly the frames that follow the first unique word ending after each
 transmitted slip, and on no other symbol. It fails when such a frame comes
-before the first frame that both released, since that slip is then not
-checked. ``--frame-bound`` holds every released
-frame to the error bound of the specification computed over that frame alone,
-and ``--first-frame`` holds the first released frame to it. ``gen
---slip-count`` adds a read of every channel's ``SLIPS`` 2,000 cycles after the
-input ends, which must return the model's count.
+before the first frame that both released, since that slip is then not checked.
+``--frame-bound`` holds every released frame to the error bound of the
+specification computed over that frame alone, and ``--first-frame`` holds the
+first released frame to it. ``gen --slip-count`` adds a read of every channel's
+``SLIPS`` 2,000 cycles after the input ends, which must return the model's
+count.
 
 For a test that holds ``m_axis_tready`` low, pass the stalled cycles with
 ``--stall FIRST-END`` and the channels that must overflow with ``--overflow``.

@@ -187,12 +187,12 @@ The frame bound of ``--frame-bound`` is the specification's symbol error bound
 ``lambda + 3 sqrt(lambda) + 3`` applied to one frame, with ``lambda`` taken
 over that frame's own symbols. For a 448-symbol payload at 16 dB it allows 5.8
 errors with 8PSK and 3.0 with QPSK or BPSK, so a frame demapped with the wrong
-modulation or a wrong phase ambiguity fails it.
+modulation or a wrong phase ambiguity fails it. A test marked
+``known_issue`` still runs and reports XFAIL, and the known issues give its
+reason.
 
 ``make test`` runs the unit tests and the top-level tests marked for
-continuous integration (``ci=True`` in ``dv/tests/tests.py``). A test marked
-``known_issue`` still runs and reports XFAIL, and the known issues give its
-reason. ``mix64``,
+continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
 ``full64`` and ``iso64`` take several minutes each and run on request with
 ``make sim``. The tracking scenarios ``track_bpsk``, ``track_qpsk`` and
 ``track_8psk`` (Es/N0 20 dB, BLT 0.002) run with ``make ber``.
