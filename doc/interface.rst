@@ -605,16 +605,6 @@ counted, and after ``MISS_LIMIT`` consecutive misses the channel returns to
 SEARCH. The carrier loop then restarts at ``S``: frequency mode, integrator 0,
 ``f_off`` 0, acquisition gains for the timing loop.
 
-Every unique word found in LOCK also corrects the frequency. Together with
-the phase step above, the frame sync posts a frequency step of ``ph * 2^-F``
-cycles per symbol for ``S``, where ``F = ceil(log2(FRAME_LEN))``, so the step
-is a shift and takes between half and all of the frequency error that turned
-the phase over the last frame. The step is posted also when ``k`` is 0. At
-6 dB with a unique word of 32 symbols, the frequency step of VERIFY can leave
-an error of about 0.001 cycles per symbol, which the phase loop at its
-tracking bandwidth does not pull in, and without this step the phase would
-then turn by a quarter cycle in every frame.
-
 In LOCK the payload after each expected unique word is released to the demapper,
 with the frame start flag on its first symbol, except for the payload that
 follows the unique word that moved the channel into LOCK. A frame whose unique

@@ -474,12 +474,8 @@ def run_session(samples, beat_cycles, cfg, commits=(), log=None):
                     ph = cmath.phase(total) / (2 * math.pi)
                     slip = round(ph * order)
                     step = ph if order == 8 else slip / order
-
-                    # frequency left over the frame, by a shift instead of a divide
-                    drift = ph * 2.0 ** -math.ceil(math.log2(cfg.frame_len))
-                    if step != 0 or drift != 0:
-                        posts[post_symbol] = (step, drift, False)
                     if step != 0:
+                        posts[post_symbol] = (step, 0.0, False)
                         rot_until = post_symbol - 1
                         rot = cmath.exp(-2j * math.pi * step)
                     if slip % order:
