@@ -44,8 +44,16 @@ Missed targets
      - Met in the reference model only: 96 to 100 of 100 trials with the
        register reset values at -45, -35, -20, -10 and -3 dBFS from seeds 1,
        101 and 201 (``python3 -m dv.model.acq --trials 100 --seed 1
-       --level=-45`` and the other seeds and levels).
-     - Not run on the RTL yet.
+       --level=-45`` and the other seeds and levels). On the RTL of the
+       acquisition steps, 98 of 100 channels of ``acq50.txt`` with seeds 1
+       and 2 lock by symbol 3,000 and release frames to the end without a
+       gap (``python3 dv/run.py ber --build large --scen scen/acq50.txt
+       --seed 1`` and ``--seed 2``).
+     - Seed 2 channels 5 and 6 (offsets -0.0398 and -0.0378) lose lock in
+       the RTL, where the model keeps it. Seed 1 channel 34 loses lock in the
+       model and not in the RTL. Many locked channels slip (see the
+       weaknesses), so ``check`` fails both runs on 34 and 31 channels with
+       frames that match no transmitted frame.
    * - Target 4, tracking at Es/N0 20 dB and BLT 0.002.
      - Met in the reference model only: rms phase error 0.27, 0.30 and 0.39
        degrees and rms timing error 1.12%, 1.11% and 1.14% of a symbol for
@@ -129,6 +137,15 @@ Weaknesses
        -0.0055, and the phase loop did not pull in the remaining 0.003 cycles
        per symbol, so a slip and three misses followed. The frequency step of
        VERIFY comes from quarters of 8 symbols at 6 dB, which makes it noisy.
+   * - At 6 dB a locked QPSK channel often turns its phase by a quarter cycle
+       in frame after frame. 42 of 98 and 31 of 98 locked trials from seeds 1
+       and 201 at -20 dBFS slip more than twice after lock
+       (``python3 -m dv.model.acq --trials 100 --seed 1``).
+     - The frequency step of VERIFY, from quarters of 8 symbols, can leave
+       0.001 to 0.003 cycles per symbol, which the phase loop at its
+       tracking bandwidth does not pull in. A frequency step at every unique
+       word found in LOCK cut the count to 9 to 15 but lost lock after the
+       step up of ``input_step_30db``, so it was not kept.
    * - Over the specified input range the AGC bypass changes the output very
        little. With the AGC held at 0 the model's bits agree with the normal
        model in 99.94 % at -45 dBFS and 99.98 % at -3 dBFS, and the lock

@@ -400,6 +400,28 @@ in time and lose it again within ``MISS_LIMIT`` frames (11 of them at symbol
 3,619. Seeds 7, 48, 67, 89 and 93 from the first set, 198 from the second and
 231, 233 and 297 from the third miss at two or more levels.
 
+A trial that holds lock can still turn its phase by a quarter cycle in
+frame after frame. ``acq`` counts the locked trials that find more than two
+cycle slips after lock: 42 of 98 from seed 1 and 31 of 98 from seed 201 at
+-20 dBFS. The frequency step that VERIFY posts comes from quarters of 8
+symbols, and at 6 dB it can leave 0.001 to 0.003 cycles per symbol, which the
+phase loop at its tracking bandwidth does not pull in. A frequency step of
+``ph * 2^-ceil(log2(FRAME_LEN))`` posted at every unique word found in LOCK
+brought the count down to 9 to 15 of the locked trials over the same 15 sets,
+without changing the lock figures by more than one trial, but the model then
+lost lock after the step up of ``input_step_30db``. The step was therefore not
+kept. Taking half of it (``ph * 2^-(ceil(log2(FRAME_LEN)) + 1)``) left 13
+slipping trials from seed 1 and lost lock in the same place.
+
+Target 3 on the RTL is run as two scenarios of 50 channels each, offsets
+spread evenly over +-5 %, which ``ber`` prints with the RTL's lock symbol::
+
+   python3 dv/run.py ber --build large --scen scen/acq50.txt --seed 1
+
+The RTL's lock symbol is the model's lock symbol moved by the distance
+between the first frame starts of RTL and model, so it does not depend on the
+frame content.
+
 Before the acquisition steps and the acquired mark were specified, the reset
 values of that time (``FRAME`` 0x00400200, ``ACQ`` 0x00210D51, ``THRESH``
 0x000080A0) locked 20 of 100 at -20 dBFS, and the present values locked 100

@@ -177,7 +177,10 @@ Model checks
 ``python3 -m dv.model.stability`` computes the closed-loop poles and phase
 margins of both loops at the 16-symbol delay for BLT up to 0.01.
 ``python3 -m dv.model.acq --trials 100`` runs the acquisition trial set of
-target 3 at one input level (``--level``). Target 3 is checked at -45, -35,
+target 3 at one input level (``--level``) and counts the locked trials that
+slip more than twice after lock. On the RTL, target 3 is run with ``python3
+dv/run.py ber --build large --scen scen/acq50.txt`` and seeds 1 and 2, 50
+channels each, where ``ber`` prints the RTL's lock symbol per channel. Target 3 is checked at -45, -35,
 -20, -10 and -3 dBFS from seeds 1, 101 and 201. ``python3 -m dv.model.level``
 sweeps the input level of one channel, and with ``--steps`` it measures the
 AGC recovery after each level step of a scenario.

@@ -14,6 +14,7 @@ from .receiver import run_session
 LOCK_LIMIT = 3000
 HIT_FRACTION = 0.95
 MAX_JOBS = 2
+SLIP_LIMIT = 2
 SLOT_PERIOD = 2
 
 
@@ -67,7 +68,8 @@ def run_trial(job):
     result = run_session(i.astype(float) + 1j * q.astype(float), beats, cfg)
     hits = sum(1 for event in result.events if event[0] == "hit")
     lost = any(event[0] == "unlock" for event in result.events)
-    return index, seed, cfo, result.lock_symbol, hits, lost
+    slips = sum(1 for event in result.events if event[0] == "slip")
+    return index, seed, cfo, result.lock_symbol, hits, lost, slips
 
 
 def locked(row, limit):
@@ -129,9 +131,9 @@ def run(args, log=print):
 
 
 def describe(row):
-    _index, seed, cfo, lock, hits, lost = row
+    _index, seed, cfo, lock, hits, lost, slips = row
     return (f"seed {seed:>6} cfo {cfo:+.4f} lock {'-' if lock is None else lock:>5} "
-            f"search hits {hits:>2}{' lost lock' if lost else ''}")
+            f"search hits {hits:>2} slips {slips:>2}{' lost lock' if lost else ''}")
 
 
 def report(row, limit, done, total, began, log):
@@ -146,6 +148,8 @@ def summarize(results, limit, log=print):
     if good:
         log(f"acq: lock symbol median {int(np.median(good))}, 90th percentile "
             f"{int(np.percentile(good, 90))}, worst {max(good)}")
+    slipping = [row for row in results if locked(row, limit) and row[6] > SLIP_LIMIT]
+    log(f"acq: {len(slipping)} of the locked trials slip more than {SLIP_LIMIT} times after lock")
     for row in misses:
         log(f"acq: miss {describe(row)}")
     return len(good), misses

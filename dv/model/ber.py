@@ -45,7 +45,24 @@ def tracking_errors(traces, number, session, truth, meta_session, frame_len, ord
     return phase, timing
 
 
-def rtl_ser(directory, number, truth, beats, info):
+def first_start_beat(cycles, sofs, beats):
+    starts = np.flatnonzero(np.asarray(sofs) == 1)
+    return int(np.searchsorted(beats, cycles[starts[0]])) if len(starts) else None
+
+
+def rtl_lock(mine, model, number, beats, info):
+    """Lock symbol of the RTL: the model's lock moved by the distance between the
+    first frame starts of both, which does not depend on the frame content."""
+    lock = info["sessions"][0]["lock_symbol"] if info["sessions"] else None
+    select = model["ch"] == number
+    rtl_beat = first_start_beat(mine[:, 0], mine[:, 6], beats)
+    model_beat = first_start_beat(model["cycle"][select], model["sof"][select], beats)
+    if lock is None or rtl_beat is None or model_beat is None:
+        return None
+    return lock + (rtl_beat - model_beat) / info["sps"]
+
+
+def rtl_ser(directory, number, truth, beats, info, model):
     """Symbol errors, symbols and the estimated lock symbol of the RTL."""
     path = os.path.join(directory, "out.txt")
     if not os.path.exists(path):
@@ -55,8 +72,7 @@ def rtl_ser(directory, number, truth, beats, info):
     if len(mine) == 0:
         return (0, 0, None)
     rframes, _ = check.rtl_frames(truth, beats, mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 0])
-    first = next((item["frame"] for item in rframes if item["frame"] >= 0), None)
-    lock = check.lock_delay(truth, info, first - 1) if first else None
+    lock = rtl_lock(mine, model, number, beats, info)
     errors = symbols = 0
     for item in rframes:
         if item["frame"] < 0:
@@ -78,6 +94,7 @@ def main(argv=None):
         with open(os.path.join(args.dir, "meta.json")) as handle:
             meta = json.load(handle)
         traces = dict(np.load(os.path.join(args.dir, "traces.npz")))
+        model = check.load_model(args.dir)
     except OSError as error:
         print(f"FAIL: {error}")
         return 1
@@ -100,7 +117,7 @@ def main(argv=None):
                 loss = f"{info['esn0'] - theory.esn0_at(order, ser):.2f}"
             except ValueError:
                 pass
-        rtl = rtl_ser(args.dir, number, truth, beats, info)
+        rtl = rtl_ser(args.dir, number, truth, beats, info, model)
         rtl_text = "-" if rtl is None or not rtl[1] else f"{rtl[0] / rtl[1]:.2e}"
         rtl_lock = "-" if rtl is None or rtl[2] is None else f"{rtl[2]:.0f}"
         sessions = info["sessions"]
