@@ -407,8 +407,9 @@ cycle slips after lock: 42 of 98 from seed 1 and 31 of 98 from seed 201 at
 symbols, and at 6 dB it can leave 0.001 to 0.003 cycles per symbol, which the
 phase loop at its tracking bandwidth does not pull in. A frequency step of
 ``ph * 2^-ceil(log2(FRAME_LEN))`` posted at every unique word found in LOCK
-brought the count down to 9 to 15 of the locked trials over the same 15 sets,
-without changing the lock figures by more than one trial, but the model then
+brought the count down to 9 to 15 of the locked trials in the six sets where
+it was counted (seed 101 at -3 dBFS and seed 201 at all five levels), and
+changed no lock figure of the 15 sets by more than one trial, but the model then
 lost lock after the step up of ``input_step_30db``. The step was therefore not
 kept. Taking half of it (``ph * 2^-(ceil(log2(FRAME_LEN)) + 1)``) left 13
 slipping trials from seed 1 and lost lock in the same place.
