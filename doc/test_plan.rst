@@ -189,11 +189,12 @@ Checks on the checks
 ====================
 
 ``python3 scripts/bypass.py run`` removes one unit's function or opens one loop
-in a copy of the RTL and runs ``qpsk_sps4``, ``qpsk_sps37``, ``level_low`` and
-``level_high`` on it. Each bypass must make at least one of them fail. Over
-the specified input range the symbol gain alone brings the outputs to
-``A_ref``, so the AGC bypass can only be caught by the ``AGC_GAIN`` reads of
-the level tests. ``python3 scripts/mutants.py run``
+in a copy of the RTL and runs ``qpsk_sps4`` and ``qpsk_sps37`` on it. Each
+bypass must make at least one of them fail. Over the specified input range
+the symbol gain alone brings the outputs to ``A_ref``, so the AGC bypass can
+only be caught by the ``AGC_GAIN`` reads of ``level_low`` and ``level_high``.
+These two join the bypass runs once ``AGC_GAIN`` is built, because until then
+they fail without any bypass. ``python3 scripts/mutants.py run``
 does the same for the one-line faults of ``dv/mutants/mutants.tsv`` against
 the unit tests, and ``make mutants`` runs it.
 

@@ -15,7 +15,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 WORK = os.path.join("build", "bypass")
 SNAPSHOT = os.path.join(WORK, "source")
 FOLDERS = ("rtl", "dv", "scripts")
-ACCEPTANCE = ("qpsk_sps4", "qpsk_sps37", "level_low", "level_high")
+ACCEPTANCE = ("qpsk_sps4", "qpsk_sps37")
 MAX_JOBS = 2
 RUN_TIMEOUT = 7200
 
