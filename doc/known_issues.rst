@@ -153,10 +153,11 @@ Weaknesses
      - The symbol gain alone brings the outputs to ``A_ref``. Only the
        ``AGC_GAIN`` reads of ``level_low``, ``level_high`` and
        ``input_step_30db`` depend on the AGC, and that register is not built.
-       On the RTL of the acquisition steps with the reads left out, the AGC
-       bypass passes ``qpsk_sps4``, ``qpsk_sps37``, ``level_low`` and
-       ``level_high`` (``python3 scripts/bypass.py run --only
-       baseline,ingress_agc``), so no test catches it yet.
+       On the RTL of the acquisition steps, with ``level_low`` and
+       ``level_high`` added to the bypass runs and their reads left out in a
+       scratch copy, the AGC bypass passes all four tests (``python3
+       scripts/bypass.py run --only baseline,ingress_agc``), so no test
+       catches it yet.
    * - A 30 dB input step in LOCK costs symbol errors in the two frames around
        the step (206 errors in 11,722 symbols of ``input_step_30db`` against
        about 18 from theory, ``python3 -m dv.model.gen``).
