@@ -384,7 +384,10 @@ Model checks
 ``python3 -m dv.model.stability`` computes the closed-loop poles and phase
 margins of both loops at the 16-symbol delay for BLT up to 0.01.
 ``python3 -m dv.model.acq --trials 100`` runs the acquisition trial set of
-target 3 at one input level (``--level``). Target 3 is checked at -45, -35,
+target 3 at one input level (``--level``) and counts the locked trials that
+slip more than twice after lock. On the RTL, target 3 is run with ``python3
+dv/run.py ber --build large --scen scen/acq50.txt`` and seeds 1 and 2, 50
+channels each, where ``ber`` prints the RTL's lock symbol per channel. Target 3 is checked at -45, -35,
 -20, -10 and -3 dBFS from seeds 1, 101 and 201. ``python3 -m dv.model.level``
 sweeps the input level of one channel, and with ``--steps`` it measures the
 AGC recovery after each level step of a scenario.
@@ -417,11 +420,12 @@ delivered twice, and each drop counter off by one) and fails unless the check
 rejects every one.
 
 ``python3 scripts/bypass.py run`` removes one unit's function or opens one loop
-in a copy of the RTL and runs ``qpsk_sps4``, ``qpsk_sps37``, ``level_low`` and
-``level_high`` on it. Each bypass must make at least one of them fail. Over
-the specified input range the symbol gain alone brings the outputs to
-``A_ref``, so the AGC bypass can only be caught by the ``AGC_GAIN`` reads of
-the level tests. ``python3 scripts/mutants.py run``
+in a copy of the RTL and runs ``qpsk_sps4`` and ``qpsk_sps37`` on it. Each
+bypass must make at least one of them fail. Over the specified input range
+the symbol gain alone brings the outputs to ``A_ref``, so the AGC bypass can
+only be caught by the ``AGC_GAIN`` reads of ``level_low`` and ``level_high``.
+These two join the bypass runs once ``AGC_GAIN`` is built, because until then
+they fail without any bypass. ``python3 scripts/mutants.py run``
 does the same for the one-line faults of ``dv/mutants/mutants.tsv`` against
 the unit tests, and ``make mutants`` runs it.
 
