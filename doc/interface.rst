@@ -588,9 +588,16 @@ Configuration
 =============
 
 Each channel has shadow registers and an active copy. Firmware writes the shadow
-registers and then sets ``CTRL.COMMIT``. A rising edge of ``CTRL.ENABLE``, a
-``CTRL.RESTART`` and a ``CTRL.COMMIT`` while the channel is in SEARCH all apply
-the shadow by a restart of the channel:
+registers and then sets ``CTRL.COMMIT``. The shadow becomes active either by a
+restart of the channel or, while the channel is locked or verifying a unique
+word, at the channel's next unique word without a restart.
+
+Apply by restart
+----------------
+
+A rising edge of ``CTRL.ENABLE``, a ``CTRL.RESTART``, and a ``CTRL.COMMIT`` to
+a channel that is disabled, that is being disabled by the same write or whose
+frame sync is in SEARCH all apply the shadow by a restart of the channel:
 
 1. The channel's epoch advances. Samples of the channel that are still in the
    pipeline no longer update anything and produce no output.
@@ -603,19 +610,126 @@ the shadow by a restart of the channel:
    beat in cycle ``t + 17`` or later. A beat in cycle ``t`` itself still belongs
    to the old session.
 
-The write that starts an apply holds ``s_apb_pready`` low for 16 cycles. A
-``CTRL.COMMIT`` while the channel is in VERIFY or LOCK is held pending and
-applied at the channel's next unique word: every stage from the timing front on
-switches on the first symbol after the unique word, and the ingress and
-decimator switch at a deterministic input sample. While a commit is pending,
-``STATUS.COMMIT_PENDING`` reads 1 and a write to the channel's shadow registers
-is refused. Clearing ``CTRL.ENABLE`` stops the channel's input at the ingress;
-symbols already in the pipeline and in the output FIFO still leave.
+The write that starts an apply holds ``s_apb_pready`` low for 16 cycles.
+Clearing ``CTRL.ENABLE`` stops the channel's input at the ingress. Symbols
+already in the pipeline and in the output FIFO still leave.
 
 A restart, commit in SEARCH or enable rise of a channel is refused when its
 access phase starts less than 256 cycles after the access phase of the previous
 restart of the same channel, because samples of the old epoch may still be in
 the pipeline.
+
+Apply at the unique word
+------------------------
+
+A write of ``CTRL`` with ``COMMIT`` 1, ``RESTART`` 0 and ``ENABLE`` 1 to an
+enabled channel whose frame sync is in VERIFY or LOCK is a pending commit. The
+state is the one that ``STATUS`` reads with the same setup cycle. The channel
+keeps running: its epoch does not change, no beat is discarded and nothing is
+flushed. The write holds ``s_apb_pready`` low for 16 cycles, like a restart
+write, while the shadow is copied into the channel's inactive copy. A pending
+commit is not a restart and does not count for the 256-cycle rule.
+
+The commit reaches the frame sync in cycle ``t + 17``, ``t`` being the first
+cycle of the write's access phase. The frame sync decides the apply point at
+``j``, the first on-time symbol of the channel that arrives at its input in
+cycle ``t + 17`` or later. Symbol ``j`` arrives at the frame sync exactly
+``D`` cycles after the input beat that makes the timing front emit the on-time
+output of symbol ``j + 8``. ``D`` is 48 cycles in the large build and 43 in
+the small build, whose decimator has one halfband stage fewer. With ``E`` the
+end of the unique word that the frame sync expects at ``j`` (the first expected
+end at or after ``j``), the apply symbol is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame sync state at ``j``
+     - Apply symbol ``A``
+   * - VERIFY or LOCK, ``E - j >= 24``
+     - ``E + 1``
+   * - VERIFY or LOCK, ``E - j < 24``
+     - ``E + FRAME_LEN + 1``, with the old ``FRAME_LEN``
+   * - SEARCH (the channel lost lock or failed VERIFY after the write)
+     - ``j + 24``
+
+The margin of 24 symbols covers the symbols of the channel between the timing
+front and the frame sync. Symbol ``A`` is the first symbol that every stage from
+the timing front on processes with the new fields, whether the unique word that
+ends at ``A - 1`` is found or missed and whatever state the frame sync moves to
+there. The fields switch as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - Unit
+     - First use of the new value
+   * - ``MODE.RRC_SET``
+     - Matched filter
+     - The output of symbol ``A``, computed when on-time sample ``A + 8``
+       arrives
+   * - ``TLOOP``, ``ACQ.T_BOOST``
+     - Timing back
+     - The update from on-time output ``y_A``
+   * - ``MODE.MOD``, ``CLOOP``, ``ACQ.FLL_GAIN``, ``ACQ.C_BOOST``
+     - Carrier back
+     - The update from on-time output ``y_A`` (``M`` follows ``MOD``)
+   * - ``MODE.MOD``, ``MODE.LLR_SHIFT``, ``MODE.MISS_LIMIT``, ``FRAME``,
+       ``UW0``, ``UW1``, ``THRESH``
+     - Frame sync and demapper
+     - Symbol ``A``
+   * - ``AGC``
+     - Ingress
+     - Input beat ``s_A`` (see below)
+   * - ``SPS``
+     - Every unit
+     - Input beat ``s_A``, by a new session (see below)
+
+The frame that starts at symbol ``A`` follows the new fields. When symbol ``A -
+1`` is the expected end of a unique word in VERIFY or LOCK, which is always the
+case unless the decision was taken in SEARCH, the next unique word is expected
+to end at ``A - 1 + FRAME_LEN`` with the new ``FRAME_LEN``, ``UW_LEN`` and
+pattern, and its payload ``A`` to ``A - 1 + FRAME_LEN - UW_LEN`` is demapped
+with the new ``MOD`` and ``LLR_SHIFT``. In LOCK, the first output
+frame that uses the new fields is therefore the frame whose frame start flag is
+on symbol ``A``, unless the unique word that ends at ``A - 1`` is the one that
+moves the channel into LOCK, whose payload is never released. The miss count
+carries over, and the noise estimate of the unique word that ends at ``A - 1``
+is used for that frame as usual.
+
+The ingress fields switch at a fixed input beat of the channel, never at the
+next visit of a slot, so the switch does not depend on other channels. The
+timing front emits the on-time output of symbol ``A + 8`` when the channel's
+decimated sample ``x[n]`` arrives. That sample was completed by the channel's
+input beat ``s = (n + 1) 2^k - 1`` of the session, beats counted from 0 and
+``k`` taken from the old ``SPS``. The switch beat is ``s_A = s + 64``. The
+margin of 64 beats covers the latency from the ingress to the timing front.
+``AGC_TARGET`` and ``AGC_SHIFT`` are new for every gain computed from a block
+whose last beat is ``s_A`` or later.
+
+A commit whose ``SPS`` differs from the active value in any bit also starts a
+new session of the channel at beat ``s_A``. In the cycle of beat ``s_A`` the
+channel's epoch advances and its contexts, mailboxes and output FIFO are reset
+as in steps 1 and 2 of the restart, and beat ``s_A`` is the first beat of the
+new session, which runs with all the committed fields. No beat is discarded.
+The cycle of beat ``s_A`` counts as a restart for the 256-cycle rule.
+
+``STATUS.COMMIT_PENDING`` reads 1 from the commit write on. It returns to 0 within four cycles after symbol ``A`` arrives at the
+frame sync, which is before that symbol can leave on ``m_axis``, or for a
+commit that changes ``SPS`` in the cycle after beat ``s_A``. While it reads 1,
+a write to the channel's shadow registers and a further ``COMMIT`` of the
+channel are refused, and the matched-filter sets of both the active and the
+committed ``RRC_SET`` count as used.
+
+A restart or enable rise of the channel cancels a pending commit and applies
+the shadow by the restart, so the committed values take effect at once.
+``COMMIT_PENDING`` reads 0 from the restart's first access cycle, and a post or
+apply point of the cancelled commit that is still in the pipeline belongs to
+the old epoch and changes nothing. Clearing ``CTRL.ENABLE`` does not cancel a
+pending commit. If the beats accepted before the disable carry the channel to
+symbol ``A`` (and to beat ``s_A`` for a change of ``SPS``), the commit is
+applied there. Otherwise it stays pending until the channel's next restart or
+enable rise.
 
 The four matched-filter coefficient sets are shared. A write to a set that an
 enabled channel uses is refused.
@@ -886,7 +1000,24 @@ Requests that meet
      - The beat on ``m_axis`` stays until taken; the other waiting symbols are flushed and counted
    * - Coefficient write to a set that an enabled channel selects
      - Refused with ``PSLVERR``
-   * - Shadow write to a channel with a commit pending
+   * - Shadow write or ``COMMIT`` to a channel with a commit pending
+     - Refused with ``PSLVERR``
+   * - Shadow write or ``COMMIT`` whose setup cycle is the cycle in which a pending commit clears
+     - Decided by the pending state in the setup cycle: refused exactly when a ``STATUS``
+       read with the same setup cycle would read ``COMMIT_PENDING`` as 1
+   * - Restart or enable rise of a channel with a commit pending
+     - The commit is cancelled and the shadow, which holds the committed values, is applied by
+       the restart; a post or apply point of the commit still in the pipeline changes nothing
+   * - Clearing ``ENABLE`` of a channel with a commit pending
+     - The commit stays pending and is applied at symbol ``A`` if the beats accepted before the
+       disable reach it, otherwise at the next restart or enable rise
+   * - Loss of lock or a VERIFY miss with a commit pending
+     - The apply symbol stays as chosen and the fields switch there, in SEARCH if need be;
+       a loss before the frame sync takes the decision gives ``A = j + 24``
+   * - A commit pending and a restart of the channel in the cycle in which the frame sync
+       takes ``j`` or symbol ``A``
+     - The restart wins, the commit is cancelled
+   * - Coefficient write to the set that a pending commit selects
      - Refused with ``PSLVERR``
    * - A frame sync post and a restart of one channel in the same cycle
      - The restart wins, the post is lost

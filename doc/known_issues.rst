@@ -15,10 +15,11 @@ Features not yet built
    * - Item
      - Reason
    * - A ``COMMIT`` in VERIFY or LOCK is applied at once by a restart of the
-       channel, not held pending until the next unique word. ``COMMIT_PENDING``
+       channel, not held pending until the next unique word as the
+       specification's section "Configuration" states. ``COMMIT_PENDING``
        always reads 0 and no shadow write is refused for a pending commit.
-     - The apply tag on the symbol bus and the deterministic upstream switch
-       point are not built yet.
+     - The apply tag on the symbol bus, the second copy of each configuration
+       row and the deterministic upstream switch point are not built yet.
    * - Per-channel counters (dropped frames and symbols, slips, unique-word
        misses, losses of lock, symbols out) and the interrupt events.
      - The registers are reserved in the map. The frame sync counts its events
