@@ -96,8 +96,8 @@ architecture get the same review and add rows here.
      - Loss of lock
      - Upstream fields switch at a deterministic input sample, and an SPS
        change restarts acquisition.
-     - Not covered yet. A commit in VERIFY or LOCK is applied as a restart (see
-       the known issues).
+     - Not covered yet. A commit in VERIFY or LOCK that follows an ``SPS`` or
+       ``AGC`` write is applied as a restart (see the known issues).
    * - DR8
      - An 8PSK slip in the middle of a 64-symbol unique word averages to half a
        slip in the soft correlation.

@@ -624,7 +624,7 @@ Apply at the unique word
 
 A write of ``CTRL`` with ``COMMIT`` 1, ``RESTART`` 0 and ``ENABLE`` 1 to an
 enabled channel whose frame sync is in VERIFY or LOCK is a pending commit. The
-state is the one that ``STATUS`` reads with the same setup cycle. The channel
+state is taken in the cycle of the write's setup phase. The channel
 keeps running: its epoch does not change, no beat is discarded and nothing is
 flushed. The write holds ``s_apb_pready`` low for 16 cycles, like a restart
 write, while the shadow is copied into the channel's inactive copy. A pending

@@ -14,12 +14,14 @@ Features not yet built
 
    * - Item
      - Reason
-   * - A ``COMMIT`` in VERIFY or LOCK is applied at once by a restart of the
-       channel, not held pending until the next unique word as the
-       specification's section "Configuration" states. ``COMMIT_PENDING``
-       always reads 0 and no shadow write is refused for a pending commit.
-     - The apply tag on the symbol bus, the second copy of each configuration
-       row and the deterministic upstream switch point are not built yet.
+   * - The switch of ``AGC`` and ``SPS`` at input beat ``s_A`` and the new
+       session that an ``SPS`` change starts there (interface specification,
+       section "Configuration"). A ``COMMIT`` in VERIFY or LOCK that follows a
+       write to ``SPS`` or ``AGC`` since the channel's last restart is still
+       applied at once by a restart, with its input hold-off and FIFO flush.
+     - The ingress and the timing front keep one copy of their fields, and the
+       timing front does not yet post the switch beat to the ingress. Every
+       other commit in VERIFY or LOCK is held and applied at symbol ``A``.
    * - Per-channel counters (dropped frames and symbols, slips, unique-word
        misses, losses of lock, symbols out) and the interrupt events.
      - The registers are reserved in the map. The frame sync counts its events
@@ -135,10 +137,12 @@ Weaknesses
    * - The configuration rows of the timing front, timing back, frame sync and
        ingress have no forwarding. The carrier back writes its configuration
        row whole with the ``ACQ`` word.
-     - The control unit writes a channel's configuration only during its
-       apply, when every slot of the channel still in the pipeline is of the
-       old epoch. Bound checkers assert that no live read meets a write and
-       that the apply sends the carrier words in order.
+     - The control unit writes a channel's configuration during its apply,
+       when every slot of the channel still in the pipeline is of the old
+       epoch, or during a held commit into the bank that no slot of the channel
+       reads. Bound checkers assert that no live read of the timing back meets
+       a write of its bank and that the apply sends the carrier words in
+       order. The other units have no such checker for the bank.
    * - The ingress lane rows and the carrier back's mailbox row are built on
        the RAM wrapper with their own held write and forwarding, not on
        ``ipk_ctx_pipe``, and the two modules solve the same problem twice.
@@ -170,6 +174,21 @@ Weaknesses
        session from the early writes of symbols -8 to -1.
      - The ring write ports carry no session symbol count. A ring index off
        by one is caught only by the output comparison.
+   * - Held commits add about 760 flip-flops to the large build by count:
+       pending, bank and ``SPS`` or ``AGC`` write flags and the pending
+       coefficient set in the control unit, notice and armed flags in the
+       frame sync, the apply flag in the timing front, the second bank of
+       ``RRC_SET`` in the matched filter, fresh flags of the carrier back's
+       second bank and the tag and bank bits of the slot pipelines.
+     - Not synthesized yet (``make synth`` was not run). The budget of 20,000
+       was already exceeded.
+   * - The apply margin of 24 symbols is checked only by an assertion in the
+       timing front (the tag must land on the posted symbol). No top-level test
+       commits in VERIFY or LOCK at every slot spacing yet.
+     - The reference model applies a held commit after the first unique word
+       it processes at or after the commit cycle, without the margin of the
+       specification, so a top-level comparison of held commits is not in the
+       list.
    * - The frequency discriminator saturates its 16-bit powers when the eighth
        power of an 8PSK symbol exceeds about 1.5 ``A_ref``.
      - Reaches the loop only at low Es/N0 with 8PSK.

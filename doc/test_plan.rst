@@ -44,7 +44,8 @@ RAM. Both runs must pass, print the same results and write the same files.
    * - ``timing_front``
      - NCO and interpolator bit-exact against an integer model, two-sample
        slots at r = 2.0 with +-200 ppm across the NCO wrap, ring use after 16
-       symbols
+       symbols, apply points posted 40 symbols ahead, each tag on exactly the
+       posted on-time output and the bank flipping there
    * - ``timing_back``
      - Gardner and PI against a NumPy model, ring writes for every on-time
        output, gear posts
@@ -68,7 +69,12 @@ RAM. Both runs must pass, print the same results and write the same files.
        dropped in every cycle with the drop totals checked
    * - ``control``
      - Register reset values, access types, PSLVERR cases, apply sequencing,
-       restart refusal, coefficient-set refusal
+       restart refusal, coefficient-set refusal, held commits in VERIFY and
+       LOCK (words to the new bank, no restart, frame sync notice in the
+       completing cycle), shadow writes, commits and coefficient writes
+       refused while a commit is pending, ``COMMIT_PENDING``, cancel by
+       restart, and commits after an ``SPS`` or ``AGC`` write applied by
+       restart
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output

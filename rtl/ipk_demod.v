@@ -35,6 +35,9 @@ module ipk_demod #(
   wire [      CH_W-1:0] cfg_ch;
   wire [CFG_WORD_W-1:0] cfg_word;
   wire [          31:0] cfg_data;
+  wire                  cfg_bank;
+  wire                  cfg_commit;
+  wire                  cfg_restart_valid;
   wire                  coef_valid;
   wire [           1:0] coef_set;
   wire [           4:0] coef_idx;
@@ -84,6 +87,8 @@ module ipk_demod #(
   wire [    SAMP_W-1:0] ip0_i1;
   wire [    SAMP_W-1:0] ip0_q1;
   wire [  SYMNUM_W-1:0] ip0_symnum;
+  wire                  ip0_bank;
+  wire                  ip0_apply;
 
   // Carrier front to matched filter
   wire                  ip1_valid;
@@ -96,6 +101,8 @@ module ipk_demod #(
   wire [    SAMP_W-1:0] ip1_i1;
   wire [    SAMP_W-1:0] ip1_q1;
   wire [  SYMNUM_W-1:0] ip1_symnum;
+  wire                  ip1_bank;
+  wire                  ip1_apply;
 
   // Matched filter to timing back, carrier back and frame sync
   wire                  sy_valid;
@@ -105,6 +112,8 @@ module ipk_demod #(
   wire [     SYM_W-1:0] sy_i;
   wire [     SYM_W-1:0] sy_q;
   wire [  SYMNUM_W-1:0] sy_symnum;
+  wire                  sy_bank;
+  wire                  sy_apply;
 
   // Loop rings
   wire                  tring_wr_valid;
@@ -132,6 +141,15 @@ module ipk_demod #(
   wire [      CH_W-1:0] tgear_ch;
   wire [  SYMNUM_W-1:0] tgear_symnum;
   wire                  tgear_acq;
+  wire                  apost_valid;
+  wire [      CH_W-1:0] apost_ch;
+  wire [  SYMNUM_W-1:0] apost_symnum;
+
+  // Held commits between control and frame sync
+  wire                  commit_valid;
+  wire [      CH_W-1:0] commit_ch;
+  wire                  applied_valid;
+  wire [      CH_W-1:0] applied_ch;
 
   // Frame sync to demapper
   wire                  fs_valid;
@@ -156,6 +174,10 @@ module ipk_demod #(
   wire                  dm_sof;
   wire                  dm_slip;
 
+  // The ingress and timing front keep one copy of their fields, so they take
+  // only the words of a restart
+  assign cfg_restart_valid = cfg_valid && !cfg_commit;
+
   ipk_control #(
       .NUM_CH (NUM_CH),
       .MAX_SPS(MAX_SPS),
@@ -178,6 +200,12 @@ module ipk_demod #(
       .cfg_ch           (cfg_ch),
       .cfg_word         (cfg_word),
       .cfg_data         (cfg_data),
+      .cfg_bank         (cfg_bank),
+      .cfg_commit       (cfg_commit),
+      .commit_valid     (commit_valid),
+      .commit_ch        (commit_ch),
+      .applied_valid    (applied_valid),
+      .applied_ch       (applied_ch),
       .coef_valid       (coef_valid),
       .coef_set         (coef_set),
       .coef_idx         (coef_idx),
@@ -212,7 +240,7 @@ module ipk_demod #(
       .enable_vec   (enable_vec),
       .apply_vec    (apply_vec),
       .epoch_vec    (epoch_vec),
-      .cfg_valid    (cfg_valid),
+      .cfg_valid    (cfg_restart_valid),
       .cfg_ch       (cfg_ch),
       .cfg_word     (cfg_word),
       .cfg_data     (cfg_data),
@@ -257,7 +285,7 @@ module ipk_demod #(
       .clk           (clk),
       .rst_n         (rst_n),
       .epoch_vec     (epoch_vec),
-      .cfg_valid     (cfg_valid),
+      .cfg_valid     (cfg_restart_valid),
       .cfg_ch        (cfg_ch),
       .cfg_word      (cfg_word),
       .cfg_data      (cfg_data),
@@ -272,6 +300,9 @@ module ipk_demod #(
       .tring_wr_ch   (tring_wr_ch),
       .tring_wr_idx  (tring_wr_idx),
       .tring_wr_data (tring_wr_data),
+      .apost_valid   (apost_valid),
+      .apost_ch      (apost_ch),
+      .apost_symnum  (apost_symnum),
       .m_ip_valid    (ip0_valid),
       .m_ip_ch       (ip0_ch),
       .m_ip_epoch    (ip0_epoch),
@@ -281,7 +312,9 @@ module ipk_demod #(
       .m_ip_q0       (ip0_q0),
       .m_ip_i1       (ip0_i1),
       .m_ip_q1       (ip0_q1),
-      .m_ip_symnum   (ip0_symnum)
+      .m_ip_symnum   (ip0_symnum),
+      .m_ip_bank     (ip0_bank),
+      .m_ip_apply    (ip0_apply)
   );
 
   ipk_carrier_front #(
@@ -302,6 +335,8 @@ module ipk_demod #(
       .s_ip_i1       (ip0_i1),
       .s_ip_q1       (ip0_q1),
       .s_ip_symnum   (ip0_symnum),
+      .s_ip_bank     (ip0_bank),
+      .s_ip_apply    (ip0_apply),
       .cring_wr_valid(cring_wr_valid),
       .cring_wr_ch   (cring_wr_ch),
       .cring_wr_idx  (cring_wr_idx),
@@ -321,7 +356,9 @@ module ipk_demod #(
       .m_ip_q0       (ip1_q0),
       .m_ip_i1       (ip1_i1),
       .m_ip_q1       (ip1_q1),
-      .m_ip_symnum   (ip1_symnum)
+      .m_ip_symnum   (ip1_symnum),
+      .m_ip_bank     (ip1_bank),
+      .m_ip_apply    (ip1_apply)
   );
 
   ipk_matched_filter #(
@@ -332,6 +369,7 @@ module ipk_demod #(
       .epoch_vec    (epoch_vec),
       .cfg_valid    (cfg_valid),
       .cfg_ch       (cfg_ch),
+      .cfg_bank     (cfg_bank),
       .cfg_word     (cfg_word),
       .cfg_data     (cfg_data),
       .coef_valid   (coef_valid),
@@ -350,13 +388,17 @@ module ipk_demod #(
       .s_ip_i1      (ip1_i1),
       .s_ip_q1      (ip1_q1),
       .s_ip_symnum  (ip1_symnum),
+      .s_ip_bank    (ip1_bank),
+      .s_ip_apply   (ip1_apply),
       .m_sy_valid   (sy_valid),
       .m_sy_ch      (sy_ch),
       .m_sy_epoch   (sy_epoch),
       .m_sy_ontime  (sy_ontime),
       .m_sy_i       (sy_i),
       .m_sy_q       (sy_q),
-      .m_sy_symnum  (sy_symnum)
+      .m_sy_symnum  (sy_symnum),
+      .m_sy_bank    (sy_bank),
+      .m_sy_apply   (sy_apply)
   );
 
   ipk_timing_back #(
@@ -370,6 +412,7 @@ module ipk_demod #(
       .cfg_ch        (cfg_ch),
       .cfg_word      (cfg_word),
       .cfg_data      (cfg_data),
+      .cfg_bank      (cfg_bank),
       .restart_valid (restart_valid),
       .restart_ch    (restart_ch),
       .s_sy_valid    (sy_valid),
@@ -379,6 +422,7 @@ module ipk_demod #(
       .s_sy_i        (sy_i),
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
+      .s_sy_bank     (sy_bank),
       .tgear_valid   (tgear_valid),
       .tgear_ch      (tgear_ch),
       .tgear_symnum  (tgear_symnum),
@@ -399,6 +443,7 @@ module ipk_demod #(
       .cfg_ch        (cfg_ch),
       .cfg_word      (cfg_word),
       .cfg_data      (cfg_data),
+      .cfg_bank      (cfg_bank),
       .restart_valid (restart_valid),
       .restart_ch    (restart_ch),
       .s_sy_valid    (sy_valid),
@@ -408,6 +453,7 @@ module ipk_demod #(
       .s_sy_i        (sy_i),
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
+      .s_sy_bank     (sy_bank),
       .cmode_valid   (cmode_valid),
       .cmode_ch      (cmode_ch),
       .cmode_symnum  (cmode_symnum),
@@ -429,6 +475,9 @@ module ipk_demod #(
       .cfg_ch        (cfg_ch),
       .cfg_word      (cfg_word),
       .cfg_data      (cfg_data),
+      .cfg_bank      (cfg_bank),
+      .commit_valid  (commit_valid),
+      .commit_ch     (commit_ch),
       .restart_valid (restart_valid),
       .restart_ch    (restart_ch),
       .s_sy_valid    (sy_valid),
@@ -438,6 +487,8 @@ module ipk_demod #(
       .s_sy_i        (sy_i),
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
+      .s_sy_bank     (sy_bank),
+      .s_sy_apply    (sy_apply),
       .cstep_valid   (cstep_valid),
       .cstep_ch      (cstep_ch),
       .cstep_symnum  (cstep_symnum),
@@ -454,6 +505,11 @@ module ipk_demod #(
       .tgear_symnum  (tgear_symnum),
       .tgear_acq     (tgear_acq),
       .fs_state_vec  (fs_state_vec),
+      .apost_valid   (apost_valid),
+      .apost_ch      (apost_ch),
+      .apost_symnum  (apost_symnum),
+      .applied_valid (applied_valid),
+      .applied_ch    (applied_ch),
       .m_fs_valid    (fs_valid),
       .m_fs_ch       (fs_ch),
       .m_fs_epoch    (fs_epoch),

@@ -31,6 +31,7 @@ localparam integer RING_DEPTH = 16;
 localparam integer RING_IDX_W = 4;
 localparam integer MF_DELAY = 8;
 localparam integer STEP_MARGIN = 24;
+localparam integer APPLY_MARGIN = 24;
 localparam integer UW_MAX = 64;
 localparam integer FRAME_W = 13;
 

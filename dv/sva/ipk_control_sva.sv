@@ -12,6 +12,12 @@ module ipk_control_sva #(
     input logic s_apb_pslverr,
     input logic irq,
     input logic cfg_valid,
+    input logic cfg_commit,
+    input logic commit_valid,
+    input logic [5:0] commit_ch,
+    input logic applied_valid,
+    input logic [5:0] applied_ch,
+    input logic [NUM_CH-1:0] pending_vec,
     input logic coef_valid,
     input logic [NUM_CH-1:0] enable_vec,
     input logic [NUM_CH-1:0] apply_vec,
@@ -68,7 +74,19 @@ module ipk_control_sva #(
   assert property ($rose(|apply_vec) |-> restart_valid);
 
   a_cfg_in_apply :
-  assert property (cfg_valid |-> |apply_vec);
+  assert property (cfg_valid |-> (|apply_vec) || cfg_commit);
+
+  // A held commit sends its words with no restart and no input hold-off, then
+  // notifies the frame sync in the cycle that completes the write
+  a_commit_words :
+  assert property (cfg_valid && cfg_commit |-> apply_vec == '0 && !restart_valid);
+
+  a_commit_notice :
+  assert property (commit_valid |-> s_apb_pready && pending_vec[commit_ch[IDX_W-1:0]]);
+
+  // Only a held commit is ever reported applied
+  a_applied_pending :
+  assert property (applied_valid |-> pending_vec[applied_ch[IDX_W-1:0]]);
 
   a_table_room :
   assert property (start_apply |-> !table_full);
@@ -111,6 +129,12 @@ bind ipk_control ipk_control_sva #(
     .s_apb_pslverr(s_apb_pslverr),
     .irq          (irq),
     .cfg_valid    (cfg_valid),
+    .cfg_commit   (cfg_commit),
+    .commit_valid (commit_valid),
+    .commit_ch    (commit_ch),
+    .applied_valid(applied_valid),
+    .applied_ch   (applied_ch),
+    .pending_vec  (pending_reg),
     .coef_valid   (coef_valid),
     .enable_vec   (enable_vec),
     .apply_vec    (apply_vec),

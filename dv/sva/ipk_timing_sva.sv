@@ -118,8 +118,10 @@ module ipk_timing_back_sva #(
     input wire              slot_epoch,
     input wire              slot_ontime,
     input wire              stored_mid,
+    input wire              slot_bank,
     input wire              cfg_wr_valid,
-    input wire [       5:0] cfg_wr_ch
+    input wire [       5:0] cfg_wr_ch,
+    input wire              cfg_wr_bank
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -142,7 +144,7 @@ module ipk_timing_back_sva #(
   // A configuration row is never written while a slot of the current epoch reads it
   config_read_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(slot_current && cfg_wr_valid && (slot_ch == cfg_wr_ch)))
+      !(slot_current && cfg_wr_valid && (slot_ch == cfg_wr_ch) && (slot_bank == cfg_wr_bank)))
   else $error("timing back: configuration of channel %0d written while in use", cfg_wr_ch);
 
 endmodule
@@ -188,6 +190,8 @@ bind ipk_timing_back ipk_timing_back_sva #(
     .slot_epoch  (b1_epoch_reg),
     .slot_ontime (b1_ontime_reg),
     .stored_mid  (his_mid_valid),
+    .slot_bank   (b1_bank_reg),
     .cfg_wr_valid(cfg_wr_en),
-    .cfg_wr_ch   (cfg_ch)
+    .cfg_wr_ch   (cfg_ch),
+    .cfg_wr_bank (cfg_bank)
 );

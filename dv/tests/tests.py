@@ -69,6 +69,13 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="commit_lock",
+        scen="scen/commit_lock.txt",
+        build="large",
+        seed=12,
+        tready="always",
+    ),
+    dict(
         name="qpsk_sps4_small",
         scen="scen/qpsk_sps4.txt",
         build="small",

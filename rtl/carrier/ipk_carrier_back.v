@@ -10,6 +10,7 @@ module ipk_carrier_back #(
     input  wire [       5:0] cfg_ch,
     input  wire [       4:0] cfg_word,
     input  wire [      31:0] cfg_data,
+    input  wire              cfg_bank,
     input  wire              restart_valid,
     input  wire [       5:0] restart_ch,
     input  wire              s_sy_valid,
@@ -19,6 +20,7 @@ module ipk_carrier_back #(
     input  wire [      11:0] s_sy_i,
     input  wire [      11:0] s_sy_q,
     input  wire [      15:0] s_sy_symnum,
+    input  wire              s_sy_bank,
     input  wire              cmode_valid,
     input  wire [       5:0] cmode_ch,
     input  wire [      15:0] cmode_symnum,
@@ -36,6 +38,18 @@ module ipk_carrier_back #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  // Place the configuration bank above the channel index
+  function automatic [CH_W:0] bank_row;
+    input bank;
+    input [CH_W-1:0] channel;
+    begin
+      bank_row = {(CH_W + 1) {1'b0}};
+      bank_row[IDX_W] = bank;
+      bank_row[IDX_W-1:0] = channel[IDX_W-1:0];
+    end
+  endfunction
+
   localparam integer POW_W = 16;
   localparam integer POW_FRAC = 10;
   localparam integer ERR_W = 16;
@@ -231,23 +245,24 @@ module ipk_carrier_back #(
     end
   end
 
+  // Both banks of a channel share the pipe, the bank being the row MSB
   ipk_ctx_pipe #(
       .WIDTH      (CFG_ROW_W),
-      .NUM_CH     (NUM_CH),
-      .CH_W       (CH_W),
+      .NUM_CH     (2 * NUM_CH),
+      .CH_W       (CH_W + 1),
       .RESET_VALUE(CFG_ROW_RESET)
   ) u_cfg_row (
       .clk          (clk),
       .rst_n        (rst_n),
       .rd_valid     (s_sy_valid),
-      .rd_ch        (s_sy_ch),
+      .rd_ch        (bank_row(s_sy_bank, s_sy_ch)),
       .rd_data      (cfg_row_rd_data),
       .rd_fresh     (unused_cfg_fresh),
       .wr_valid     (cfg_row_wr_valid),
-      .wr_ch        (cfg_ch),
+      .wr_ch        (bank_row(cfg_bank, cfg_ch)),
       .wr_data      (cfg_row_wr_data),
       .restart_valid(1'b0),
-      .restart_ch   ({CH_W{1'b0}})
+      .restart_ch   ({(CH_W + 1) {1'b0}})
   );
 
   assign cfg_mod   = cfg_row_rd_data[CFG_MOD+:2];

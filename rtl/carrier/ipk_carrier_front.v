@@ -18,6 +18,8 @@ module ipk_carrier_front #(
     s_ip_i1,
     s_ip_q1,
     s_ip_symnum,
+    s_ip_bank,
+    s_ip_apply,
     cring_wr_valid,
     cring_wr_ch,
     cring_wr_idx,
@@ -37,7 +39,9 @@ module ipk_carrier_front #(
     m_ip_q0,
     m_ip_i1,
     m_ip_q1,
-    m_ip_symnum
+    m_ip_symnum,
+    m_ip_bank,
+    m_ip_apply
 );
 
   // Each unit uses only some of the shared constants
@@ -60,6 +64,8 @@ module ipk_carrier_front #(
   input wire [SAMP_W-1:0] s_ip_i1;
   input wire [SAMP_W-1:0] s_ip_q1;
   input wire [SYMNUM_W-1:0] s_ip_symnum;
+  input wire s_ip_bank;
+  input wire s_ip_apply;
   input wire cring_wr_valid;
   input wire [CH_W-1:0] cring_wr_ch;
   input wire [RING_IDX_W-1:0] cring_wr_idx;
@@ -80,6 +86,8 @@ module ipk_carrier_front #(
   output wire [SAMP_W-1:0] m_ip_i1;
   output wire [SAMP_W-1:0] m_ip_q1;
   output wire [SYMNUM_W-1:0] m_ip_symnum;
+  output wire m_ip_bank;
+  output wire m_ip_apply;
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
@@ -104,7 +112,7 @@ module ipk_carrier_front #(
   localparam integer STEP_W = STEP_CLEAR + 1;
 
   // Slot control carried from stage 2 to the output
-  localparam integer CTL_W = 1 + CH_W + 1 + 2 + 2 + SYMNUM_W;
+  localparam integer CTL_W = 1 + CH_W + 1 + 2 + 2 + SYMNUM_W + 2;
   localparam integer CTL_DEPTH = 6;
 
   // Carrier ring written by the carrier back
@@ -126,6 +134,8 @@ module ipk_carrier_front #(
   reg s1_valid_reg;
   reg [CH_W-1:0] s1_ch_reg;
   reg s1_epoch_reg;
+  reg s1_bank_reg;
+  reg s1_apply_reg;
   reg [1:0] s1_count_reg;
   reg [1:0] s1_ontime_reg;
   reg [SAMP_W-1:0] s1_i0_reg;
@@ -137,6 +147,8 @@ module ipk_carrier_front #(
   reg s2_valid_reg;
   reg [CH_W-1:0] s2_ch_reg;
   reg s2_epoch_reg;
+  reg s2_bank_reg;
+  reg s2_apply_reg;
   reg [1:0] s2_count_reg;
   reg [1:0] s2_ontime_reg;
   reg [SYMNUM_W-1:0] s2_symnum_reg;
@@ -161,6 +173,8 @@ module ipk_carrier_front #(
   always @(posedge clk) begin
     s1_ch_reg     <= s_ip_ch;
     s1_epoch_reg  <= s_ip_epoch;
+    s1_bank_reg   <= s_ip_bank;
+    s1_apply_reg  <= s_ip_apply;
     s1_count_reg  <= s_ip_count;
     s1_ontime_reg <= s_ip_ontime;
     s1_i0_reg     <= s_ip_i0;
@@ -285,6 +299,8 @@ module ipk_carrier_front #(
   always @(posedge clk) begin
     s2_ch_reg           <= s1_ch_reg;
     s2_epoch_reg        <= s1_epoch_reg;
+    s2_bank_reg         <= s1_bank_reg;
+    s2_apply_reg        <= s1_apply_reg;
     s2_count_reg        <= s1_count_reg;
     s2_ontime_reg       <= s1_ontime_reg;
     s2_symnum_reg       <= s1_symnum_reg;
@@ -323,7 +339,14 @@ module ipk_carrier_front #(
   // Carry the slot control to the output
   reg [CTL_W-1:0] ctl_reg[0:CTL_DEPTH-1];
   wire [CTL_W-1:0] ctl_in = {
-    s2_current, s2_ch_reg, s2_epoch_reg, s2_count_reg, s2_ontime_reg, s2_symnum_reg
+    s2_current,
+    s2_ch_reg,
+    s2_epoch_reg,
+    s2_count_reg,
+    s2_ontime_reg,
+    s2_symnum_reg,
+    s2_bank_reg,
+    s2_apply_reg
   };
 
   integer stage;
@@ -340,7 +363,8 @@ module ipk_carrier_front #(
     end
   end
 
-  assign {m_ip_valid, m_ip_ch, m_ip_epoch, m_ip_count, m_ip_ontime, m_ip_symnum} = ctl_reg[CTL_DEPTH-1];
+  assign {m_ip_valid, m_ip_ch, m_ip_epoch, m_ip_count, m_ip_ontime, m_ip_symnum, m_ip_bank, m_ip_apply} =
+      ctl_reg[CTL_DEPTH-1];
 
   // Derotate both lanes; samples enter at stage 1, angles at stage 3
   ipk_cordic #(

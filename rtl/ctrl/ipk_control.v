@@ -22,6 +22,12 @@ module ipk_control #(
     cfg_ch,
     cfg_word,
     cfg_data,
+    cfg_bank,
+    cfg_commit,
+    commit_valid,
+    commit_ch,
+    applied_valid,
+    applied_ch,
     coef_valid,
     coef_set,
     coef_idx,
@@ -84,11 +90,13 @@ module ipk_control #(
   localparam integer CTRL_RESTART = 1;
   localparam integer CTRL_COMMIT = 2;
   localparam integer MODE_RRC_SET = 4;
+  localparam integer CTRL_PENDING = 3;
 
   localparam integer READY_AT = STALL_CYCLES - 1;
   localparam integer LAST_WORD_AT = SHADOW_WORDS - 1;
   localparam [COUNT_W-1:0] READY_COUNT = READY_AT[COUNT_W-1:0];
   localparam [COUNT_W-1:0] LAST_WORD_COUNT = LAST_WORD_AT[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] NOTICE_COUNT = READY_COUNT - 1'b1;
   localparam [4:0] TAP_LIMIT = MF_UNIQUE[4:0];
   localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
   localparam [ROW_W-1:0] RESET_ROW = {
@@ -124,6 +132,12 @@ module ipk_control #(
   output wire [CH_W-1:0] cfg_ch;
   output wire [CFG_WORD_W-1:0] cfg_word;
   output wire [31:0] cfg_data;
+  output wire cfg_bank;
+  output wire cfg_commit;
+  output wire commit_valid;
+  output wire [CH_W-1:0] commit_ch;
+  input wire applied_valid;
+  input wire [CH_W-1:0] applied_ch;
   output wire coef_valid;
   output wire [1:0] coef_set;
   output wire [4:0] coef_idx;
@@ -158,8 +172,18 @@ module ipk_control #(
   reg dec_apply_reg;
   reg dec_go_reg;
   reg dec_busy_reg;
+  reg dec_defer_reg;
+  reg dec_locked_reg;
+  reg dec_pending_reg;
   wire apply_next;
   wire go_next;
+  wire ctrl_next;
+  wire restart_next;
+  wire commit_next;
+  wire hold_next;
+  wire defer_next;
+  wire locked_next;
+  wire [1:0] state_next;
   reg [1:0] kind_next;
   wire setup;
   wire access;
@@ -191,6 +215,14 @@ module ipk_control #(
   wire [COEF_W-1:0] coef_ram_data;
   wire [COEF_W-1:0] coef_value;
 
+  // Commits held for the next unique word
+  reg [NUM_CH-1:0] pending_reg;
+  reg [NUM_CH-1:0] bank_reg;
+  reg [NUM_CH-1:0] upstream_reg;
+  reg [SET_W-1:0] pending_set_reg[0:NUM_CH-1];
+  wire [IDX_W-1:0] applied_index;
+  wire start_defer;
+
   // Access checks
   reg read_only;
   reg refused;
@@ -217,6 +249,10 @@ module ipk_control #(
   reg [1:0] coef_set_reg;
   reg [4:0] coef_idx_reg;
   reg [COEF_W-1:0] coef_data_reg;
+  reg apply_defer_reg;
+  reg cfg_bank_reg;
+  reg cfg_commit_reg;
+  reg commit_valid_reg;
 
   assign setup = s_apb_psel && !s_apb_penable;
   assign access = s_apb_psel && s_apb_penable;
@@ -247,6 +283,9 @@ module ipk_control #(
       dec_apply_reg <= apply_next;
       dec_go_reg    <= go_next;
       dec_busy_reg  <= restart_busy;
+      dec_defer_reg <= defer_next;
+      dec_locked_reg <= locked_next;
+      dec_pending_reg <= pending_reg[addr_ch[IDX_W-1:0]];
     end
   end
 
@@ -309,10 +348,21 @@ module ipk_control #(
   assign shadow_write = (dec_kind_reg == KIND_CHAN) && (dec_word_reg >= CFGW_MODE) &&
       (dec_word_reg <= CFGW_THRESH);
   // Decide an apply in the setup phase, so it can start in the first access cycle
-  assign apply_next = s_apb_pwrite && (kind_next == KIND_CHAN) && (addr_word == CFGW_CTRL) &&
-      ((s_apb_pwdata[CTRL_ENABLE] && !enable_reg[addr_ch[IDX_W-1:0]]) ||
-       s_apb_pwdata[CTRL_RESTART] || s_apb_pwdata[CTRL_COMMIT]);
+  assign ctrl_next = s_apb_pwrite && (kind_next == KIND_CHAN) && (addr_word == CFGW_CTRL);
+  assign restart_next = ctrl_next && ((s_apb_pwdata[CTRL_ENABLE] &&
+      !enable_reg[addr_ch[IDX_W-1:0]]) || s_apb_pwdata[CTRL_RESTART]);
+  assign commit_next = ctrl_next && s_apb_pwdata[CTRL_COMMIT] && !restart_next;
+  assign state_next = fs_state_vec[2*addr_ch[IDX_W-1:0]+:2];
+
+  // Hold a commit to a running, synchronized channel for its next unique word. A commit after
+  // an SPS or AGC write still restarts, since the ingress and timing front keep one copy.
+  assign hold_next = commit_next && s_apb_pwdata[CTRL_ENABLE] && enable_reg[addr_ch[IDX_W-1:0]] &&
+      ((state_next == FS_VERIFY) || (state_next == FS_LOCK)) && !upstream_reg[addr_ch[IDX_W-1:0]];
+  assign locked_next = pending_reg[addr_ch[IDX_W-1:0]] && (commit_next ||
+      ((kind_next == KIND_CHAN) && (addr_word >= CFGW_MODE) && (addr_word <= CFGW_THRESH)));
+  assign apply_next = restart_next || (commit_next && !hold_next && !locked_next);
   assign go_next = apply_next && (&s_apb_pstrb) && !restart_busy && !table_full;
+  assign defer_next = hold_next && !locked_next && (&s_apb_pstrb);
 
   ipk_restart_table #(
       .SLOTS(RESTART_SLOTS),
@@ -343,14 +393,16 @@ module ipk_control #(
     refused = (dec_kind_reg == KIND_NONE) ||
         (dec_write_reg && (!dec_strb_reg || read_only ||
                            ((dec_kind_reg == KIND_COEF) && set_used_reg[dec_coef[TAP_W+:SET_W]]) ||
-                           (dec_apply_reg && !dec_go_reg)));
+                           (dec_apply_reg && !dec_go_reg) || dec_locked_reg));
   end
 
-  // An accepted apply stalls the transfer; anything else completes at once
+  // An accepted apply or held commit stalls the transfer; anything else completes at once
   assign start_apply = rst_n && access && !apply_active_reg && dec_go_reg;
-  assign complete = access && (apply_active_reg ? (apply_count_reg == READY_COUNT) : !start_apply);
-  assign commit_write = rst_n && access && !apply_active_reg && !start_apply && !refused &&
-      dec_write_reg;
+  assign start_defer = rst_n && access && !apply_active_reg && dec_defer_reg;
+  assign complete = access && (apply_active_reg ? (apply_count_reg == READY_COUNT) :
+      !(start_apply || start_defer));
+  assign commit_write = rst_n && access && !apply_active_reg && !start_apply && !start_defer &&
+      !refused && dec_write_reg;
 
   // Read data
   always @(*) begin
@@ -376,6 +428,7 @@ module ipk_control #(
           read_value = {31'd0, enable_reg[dec_index]};
         end else if (dec_word_reg == CFGW_STATUS) begin
           read_value = {27'd0, dec_busy_reg, 1'b0, 1'b0, fs_state_vec[2*dec_index+:2]};
+          read_value[CTRL_PENDING] = dec_pending_reg;
         end else begin
           read_value = shadow_word;
         end
@@ -415,6 +468,9 @@ module ipk_control #(
       if (commit_write && shadow_write) begin
         fresh_reg[dec_index] <= 1'b0;
       end
+      if (applied_valid && pending_reg[applied_index]) begin
+        active_set_reg[applied_index] <= pending_set_reg[applied_index];
+      end
       if (commit_write && (dec_kind_reg == KIND_COEF)) begin
         coef_written_reg[coef_slot] <= 1'b1;
       end
@@ -424,12 +480,48 @@ module ipk_control #(
     end
   end
 
-  // Mark the coefficient sets that an enabled channel selects
+  // Track held commits: the bank that the next commit writes, and SPS or AGC writes since the
+  // last restart. A restart cancels a held commit and returns every unit to bank 0.
+  assign applied_index = applied_ch[IDX_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg  <= {NUM_CH{1'b0}};
+      bank_reg     <= {NUM_CH{1'b0}};
+      upstream_reg <= {NUM_CH{1'b0}};
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+        pending_set_reg[ch] <= {SET_W{1'b0}};
+      end
+    end else begin
+      if (applied_valid) begin
+        pending_reg[applied_index] <= 1'b0;
+      end
+      if (commit_write && shadow_write && ((dec_word_reg == CFGW_SPS) ||
+                                           (dec_word_reg == CFGW_AGC))) begin
+        upstream_reg[dec_index] <= 1'b1;
+      end
+      if (start_defer) begin
+        pending_reg[dec_index]     <= 1'b1;
+        bank_reg[dec_index]        <= ~bank_reg[dec_index];
+        pending_set_reg[dec_index] <= shadow_row[MODE_RRC_SET+:SET_W];
+      end
+      if (start_apply) begin
+        pending_reg[dec_index]  <= 1'b0;
+        bank_reg[dec_index]     <= 1'b0;
+        upstream_reg[dec_index] <= 1'b0;
+      end
+    end
+  end
+
+  // Mark the coefficient sets that an enabled channel selects, now or after its held commit
   always @(*) begin
     set_used_next = {MF_SETS{1'b0}};
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
       if (enable_reg[ch]) begin
         set_used_next[active_set_reg[ch]] = 1'b1;
+        if (pending_reg[ch]) begin
+          set_used_next[pending_set_reg[ch]] = 1'b1;
+        end
       end
     end
   end
@@ -442,24 +534,33 @@ module ipk_control #(
     end
   end
 
-  // Sequence the apply: restart pulse, input hold-off after the access cycle, shadow broadcast
+  // Sequence the apply: restart pulse, input hold-off after the access cycle, shadow broadcast.
+  // A held commit sends the shadow to the inactive bank and then notifies the frame sync.
   always @(posedge clk) begin
     if (!rst_n) begin
       apply_active_reg  <= 1'b0;
+      apply_defer_reg   <= 1'b0;
       apply_count_reg   <= {COUNT_W{1'b0}};
       apply_ch_reg      <= {CH_W{1'b0}};
       restart_valid_reg <= 1'b0;
+      commit_valid_reg  <= 1'b0;
       cfg_valid_reg     <= 1'b0;
+      cfg_bank_reg      <= 1'b0;
+      cfg_commit_reg    <= 1'b0;
       cfg_ch_reg        <= {CH_W{1'b0}};
       cfg_word_reg      <= {CFG_WORD_W{1'b0}};
       cfg_data_reg      <= 32'd0;
     end else begin
       restart_valid_reg <= start_apply;
+      commit_valid_reg  <= apply_active_reg && apply_defer_reg && (apply_count_reg == NOTICE_COUNT);
       cfg_valid_reg     <= apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT);
-      if (start_apply) begin
+      if (start_apply || start_defer) begin
         apply_active_reg <= 1'b1;
+        apply_defer_reg  <= start_defer;
         apply_count_reg  <= {COUNT_W{1'b0}};
         apply_ch_reg     <= dec_ch_reg;
+        cfg_bank_reg     <= start_defer && !bank_reg[dec_index];
+        cfg_commit_reg   <= start_defer;
       end else if (apply_active_reg) begin
         apply_count_reg <= apply_count_reg + 1'b1;
         if (apply_count_reg == READY_COUNT) begin
@@ -479,7 +580,7 @@ module ipk_control #(
 
   always @(*) begin
     apply_onehot = {NUM_CH{1'b0}};
-    apply_onehot[apply_index] = apply_active_reg;
+    apply_onehot[apply_index] = apply_active_reg && !apply_defer_reg;
   end
 
   // Broadcast accepted coefficient writes
@@ -522,6 +623,10 @@ module ipk_control #(
   assign cfg_ch = cfg_ch_reg;
   assign cfg_word = cfg_word_reg;
   assign cfg_data = cfg_data_reg;
+  assign cfg_bank = cfg_bank_reg;
+  assign cfg_commit = cfg_commit_reg;
+  assign commit_valid = commit_valid_reg;
+  assign commit_ch = apply_ch_reg;
   assign coef_valid = coef_valid_reg;
   assign coef_set = coef_set_reg;
   assign coef_idx = coef_idx_reg;

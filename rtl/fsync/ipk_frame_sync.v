@@ -10,6 +10,9 @@ module ipk_frame_sync #(
     input  wire [         5:0] cfg_ch,
     input  wire [         4:0] cfg_word,
     input  wire [        31:0] cfg_data,
+    input  wire                cfg_bank,
+    input  wire                commit_valid,
+    input  wire [         5:0] commit_ch,
     input  wire                restart_valid,
     input  wire [         5:0] restart_ch,
     input  wire                s_sy_valid,
@@ -19,6 +22,8 @@ module ipk_frame_sync #(
     input  wire [        11:0] s_sy_i,
     input  wire [        11:0] s_sy_q,
     input  wire [        15:0] s_sy_symnum,
+    input  wire                s_sy_bank,
+    input  wire                s_sy_apply,
     output reg                 cstep_valid,
     output reg  [         5:0] cstep_ch,
     output reg  [        15:0] cstep_symnum,
@@ -35,6 +40,11 @@ module ipk_frame_sync #(
     output reg  [        15:0] tgear_symnum,
     output reg                 tgear_acq,
     output wire [2*NUM_CH-1:0] fs_state_vec,
+    output reg                 apost_valid,
+    output reg  [         5:0] apost_ch,
+    output reg  [        15:0] apost_symnum,
+    output reg                 applied_valid,
+    output reg  [         5:0] applied_ch,
     output reg                 m_fs_valid,
     output reg  [         5:0] m_fs_ch,
     output reg                 m_fs_epoch,
@@ -114,6 +124,22 @@ module ipk_frame_sync #(
 
   integer                       stage;
   integer                       ch_idx;
+
+  // Held commits: a notice from the control unit waits for the next on-time
+  // symbol, which decides the apply point. A channel is armed when its apply
+  // point follows an expected unique word end.
+  localparam [SYMNUM_W-1:0] APPLY_GAP = APPLY_MARGIN[SYMNUM_W-1:0];
+  localparam [SYMNUM_W-1:0] APPLY_NEAR = APPLY_MARGIN[SYMNUM_W-1:0] + MF_DELAY[SYMNUM_W-1:0];
+  localparam [SYMNUM_W-1:0] APPLY_NEXT = MF_DELAY[SYMNUM_W-1:0] + 16'd1;
+  reg         [     NUM_CH-1:0] notice_reg;
+  reg         [     NUM_CH-1:0] armed_reg;
+  wire                          take0;
+  reg                           take_reg           [       1:9];
+  reg                           apply_reg          [       1:9];
+  reg                           bank_reg           [       1:2];
+  wire        [   SYMNUM_W-1:0] apply_gap;
+  wire                          apply_far;
+  reg         [   SYMNUM_W-1:0] apply_target;
 
   // Slot pipeline, index k holds the slot in cycle k after the port. Each
   // field is kept only as far as its last use: the symbol to cycle 3, the
@@ -277,7 +303,29 @@ module ipk_frame_sync #(
     end
   end
 
+  // Take a waiting notice with the first on-time symbol of the current epoch
+  assign take0 = s_sy_valid && s_sy_ontime && notice_reg[s_sy_ch[IDX_W-1:0]] &&
+      (s_sy_epoch == epoch_vec[s_sy_ch[IDX_W-1:0]]);
+
   always @(posedge clk) begin
+    if (!rst_n) begin
+      for (stage = 1; stage <= 9; stage = stage + 1) begin
+        take_reg[stage]  <= 1'b0;
+        apply_reg[stage] <= 1'b0;
+      end
+    end else begin
+      take_reg[1]  <= take0;
+      apply_reg[1] <= s_sy_valid && s_sy_ontime && s_sy_apply;
+      for (stage = 2; stage <= 9; stage = stage + 1) begin
+        take_reg[stage]  <= take_reg[stage-1];
+        apply_reg[stage] <= apply_reg[stage-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    bank_reg[1]   <= s_sy_bank;
+    bank_reg[2]   <= bank_reg[1];
     ch_reg[1]     <= s_sy_ch;
     epoch_reg[1]  <= s_sy_epoch;
     symnum_reg[1] <= s_sy_symnum;
@@ -373,15 +421,15 @@ module ipk_frame_sync #(
   // Read the row with the accumulation context, so it arrives in cycle 3
   ipk_ram_1r1w #(
       .WIDTH (CFG_W),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
+      .DEPTH (2 * NUM_CH),
+      .ADDR_W(IDX_W + 1)
   ) u_cfg_row (
       .clk    (clk),
       .rd_en  (valid_reg[2]),
-      .rd_addr(ch_reg[2][IDX_W-1:0]),
+      .rd_addr({bank_reg[2], ch_reg[2][IDX_W-1:0]}),
       .rd_data(cfg_now),
       .wr_en  (cfg_wr_valid),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_addr({cfg_bank, cfg_ch[IDX_W-1:0]}),
       .wr_mask(cfg_wr_mask),
       .wr_data(cfg_wr_data)
   );
@@ -506,6 +554,8 @@ module ipk_frame_sync #(
     end
     if (note_take) begin
       win_end_new = symnum_reg[3] - NOTE_DELAY + {{FRAME_W_EXT{1'b0}}, frame_len3};
+    end else if (apply_reg[3] && armed_reg[ch_reg[3][IDX_W-1:0]]) begin
+      win_end_new = symnum_reg[3] - 16'd1 + {{FRAME_W_EXT{1'b0}}, frame_len3};
     end else if (symnum_reg[3] == win_end_old) begin
       win_end_new = win_end_old + {{FRAME_W_EXT{1'b0}}, frame_len3};
     end else begin
@@ -687,6 +737,68 @@ module ipk_frame_sync #(
         end
       end
     endcase
+
+    // The frame after an apply point has the new length
+    if (apply_reg[9] && armed_reg[ch_reg[9][IDX_W-1:0]] && (state_old == FS_LOCK)) begin
+      uw_end_new = symnum9 - 16'd1 + {3'd0, frame_len9};
+    end
+  end
+
+  // Choose the apply point of a held commit and post its on-time output to the
+  // timing front, which is MF_DELAY symbols ahead of the matched filter output
+  assign apply_gap = uw_end_old - symnum9;
+  assign apply_far = !apply_gap[SYMNUM_W-1] && (apply_gap >= APPLY_GAP);
+
+  always @(*) begin
+    if (state_old == FS_SEARCH) begin
+      apply_target = symnum9 + APPLY_NEAR;
+    end else if (apply_far) begin
+      apply_target = uw_end_old + APPLY_NEXT;
+    end else begin
+      apply_target = uw_end_old + {3'd0, frame_len9} + APPLY_NEXT;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apost_valid   <= 1'b0;
+      apost_ch      <= {CH_W{1'b0}};
+      apost_symnum  <= {SYMNUM_W{1'b0}};
+      applied_valid <= 1'b0;
+      applied_ch    <= {CH_W{1'b0}};
+    end else begin
+      apost_valid   <= live9 && take_reg[9];
+      apost_ch      <= ch_reg[9];
+      apost_symnum  <= apply_target;
+      applied_valid <= s_sy_valid && s_sy_ontime && s_sy_apply &&
+          (s_sy_epoch == epoch_vec[s_sy_ch[IDX_W-1:0]]);
+      applied_ch    <= s_sy_ch;
+    end
+  end
+
+  // Track notices and armed channels; a restart cancels both
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      notice_reg <= {NUM_CH{1'b0}};
+      armed_reg  <= {NUM_CH{1'b0}};
+    end else begin
+      if (take0) begin
+        notice_reg[s_sy_ch[IDX_W-1:0]] <= 1'b0;
+      end
+      if (commit_valid) begin
+        notice_reg[commit_ch[IDX_W-1:0]] <= 1'b1;
+      end
+      if (live9 && apply_reg[9]) begin
+        armed_reg[ch_reg[9][IDX_W-1:0]] <= 1'b0;
+      end
+      if (live9 && take_reg[9] && (state_old != FS_SEARCH)) begin
+        armed_reg[ch_reg[9][IDX_W-1:0]] <= 1'b1;
+      end
+      if (restart_valid) begin
+        notice_reg[restart_ch[IDX_W-1:0]] <= 1'b0;
+        armed_reg[restart_ch[IDX_W-1:0]]  <= 1'b0;
+      end
+    end
   end
 
   // Release the payload that follows a unique word in LOCK

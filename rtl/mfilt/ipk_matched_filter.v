@@ -8,6 +8,7 @@ module ipk_matched_filter #(
     epoch_vec,
     cfg_valid,
     cfg_ch,
+    cfg_bank,
     cfg_word,
     cfg_data,
     coef_valid,
@@ -26,13 +27,17 @@ module ipk_matched_filter #(
     s_ip_i1,
     s_ip_q1,
     s_ip_symnum,
+    s_ip_bank,
+    s_ip_apply,
     m_sy_valid,
     m_sy_ch,
     m_sy_epoch,
     m_sy_ontime,
     m_sy_i,
     m_sy_q,
-    m_sy_symnum
+    m_sy_symnum,
+    m_sy_bank,
+    m_sy_apply
 );
 
   // Each unit uses only some of the shared constants
@@ -45,6 +50,7 @@ module ipk_matched_filter #(
   input wire [NUM_CH-1:0] epoch_vec;
   input wire cfg_valid;
   input wire [CH_W-1:0] cfg_ch;
+  input wire cfg_bank;
   input wire [CFG_WORD_W-1:0] cfg_word;
   // Only RRC_SET of the MODE word is kept here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -66,6 +72,8 @@ module ipk_matched_filter #(
   input wire [SAMP_W-1:0] s_ip_i1;
   input wire [SAMP_W-1:0] s_ip_q1;
   input wire [SYMNUM_W-1:0] s_ip_symnum;
+  input wire s_ip_bank;
+  input wire s_ip_apply;
   output wire m_sy_valid;
   output wire [CH_W-1:0] m_sy_ch;
   output wire m_sy_epoch;
@@ -73,6 +81,8 @@ module ipk_matched_filter #(
   output wire [SYM_W-1:0] m_sy_i;
   output wire [SYM_W-1:0] m_sy_q;
   output wire [SYMNUM_W-1:0] m_sy_symnum;
+  output wire m_sy_bank;
+  output wire m_sy_apply;
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
@@ -102,16 +112,17 @@ module ipk_matched_filter #(
   integer ch;
   integer node;
 
-  // Per-channel coefficient set, written by the configuration broadcast
-  reg [SET_W-1:0] rrc_set_reg[0:NUM_CH-1];
+  // Per-channel coefficient set in two banks, written by the configuration
+  // broadcast and chosen by the bank that the slot carries
+  reg [SET_W-1:0] rrc_set_reg[0:2*NUM_CH-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+      for (ch = 0; ch < 2 * NUM_CH; ch = ch + 1) begin
         rrc_set_reg[ch] <= RST_MODE[RRC_SET_LSB+:SET_W];
       end
     end else if (cfg_valid && (cfg_word == CFGW_MODE)) begin
-      rrc_set_reg[cfg_ch[IDX_W-1:0]] <= cfg_data[RRC_SET_LSB+:SET_W];
+      rrc_set_reg[{cfg_bank, cfg_ch[IDX_W-1:0]}] <= cfg_data[RRC_SET_LSB+:SET_W];
     end
   end
 
@@ -153,6 +164,8 @@ module ipk_matched_filter #(
   reg [SAMP_W-1:0] s1_q1_reg;
   reg [SYMNUM_W-1:0] s1_symnum_reg;
   reg [SET_W-1:0] s1_set_reg;
+  reg s1_bank_reg;
+  reg s1_apply_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -172,7 +185,9 @@ module ipk_matched_filter #(
     s1_i1_reg     <= s_ip_i1;
     s1_q1_reg     <= s_ip_q1;
     s1_symnum_reg <= s_ip_symnum;
-    s1_set_reg    <= rrc_set_reg[s_ip_ch[IDX_W-1:0]];
+    s1_set_reg    <= rrc_set_reg[{s_ip_bank, s_ip_ch[IDX_W-1:0]}];
+    s1_bank_reg   <= s_ip_bank;
+    s1_apply_reg  <= s_ip_apply;
   end
 
   ipk_ctx_pipe #(
@@ -233,6 +248,8 @@ module ipk_matched_filter #(
   reg s2_epoch_reg;
   reg s2_ontime_reg;
   reg [SYMNUM_W-1:0] s2_symnum_reg;
+  reg s2_bank_reg;
+  reg s2_apply_reg;
 
   always @(posedge clk) begin
     for (tap = 0; tap < CENTRE; tap = tap + 1) begin
@@ -267,6 +284,8 @@ module ipk_matched_filter #(
     s2_epoch_reg  <= s1_epoch_reg;
     s2_ontime_reg <= s1_has_ontime;
     s2_symnum_reg <= s1_symnum_reg - MF_DELAY[SYMNUM_W-1:0];
+    s2_bank_reg   <= s1_bank_reg;
+    s2_apply_reg  <= s1_apply_reg;
   end
 
   // Stage 2: one multiply per unique tap and rail, summed in pairs
@@ -280,6 +299,8 @@ module ipk_matched_filter #(
   reg s3_epoch_reg;
   reg s3_ontime_reg;
   reg [SYMNUM_W-1:0] s3_symnum_reg;
+  reg s3_bank_reg;
+  reg s3_apply_reg;
 
   always @(*) begin
     for (tap = 0; tap < MF_UNIQUE; tap = tap + 1) begin
@@ -313,6 +334,8 @@ module ipk_matched_filter #(
     s3_epoch_reg  <= s2_epoch_reg;
     s3_ontime_reg <= s2_ontime_reg;
     s3_symnum_reg <= s2_symnum_reg;
+    s3_bank_reg   <= s2_bank_reg;
+    s3_apply_reg  <= s2_apply_reg;
   end
 
   // Stage 3: adder levels two and three, 9 pair sums to 3 partial sums
@@ -368,6 +391,8 @@ module ipk_matched_filter #(
       .s_sg_epoch   (s3_epoch_reg),
       .s_sg_ontime  (s3_ontime_reg),
       .s_sg_symnum  (s3_symnum_reg),
+      .s_sg_bank    (s3_bank_reg),
+      .s_sg_apply   (s3_apply_reg),
       .s_sg_part_i  (part_i),
       .s_sg_part_q  (part_q),
       .m_sy_valid   (m_sy_valid),
@@ -376,7 +401,9 @@ module ipk_matched_filter #(
       .m_sy_ontime  (m_sy_ontime),
       .m_sy_i       (m_sy_i),
       .m_sy_q       (m_sy_q),
-      .m_sy_symnum  (m_sy_symnum)
+      .m_sy_symnum  (m_sy_symnum),
+      .m_sy_bank    (m_sy_bank),
+      .m_sy_apply   (m_sy_apply)
   );
 
 endmodule

@@ -17,6 +17,8 @@ module ipk_symbol_gain #(
     s_sg_epoch,
     s_sg_ontime,
     s_sg_symnum,
+    s_sg_bank,
+    s_sg_apply,
     s_sg_part_i,
     s_sg_part_q,
     m_sy_valid,
@@ -25,7 +27,9 @@ module ipk_symbol_gain #(
     m_sy_ontime,
     m_sy_i,
     m_sy_q,
-    m_sy_symnum
+    m_sy_symnum,
+    m_sy_bank,
+    m_sy_apply
 );
 
   // Each unit uses only some of the shared constants
@@ -43,6 +47,8 @@ module ipk_symbol_gain #(
   input wire s_sg_epoch;
   input wire s_sg_ontime;
   input wire [SYMNUM_W-1:0] s_sg_symnum;
+  input wire s_sg_bank;
+  input wire s_sg_apply;
   // The top bits of each partial sum only repeat its sign
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PART_NUM*SUM_W-1:0] s_sg_part_i;
@@ -55,6 +61,8 @@ module ipk_symbol_gain #(
   output wire [SYM_W-1:0] m_sy_i;
   output wire [SYM_W-1:0] m_sy_q;
   output wire [SYMNUM_W-1:0] m_sy_symnum;
+  output wire m_sy_bank;
+  output wire m_sy_apply;
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
@@ -128,6 +136,8 @@ module ipk_symbol_gain #(
   reg g1_epoch_reg;
   reg g1_ontime_reg;
   reg [SYMNUM_W-1:0] g1_symnum_reg;
+  reg g1_bank_reg;
+  reg g1_apply_reg;
   reg signed [PART_W-1:0] g1_part_i_reg[0:PART_NUM-2];
   reg signed [PART_W-1:0] g1_part_q_reg[0:PART_NUM-2];
   reg signed [LAST_W-1:0] g1_last_i_reg;
@@ -146,6 +156,8 @@ module ipk_symbol_gain #(
     g1_epoch_reg  <= s_sg_epoch;
     g1_ontime_reg <= s_sg_ontime;
     g1_symnum_reg <= s_sg_symnum;
+    g1_bank_reg   <= s_sg_bank;
+    g1_apply_reg  <= s_sg_apply;
     // Keep the bits that a sum of eight products or the centre product can reach
     for (node = 0; node < PART_NUM - 1; node = node + 1) begin
       g1_part_i_reg[node] <= s_sg_part_i[node*SUM_W+:PART_W];
@@ -265,6 +277,8 @@ module ipk_symbol_gain #(
   reg g2_first_reg;
   reg g2_last_reg;
   reg [SYMNUM_W-1:0] g2_symnum_reg;
+  reg g2_bank_reg;
+  reg g2_apply_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -280,6 +294,8 @@ module ipk_symbol_gain #(
     g2_ontime_reg <= g1_ontime_reg;
     g2_first_reg  <= block_first;
     g2_last_reg   <= block_last;
+    g2_bank_reg   <= g1_bank_reg;
+    g2_apply_reg  <= g1_apply_reg;
     g2_symnum_reg <= g1_symnum_reg;
   end
 
@@ -307,6 +323,8 @@ module ipk_symbol_gain #(
   reg g3_first_reg;
   reg g3_last_reg;
   reg [SYMNUM_W-1:0] g3_symnum_reg;
+  reg g3_bank_reg;
+  reg g3_apply_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -323,6 +341,8 @@ module ipk_symbol_gain #(
     g3_first_reg  <= g2_first_reg;
     g3_last_reg   <= g2_last_reg;
     g3_symnum_reg <= g2_symnum_reg;
+    g3_bank_reg   <= g2_bank_reg;
+    g3_apply_reg  <= g2_apply_reg;
   end
 
   // Stage 3: mantissa multiply, round and saturate
@@ -341,6 +361,8 @@ module ipk_symbol_gain #(
   reg sy_first_reg;
   reg sy_last_reg;
   reg [SYMNUM_W-1:0] sy_symnum_reg;
+  reg sy_bank_reg;
+  reg sy_apply_reg;
   reg [SYM_W-1:0] sy_i_reg;
   reg [SYM_W-1:0] sy_q_reg;
 
@@ -359,6 +381,8 @@ module ipk_symbol_gain #(
     sy_first_reg <= g3_first_reg;
     sy_last_reg <= g3_last_reg;
     sy_symnum_reg <= g3_symnum_reg;
+    sy_bank_reg   <= g3_bank_reg;
+    sy_apply_reg  <= g3_apply_reg;
     sy_i_reg      <= (round_i > OUT_MAX) ? OUT_MAX[SYM_W-1:0] : (round_i < OUT_MIN) ? OUT_MIN[SYM_W-1:0] : round_i[SYM_W-1:0];
     sy_q_reg      <= (round_q > OUT_MAX) ? OUT_MAX[SYM_W-1:0] : (round_q < OUT_MIN) ? OUT_MIN[SYM_W-1:0] : round_q[SYM_W-1:0];
   end
@@ -370,6 +394,8 @@ module ipk_symbol_gain #(
   assign m_sy_i      = sy_i_reg;
   assign m_sy_q      = sy_q_reg;
   assign m_sy_symnum = sy_symnum_reg;
+  assign m_sy_bank   = sy_bank_reg;
+  assign m_sy_apply  = sy_apply_reg;
 
   // Power of each on-time output after the gain
   wire [ACC_W-1:0] acc_rd_data;

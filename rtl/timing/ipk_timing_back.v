@@ -11,6 +11,7 @@ module ipk_timing_back #(
     cfg_ch,
     cfg_word,
     cfg_data,
+    cfg_bank,
     restart_valid,
     restart_ch,
     s_sy_valid,
@@ -20,6 +21,7 @@ module ipk_timing_back #(
     s_sy_i,
     s_sy_q,
     s_sy_symnum,
+    s_sy_bank,
     tgear_valid,
     tgear_ch,
     tgear_symnum,
@@ -83,6 +85,7 @@ module ipk_timing_back #(
   input wire [CH_W-1:0] cfg_ch;
   input wire [CFG_WORD_W-1:0] cfg_word;
   input wire [31:0] cfg_data;
+  input wire cfg_bank;
   input wire restart_valid;
   input wire [CH_W-1:0] restart_ch;
   input wire s_sy_valid;
@@ -92,6 +95,7 @@ module ipk_timing_back #(
   input wire [SYM_W-1:0] s_sy_i;
   input wire [SYM_W-1:0] s_sy_q;
   input wire [SYMNUM_W-1:0] s_sy_symnum;
+  input wire s_sy_bank;
   input wire tgear_valid;
   input wire [CH_W-1:0] tgear_ch;
   input wire [SYMNUM_W-1:0] tgear_symnum;
@@ -121,6 +125,7 @@ module ipk_timing_back #(
   reg b1_epoch_reg;
   reg b1_ontime_reg;
   reg [SYMNUM_W-1:0] b1_symnum_reg;
+  reg b1_bank_reg;
   reg signed [SYM_W-1:0] b1_i_reg;
   reg signed [SYM_W-1:0] b1_q_reg;
 
@@ -161,8 +166,9 @@ module ipk_timing_back #(
   end
 
   always @(posedge clk) begin
-    b1_i_reg <= s_sy_i;
-    b1_q_reg <= s_sy_q;
+    b1_i_reg    <= s_sy_i;
+    b1_q_reg    <= s_sy_q;
+    b1_bank_reg <= s_sy_bank;
   end
 
   // Stage 1: detector products, gear change and config issue
@@ -217,19 +223,20 @@ module ipk_timing_back #(
     end
   end
 
-  // The control unit writes a channel's row only during its apply, when every
-  // slot of the channel in the pipeline is of the old epoch
+  // The control unit writes a channel's row in bank 0 during its apply, when
+  // every slot of the channel in the pipeline is of the old epoch, or in the
+  // bank that no slot of the channel reads while a commit is held
   ipk_ram_1r1w #(
       .WIDTH (CFG_W),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
+      .DEPTH (2 * NUM_CH),
+      .ADDR_W(IDX_W + 1)
   ) u_cfg (
       .clk    (clk),
       .rd_en  (b1_valid_reg),
-      .rd_addr(b1_ch_reg[IDX_W-1:0]),
+      .rd_addr({b1_bank_reg, b1_ch_reg[IDX_W-1:0]}),
       .rd_data(cfg_rd_data),
       .wr_en  (cfg_wr_en),
-      .wr_addr(cfg_ch[IDX_W-1:0]),
+      .wr_addr({cfg_bank, cfg_ch[IDX_W-1:0]}),
       .wr_mask(cfg_wr_mask),
       .wr_data(cfg_wr_data)
   );

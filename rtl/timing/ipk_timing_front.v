@@ -22,6 +22,9 @@ module ipk_timing_front #(
     tring_wr_ch,
     tring_wr_idx,
     tring_wr_data,
+    apost_valid,
+    apost_ch,
+    apost_symnum,
     m_ip_valid,
     m_ip_ch,
     m_ip_epoch,
@@ -31,7 +34,9 @@ module ipk_timing_front #(
     m_ip_q0,
     m_ip_i1,
     m_ip_q1,
-    m_ip_symnum
+    m_ip_symnum,
+    m_ip_bank,
+    m_ip_apply
 );
 
   `include "ipk_params.vh"
@@ -63,7 +68,8 @@ module ipk_timing_front #(
   localparam integer CTX_X2 = CTX_X1 + 2 * SAMP_W;
   localparam integer CTX_X3 = CTX_X2 + 2 * SAMP_W;
   localparam integer CTX_X3_SIXTH = CTX_X3 + 2 * SAMP_W;
-  localparam integer CTX_W = CTX_X3_SIXTH + 2 * X6_W;
+  localparam integer CTX_BANK = CTX_X3_SIXTH + 2 * X6_W;
+  localparam integer CTX_W = CTX_BANK + 1;
 
   input wire clk;
   input wire rst_n;
@@ -83,6 +89,9 @@ module ipk_timing_front #(
   input wire [CH_W-1:0] tring_wr_ch;
   input wire [RING_IDX_W-1:0] tring_wr_idx;
   input wire [TNCO_W-1:0] tring_wr_data;
+  input wire apost_valid;
+  input wire [CH_W-1:0] apost_ch;
+  input wire [SYMNUM_W-1:0] apost_symnum;
   output wire m_ip_valid;
   output wire [CH_W-1:0] m_ip_ch;
   output wire m_ip_epoch;
@@ -93,6 +102,8 @@ module ipk_timing_front #(
   output wire [SAMP_W-1:0] m_ip_i1;
   output wire [SAMP_W-1:0] m_ip_q1;
   output wire [SYMNUM_W-1:0] m_ip_symnum;
+  output wire m_ip_bank;
+  output wire m_ip_apply;
 
   // Scale a sample by one sixth, Q.8
   function automatic signed [X6_W-1:0] sixth;
@@ -142,6 +153,14 @@ module ipk_timing_front #(
   reg signed [SAMP_W-1:0] f1_q_reg;
   reg signed [X6_W-1:0] f1_i6_reg;
   reg signed [X6_W-1:0] f1_q6_reg;
+  reg f1_pending_reg;
+
+  // Apply points posted by the frame sync: a pending flag per channel and the
+  // on-time output that carries the tag
+  reg [NUM_CH-1:0] apply_pending_reg;
+  wire [SYMNUM_W-1:0] apply_symnum;
+  wire apply_due;
+  wire f1_current;
 
   ipk_timing_tnom #(
       .NUM_HB(NUM_HB)
@@ -182,15 +201,32 @@ module ipk_timing_front #(
       .rd_data (ring_rd_data)
   );
 
+  ipk_ram_1r1w #(
+      .WIDTH (SYMNUM_W),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_apply (
+      .clk    (clk),
+      .rd_en  (s_smp_valid),
+      .rd_addr(s_smp_ch[IDX_W-1:0]),
+      .rd_data(apply_symnum),
+      .wr_en  (apost_valid),
+      .wr_addr(apost_ch[IDX_W-1:0]),
+      .wr_mask({(SYMNUM_W) {1'b1}}),
+      .wr_data(apost_symnum)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      f1_valid_reg <= 1'b0;
-      f1_ch_reg    <= {CH_W{1'b0}};
-      f1_epoch_reg <= 1'b0;
+      f1_valid_reg   <= 1'b0;
+      f1_ch_reg      <= {CH_W{1'b0}};
+      f1_epoch_reg   <= 1'b0;
+      f1_pending_reg <= 1'b0;
     end else begin
-      f1_valid_reg <= s_smp_valid;
-      f1_ch_reg    <= s_smp_ch;
-      f1_epoch_reg <= s_smp_epoch;
+      f1_valid_reg   <= s_smp_valid;
+      f1_ch_reg      <= s_smp_ch;
+      f1_epoch_reg   <= s_smp_epoch;
+      f1_pending_reg <= apply_pending_reg[s_smp_ch[IDX_W-1:0]];
     end
   end
 
@@ -218,6 +254,7 @@ module ipk_timing_front #(
   wire signed [SAMP_W-1:0] x3_q = ctx_rd_data[CTX_X3+SAMP_W+:SAMP_W];
   wire signed [X6_W-1:0] x3_i6 = ctx_rd_data[CTX_X3_SIXTH+:X6_W];
   wire signed [X6_W-1:0] x3_q6 = ctx_rd_data[CTX_X3_SIXTH+X6_W+:X6_W];
+  wire ctx_bank = ctx_rd_data[CTX_BANK];
 
   // Select the intervals that follow each output
   wire [TNCO_W-1:0] t_force = ctx_loaded ? ctx_tcur : cfg_tnom;
@@ -244,6 +281,30 @@ module ipk_timing_front #(
 
   assign ring_rd_valid = f1_valid_reg && live_after;
   assign ring_rd_idx   = nnext_after[RING_IDX_W-1:0];
+
+  // Tag the on-time output at or past the posted symbol and switch the bank on
+  // it. Comparing by age rather than equality keeps a late post from hanging.
+  wire [SYMNUM_W-1:0] apply_age = ctx_nnext - apply_symnum;
+  assign f1_current = f1_valid_reg && (f1_epoch_reg == epoch_vec[f1_ch_reg[IDX_W-1:0]]);
+  assign apply_due = f1_pending_reg && on_emit && !apply_age[SYMNUM_W-1];
+  wire bank_after = ctx_bank ^ apply_due;
+
+  // Clear the flag in stage 1, so the next visit of the channel reads it clear
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apply_pending_reg <= {NUM_CH{1'b0}};
+    end else begin
+      if (f1_current && apply_due) begin
+        apply_pending_reg[f1_ch_reg[IDX_W-1:0]] <= 1'b0;
+      end
+      if (apost_valid) begin
+        apply_pending_reg[apost_ch[IDX_W-1:0]] <= 1'b1;
+      end
+      if (restart_valid) begin
+        apply_pending_reg[restart_ch[IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
 
   // Form the polynomial taps from the sample history
   wire signed [PRE_W-1:0] x1_i_wide = wide_sample(x1_i);
@@ -274,6 +335,8 @@ module ipk_timing_front #(
   reg f2_live_reg;
   reg f2_loaded_reg;
   reg [SYMNUM_W-1:0] f2_nnext_after_reg;
+  reg f2_bank_reg;
+  reg f2_apply_reg;
   reg [TNCO_W-1:0] f2_tau_next_reg;
   reg [TNCO_W-1:0] f2_tcur_next_reg;
   reg [6*SAMP_W-1:0] f2_history_reg;
@@ -298,6 +361,8 @@ module ipk_timing_front #(
       f2_live_reg        <= 1'b0;
       f2_loaded_reg      <= 1'b0;
       f2_nnext_after_reg <= {SYMNUM_W{1'b0}};
+      f2_bank_reg        <= 1'b0;
+      f2_apply_reg       <= 1'b0;
     end else begin
       f2_valid_reg       <= f1_valid_reg;
       f2_ch_reg          <= f1_ch_reg;
@@ -308,6 +373,8 @@ module ipk_timing_front #(
       f2_live_reg        <= live_after;
       f2_loaded_reg      <= loaded_after;
       f2_nnext_after_reg <= nnext_after;
+      f2_bank_reg        <= bank_after;
+      f2_apply_reg       <= apply_due;
     end
   end
 
@@ -351,6 +418,7 @@ module ipk_timing_front #(
 
   assign ctx_wr_valid = f2_valid_reg && f2_current;
   assign ctx_wr_data = {
+    f2_bank_reg,
     f2_x3_sixth_reg,
     f2_history_reg,
     f2_loaded_reg,
@@ -374,18 +442,24 @@ module ipk_timing_front #(
   reg [1:0] f3_count_reg;
   reg [1:0] f3_ontime_reg;
   reg [SYMNUM_W-1:0] f3_symnum_reg;
+  reg f3_bank_reg;
+  reg f3_apply_reg;
   reg f4_valid_reg;
   reg [CH_W-1:0] f4_ch_reg;
   reg f4_epoch_reg;
   reg [1:0] f4_count_reg;
   reg [1:0] f4_ontime_reg;
   reg [SYMNUM_W-1:0] f4_symnum_reg;
+  reg f4_bank_reg;
+  reg f4_apply_reg;
   reg out_valid_reg;
   reg [CH_W-1:0] out_ch_reg;
   reg out_epoch_reg;
   reg [1:0] out_count_reg;
   reg [1:0] out_ontime_reg;
   reg [SYMNUM_W-1:0] out_symnum_reg;
+  reg out_bank_reg;
+  reg out_apply_reg;
 
   // Carry the slot alongside the interpolator
   always @(posedge clk) begin
@@ -396,18 +470,24 @@ module ipk_timing_front #(
       f3_count_reg   <= 2'd0;
       f3_ontime_reg  <= 2'd0;
       f3_symnum_reg  <= {SYMNUM_W{1'b0}};
+      f3_bank_reg <= 1'b0;
+      f3_apply_reg <= 1'b0;
       f4_valid_reg   <= 1'b0;
       f4_ch_reg      <= {CH_W{1'b0}};
       f4_epoch_reg   <= 1'b0;
       f4_count_reg   <= 2'd0;
       f4_ontime_reg  <= 2'd0;
       f4_symnum_reg  <= {SYMNUM_W{1'b0}};
+      f4_bank_reg <= 1'b0;
+      f4_apply_reg <= 1'b0;
       out_valid_reg  <= 1'b0;
       out_ch_reg     <= {CH_W{1'b0}};
       out_epoch_reg  <= 1'b0;
       out_count_reg  <= 2'd0;
       out_ontime_reg <= 2'd0;
       out_symnum_reg <= {SYMNUM_W{1'b0}};
+      out_bank_reg <= 1'b0;
+      out_apply_reg <= 1'b0;
     end else begin
       f3_valid_reg   <= ctx_wr_valid;
       f3_ch_reg      <= f2_ch_reg;
@@ -415,18 +495,24 @@ module ipk_timing_front #(
       f3_count_reg   <= count;
       f3_ontime_reg  <= ontime;
       f3_symnum_reg  <= symnum;
+      f3_bank_reg    <= f2_bank_reg;
+      f3_apply_reg   <= f2_apply_reg;
       f4_valid_reg   <= f3_valid_reg;
       f4_ch_reg      <= f3_ch_reg;
       f4_epoch_reg   <= f3_epoch_reg;
       f4_count_reg   <= f3_count_reg;
       f4_ontime_reg  <= f3_ontime_reg;
       f4_symnum_reg  <= f3_symnum_reg;
+      f4_bank_reg    <= f3_bank_reg;
+      f4_apply_reg   <= f3_apply_reg;
       out_valid_reg  <= f4_valid_reg;
       out_ch_reg     <= f4_ch_reg;
       out_epoch_reg  <= f4_epoch_reg;
       out_count_reg  <= f4_count_reg;
       out_ontime_reg <= f4_ontime_reg;
       out_symnum_reg <= f4_symnum_reg;
+      out_bank_reg   <= f4_bank_reg;
+      out_apply_reg  <= f4_apply_reg;
     end
   end
 
@@ -455,5 +541,7 @@ module ipk_timing_front #(
   assign m_ip_count  = out_count_reg;
   assign m_ip_ontime = out_ontime_reg;
   assign m_ip_symnum = out_symnum_reg;
+  assign m_ip_bank   = out_bank_reg;
+  assign m_ip_apply  = out_apply_reg;
 
 endmodule

@@ -65,6 +65,8 @@ module tb_carrier_front;
       .s_ip_i1       (s_ip_i1),
       .s_ip_q1       (s_ip_q1),
       .s_ip_symnum   (s_ip_symnum),
+      .s_ip_bank     (1'b0),
+      .s_ip_apply    (1'b0),
       .cring_wr_valid(cring_wr_valid),
       .cring_wr_ch   (cring_wr_ch),
       .cring_wr_idx  (cring_wr_idx),
@@ -84,7 +86,9 @@ module tb_carrier_front;
       .m_ip_q0       (m_ip_q0),
       .m_ip_i1       (m_ip_i1),
       .m_ip_q1       (m_ip_q1),
-      .m_ip_symnum   (m_ip_symnum)
+      .m_ip_symnum   (m_ip_symnum),
+      .m_ip_bank     (),
+      .m_ip_apply    ()
   );
 
   typedef logic [63:0] row_t[];

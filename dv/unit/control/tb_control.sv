@@ -36,6 +36,8 @@ module control_env #(
     int ch;
     int word;
     logic [31:0] data;
+    bit bank;
+    bit commit;
   } cfg_event_t;
 
   logic rst_n = 1'b0;
@@ -53,6 +55,12 @@ module control_env #(
   wire [5:0] cfg_ch;
   wire [4:0] cfg_word;
   wire [31:0] cfg_data;
+  wire cfg_bank;
+  wire cfg_commit;
+  wire commit_valid;
+  wire [5:0] commit_ch;
+  logic applied_valid = 1'b0;
+  logic [5:0] applied_ch = '0;
   wire coef_valid;
   wire [1:0] coef_set;
   wire [4:0] coef_idx;
@@ -89,6 +97,12 @@ module control_env #(
       .cfg_ch           (cfg_ch),
       .cfg_word         (cfg_word),
       .cfg_data         (cfg_data),
+      .cfg_bank         (cfg_bank),
+      .cfg_commit       (cfg_commit),
+      .commit_valid     (commit_valid),
+      .commit_ch        (commit_ch),
+      .applied_valid    (applied_valid),
+      .applied_ch       (applied_ch),
       .coef_valid       (coef_valid),
       .coef_set         (coef_set),
       .coef_idx         (coef_idx),
@@ -117,6 +131,10 @@ module control_env #(
   bit enable[NUM_CH];
   bit epoch[NUM_CH];
   int active_set[NUM_CH];
+  bit pending[NUM_CH];
+  bit bank[NUM_CH];
+  bit upstream[NUM_CH];
+  int pending_set[NUM_CH];
   int last_apply[NUM_CH];
   logic [31:0] irq_enable;
   logic [31:0] count_accept = 0;
@@ -128,12 +146,16 @@ module control_env #(
   int cycle = 0;
   int restart_idx[$];
   int restart_chs[$];
+  int notice_idx[$];
+  int notice_chs[$];
   cfg_event_t cfg_events[$];
   int coef_events = 0;
   int apply_first[NUM_CH];
   int apply_last[NUM_CH];
   int access_cycle;
   int checks = 0;
+  int held_checks = 0;
+  int applied_checks = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -151,7 +173,13 @@ module control_env #(
         item.ch   = cfg_ch;
         item.word = cfg_word;
         item.data = cfg_data;
+        item.bank = cfg_bank;
+        item.commit = cfg_commit;
         cfg_events.push_back(item);
+      end
+      if (commit_valid) begin
+        notice_idx.push_back(cycle - 1);
+        notice_chs.push_back(commit_ch);
       end
       if (coef_valid) begin
         coef_events++;
@@ -187,6 +215,10 @@ module control_env #(
       enable[ch] = 1'b0;
       epoch[ch] = 1'b0;
       active_set[ch] = 0;
+      pending[ch] = 1'b0;
+      bank[ch] = 1'b0;
+      upstream[ch] = 1'b0;
+      pending_set[ch] = 0;
       last_apply[ch] = -100000;
       apply_first[ch] = -1;
       apply_last[ch] = -1;
@@ -263,7 +295,11 @@ module control_env #(
       else if (word <= SHADOW_WORDS) value = shadow[ch][word];
       else if (word == 16) begin
         value = {
-          27'd0, (access_cycle - last_apply[ch]) < RESTART_GAP, 2'b00, fs_state_vec[2*ch+:2]
+          27'd0,
+          (access_cycle - last_apply[ch]) < RESTART_GAP,
+          pending[ch],
+          1'b0,
+          fs_state_vec[2*ch+:2]
         };
       end else err = 1'b1;
     end else begin
@@ -310,7 +346,8 @@ module control_env #(
       cfg_event_t item;
       item = cfg_events[k];
       if (item.ch != ch || item.idx < at + 1 || item.idx >= at + HOLD_OFF ||
-          item.word != words + 1 || item.data !== shadow[ch][item.word]) begin
+          item.word != words + 1 || item.data !== shadow[ch][item.word] || item.bank ||
+          item.commit) begin
         $error("%s: broadcast ch %0d word %0d data %h at %0d does not match the model", NAME,
                item.ch, item.word, item.data, item.idx);
         errors++;
@@ -333,6 +370,66 @@ module control_env #(
     apply_last[ch]  = -1;
   endtask
 
+  // Check a held commit: a stall, the shadow sent to the new bank with no
+  // restart or hold-off, and the frame sync notice in the completing cycle
+  task automatic check_commit(int ch, int at, int waits);
+    int words;
+    held_checks++;
+    if (waits != STALL) begin
+      $error("%s: held commit on ch %0d stalled %0d cycles", NAME, ch, waits);
+      errors++;
+    end
+    repeat (3) @(posedge clk);
+    if (restart_idx.size() != 0 || apply_first[ch] >= 0) begin
+      $error("%s: held commit on ch %0d restarted or held the input off", NAME, ch);
+      errors++;
+    end
+    if (notice_idx.size() != 1 || notice_idx[0] != at + STALL || notice_chs[0] != ch) begin
+      $error("%s: held commit on ch %0d at %0d: %0d notices, first at %0d", NAME, ch, at,
+             notice_idx.size(), notice_idx.size() ? notice_idx[0] : -1);
+      errors++;
+    end
+    words = 0;
+    foreach (cfg_events[k]) begin
+      cfg_event_t item;
+      item = cfg_events[k];
+      if (item.ch != ch || item.idx < at + 1 || item.idx >= at + HOLD_OFF ||
+          item.word != words + 1 || item.data !== shadow[ch][item.word] ||
+          item.bank != bank[ch] || !item.commit) begin
+        $error("%s: held commit ch %0d word %0d bank %0d at %0d does not match the model", NAME,
+               item.ch, item.word, item.bank, item.idx);
+        errors++;
+      end
+      words++;
+    end
+    if (words != SHADOW_WORDS) begin
+      $error("%s: held commit on ch %0d sent %0d words", NAME, ch, words);
+      errors++;
+    end
+    if (enable_vec[ch] !== enable[ch] || epoch_vec[ch] !== epoch[ch]) begin
+      $error("%s: ch %0d enable %0d epoch %0d after a held commit, model %0d %0d", NAME, ch,
+             enable_vec[ch], epoch_vec[ch], enable[ch], epoch[ch]);
+      errors++;
+    end
+    cfg_events.delete();
+    notice_idx.delete();
+    notice_chs.delete();
+  endtask
+
+  // Report a held commit applied, as the frame sync does at the apply symbol
+  task automatic model_applied(int ch);
+    if (!pending[ch]) return;
+    @(posedge clk);
+    applied_valid <= 1'b1;
+    applied_ch    <= 6'(ch);
+    @(posedge clk);
+    applied_valid <= 1'b0;
+    active_set[ch] = pending_set[ch];
+    pending[ch] = 1'b0;
+    applied_checks++;
+    @(posedge clk);
+  endtask
+
   // Write through the model: decide refusal, side effects and the apply
   task automatic model_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic [31:0] unused;
@@ -340,6 +437,9 @@ module control_env #(
     bit err;
     bit want_err;
     bit apply;
+    bit restart;
+    bit commit;
+    bit held;
     int waits;
     int ch;
     int word;
@@ -354,18 +454,33 @@ module control_env #(
     if (!want_err && addr >= 16'h1000 && addr < 16'h1200) begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (enable[c] && active_set[c] == addr[8:7]) want_err = 1'b1;
+        if (enable[c] && pending[c] && pending_set[c] == addr[8:7]) want_err = 1'b1;
       end
     end
-    if (!want_err && addr >= 16'h2000 && word == 0) begin
-      apply = (data[0] && !enable[ch]) || data[1] || data[2];
+    if (!want_err && addr >= 16'h2000 && word >= 1 && word <= SHADOW_WORDS && pending[ch]) begin
+      want_err = 1'b1;
     end
 
     restart_idx.delete();
     restart_chs.delete();
+    notice_idx.delete();
+    notice_chs.delete();
     cfg_events.delete();
     coef_events = 0;
     apb(1'b1, addr, data, strb, unused, err, waits);
     at = access_cycle;
+
+    // A commit to a running channel in VERIFY or LOCK is held; the state is stable during the write
+    restart = 1'b0;
+    held = 1'b0;
+    if (!want_err && addr >= 16'h2000 && word == 0) begin
+      restart = (data[0] && !enable[ch]) || data[1];
+      commit = data[2] && !restart;
+      if (commit && pending[ch]) want_err = 1'b1;
+      held = commit && data[0] && enable[ch] && !upstream[ch] &&
+          (fs_state_vec[2*ch+:2] == 2'd1 || fs_state_vec[2*ch+:2] == 2'd2) && !pending[ch];
+      apply = restart || (commit && !held && !pending[ch]);
+    end
     if (apply && at - last_apply[ch] < RESTART_GAP) want_err = 1'b1;
     checks++;
 
@@ -399,13 +514,22 @@ module control_env #(
         epoch[ch] = !epoch[ch];
         active_set[ch] = shadow[ch][1][5:4];
         last_apply[ch] = at;
+        pending[ch] = 1'b0;
+        bank[ch] = 1'b0;
+        upstream[ch] = 1'b0;
         check_apply(ch, at, waits);
+      end else if (held) begin
+        pending[ch] = 1'b1;
+        bank[ch] = !bank[ch];
+        pending_set[ch] = shadow[ch][1][5:4];
+        check_commit(ch, at, waits);
       end else if (waits != 0) begin
         $error("%s: CTRL write without apply stalled", NAME);
         errors++;
       end
     end else begin
       shadow[ch][word] = data;
+      if (word == 2 || word == 9) upstream[ch] = 1'b1;
     end
   endtask
 
@@ -534,9 +658,11 @@ module control_env #(
       ch = $urandom_range(0, NUM_CH - 1);
       fs_state_vec[2*ch+:2] <= 2'($urandom_range(0, 2));
       case ($urandom_range(
-          0, 6
+          0, 8
       ))
         0: model_write(chan_addr(ch, 0), 32'($urandom_range(0, 7)));
+        7: model_write(chan_addr(ch, 0), 32'h5);
+        8: if (pending[ch]) model_applied(ch);
         1: model_write(chan_addr(ch, $urandom_range(1, SHADOW_WORDS)), $urandom);
         2: model_write(coef_addr($urandom_range(0, 3), $urandom_range(0, 16)), $urandom);
         3: check_read(16'h0010 + 16'(4 * $urandom_range(0, 2)));
@@ -545,6 +671,41 @@ module control_env #(
       endcase
     end
     read_all();
+
+    $display("tb %s: held commits, refusals while pending, apply and cancel", NAME);
+    ch = 1 % NUM_CH;
+    access_at(cycle + 300);
+    model_write(chan_addr(ch, 0), 32'h3);
+    model_write(chan_addr(ch, 1), (shadow[ch][1] & ~32'h30) | 32'h10);
+    model_write(chan_addr(ch, 7), 32'h1234_5678);
+    fs_state_vec[2*ch+:2] <= 2'd2;
+    model_write(chan_addr(ch, 0), 32'h5);
+    if (!pending[ch]) begin
+      $error("%s: commit in LOCK after a restart was not held", NAME);
+      errors++;
+    end
+    check_read(chan_addr(ch, 16));
+    model_write(chan_addr(ch, 3), 32'h0020_0100);
+    model_write(chan_addr(ch, 0), 32'h5);
+    model_write(coef_addr(1, 3), 32'h0042);
+    model_write(chan_addr(ch, 0), 32'h0);
+    check_read(chan_addr(ch, 16));
+    model_write(chan_addr(ch, 0), 32'h1);
+    check_read(chan_addr(ch, 16));
+    fs_state_vec[2*ch+:2] <= 2'd1;
+    access_at(cycle + 300);
+    model_write(chan_addr(ch, 0), 32'h5);
+    model_applied(ch);
+    check_read(chan_addr(ch, 16));
+    model_write(chan_addr(ch, 8), 32'h0021_0A51);
+    model_write(chan_addr(ch, 0), 32'h5);
+    model_write(chan_addr(ch, 2), 32'h1400_0000);
+    model_write(chan_addr(ch, 0), 32'h5);
+    check_read(chan_addr(ch, 16));
+    fs_state_vec[2*ch+:2] <= 2'd0;
+    access_at(cycle + 300);
+    model_write(chan_addr(ch, 0), 32'h5);
+    check_read(chan_addr(ch, 16));
 
     $display("tb %s: reset during an apply", NAME);
     access_at(cycle + 300);
@@ -573,7 +734,12 @@ module control_env #(
     read_all();
     model_write(chan_addr(0, 0), 32'h1);
 
-    $display("tb %s: %0d accesses checked", NAME, checks);
+    $display("tb %s: %0d accesses checked, %0d held commits, %0d applied", NAME, checks,
+             held_checks, applied_checks);
+    if (held_checks == 0 || applied_checks == 0) begin
+      $error("%s: no held commit was exercised", NAME);
+      errors++;
+    end
     done = 1'b1;
   end
 

@@ -50,6 +50,7 @@ module tb_matched_filter;
       .epoch_vec    (epoch_vec),
       .cfg_valid    (cfg_valid),
       .cfg_ch       (cfg_ch),
+      .cfg_bank     (1'b0),
       .cfg_word     (cfg_word),
       .cfg_data     (cfg_data),
       .coef_valid   (coef_valid),
@@ -68,13 +69,17 @@ module tb_matched_filter;
       .s_ip_i1      (s_ip_i1),
       .s_ip_q1      (s_ip_q1),
       .s_ip_symnum  (s_ip_symnum),
+      .s_ip_bank    (1'b0),
+      .s_ip_apply   (1'b0),
       .m_sy_valid   (m_sy_valid),
       .m_sy_ch      (m_sy_ch),
       .m_sy_epoch   (m_sy_epoch),
       .m_sy_ontime  (m_sy_ontime),
       .m_sy_i       (m_sy_i),
       .m_sy_q       (m_sy_q),
-      .m_sy_symnum  (m_sy_symnum)
+      .m_sy_symnum  (m_sy_symnum),
+      .m_sy_bank    (),
+      .m_sy_apply   ()
   );
 
   typedef logic [63:0] row_t[];

@@ -10,3 +10,4 @@ rtl/timing/ipk_timing_front.v
 rtl/timing/ipk_timing_back.v
 rtl/common/ipk_mailbox.v
 dv/sva/ipk_timing_sva.sv
+dv/sva/ipk_commit_sva.sv

@@ -58,6 +58,23 @@ module tb_timing_front;
   wire [SAMP_W-1:0] m_ip_i1;
   wire [SAMP_W-1:0] m_ip_q1;
   wire [SYMNUM_W-1:0] m_ip_symnum;
+  reg apost_valid = 1'b0;
+  reg [CH_W-1:0] apost_ch = '0;
+  reg [SYMNUM_W-1:0] apost_symnum = '0;
+  wire m_ip_bank;
+  wire m_ip_apply;
+
+  // Apply point model: a post names the on-time output that must carry the
+  // tag, and the bank of the channel's slots flips on that output
+  localparam integer POST_AHEAD = 40;
+  localparam integer POST_EVERY = 1500;
+  bit apply_wait[NUM_CH];
+  bit apply_bank[NUM_CH];
+  bit apply_seen[NUM_CH];
+  int apply_target[NUM_CH];
+  int apply_last[NUM_CH];
+  int tags_checked = 0;
+  int posts = 0;
 
   ipk_timing_front #(
       .NUM_CH(NUM_CH)
@@ -80,6 +97,9 @@ module tb_timing_front;
       .tring_wr_ch   (tring_wr_ch),
       .tring_wr_idx  (tring_wr_idx),
       .tring_wr_data (tring_wr_data),
+      .apost_valid   (apost_valid),
+      .apost_ch      (apost_ch),
+      .apost_symnum  (apost_symnum),
       .m_ip_valid    (m_ip_valid),
       .m_ip_ch       (m_ip_ch),
       .m_ip_epoch    (m_ip_epoch),
@@ -89,7 +109,9 @@ module tb_timing_front;
       .m_ip_q0       (m_ip_q0),
       .m_ip_i1       (m_ip_i1),
       .m_ip_q1       (m_ip_q1),
-      .m_ip_symnum   (m_ip_symnum)
+      .m_ip_symnum   (m_ip_symnum),
+      .m_ip_bank     (m_ip_bank),
+      .m_ip_apply    (m_ip_apply)
   );
 
   always #1 clk = ~clk;
@@ -200,11 +222,33 @@ module tb_timing_front;
     end
   endtask
 
+  task automatic check_apply(int cycle, int ch);
+    bit want_tag;
+    if (m_ip_epoch != epoch_vec[ch]) return;
+    want_tag = apply_wait[ch] && (m_ip_ontime != 2'b00) && (int'(m_ip_symnum) == apply_target[ch]);
+    if (m_ip_apply != want_tag)
+      fail($sformatf("cycle %0d: channel %0d symbol %0d apply tag %0d, expected %0d", cycle, ch,
+                     m_ip_symnum, m_ip_apply, want_tag));
+    if (want_tag) begin
+      apply_wait[ch] = 1'b0;
+      apply_bank[ch] = !apply_bank[ch];
+      tags_checked++;
+    end
+    if (m_ip_bank != apply_bank[ch])
+      fail($sformatf("cycle %0d: channel %0d bank %0d, expected %0d", cycle, ch, m_ip_bank,
+                     apply_bank[ch]));
+    if (m_ip_ontime != 2'b00) begin
+      apply_seen[ch] = 1'b1;
+      apply_last[ch] = int'(m_ip_symnum);
+    end
+  endtask
+
   task automatic check_slot(int cycle);
     slot_t want;
     seen_t seen;
     int ch;
     ch = int'(m_ip_ch);
+    check_apply(cycle, ch);
     $fdisplay(beats_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, ch, m_ip_epoch,
               m_ip_count, m_ip_ontime, m_ip_symnum, m_ip_i0, m_ip_q0, m_ip_i1, m_ip_q1);
     if (expected[ch].size() == 0) begin
@@ -289,6 +333,25 @@ module tb_timing_front;
       restart_valid = 1'b0;
       cfg_valid = 1'b0;
       tring_wr_valid = 1'b0;
+      apost_valid = 1'b0;
+
+      // Post an apply point ahead of a running channel now and then
+      if (cycle % POST_EVERY == 0) begin
+        int pick;
+        pick = (cycle / POST_EVERY) % NUM_CH;
+        for (int k = 0; k < NUM_CH; k++) begin
+          int c;
+          c = (pick + k) % NUM_CH;
+          if (apply_seen[c] && !apply_wait[c] && !apost_valid) begin
+            apost_valid = 1'b1;
+            apost_ch = c[CH_W-1:0];
+            apost_symnum = 16'(apply_last[c] + POST_AHEAD);
+            apply_wait[c] = 1'b1;
+            apply_target[c] = (apply_last[c] + POST_AHEAD) & 16'hFFFF;
+            posts++;
+          end
+        end
+      end
 
       // Apply this cycle's events
       while (next_event < ev_cycle.size() && ev_cycle[next_event] == cycle) begin
@@ -304,6 +367,9 @@ module tb_timing_front;
             restart_valid = 1'b1;
             restart_ch = ev_a[next_event][CH_W-1:0];
             epoch_vec[ev_a[next_event]] = ~epoch_vec[ev_a[next_event]];
+            apply_wait[ev_a[next_event]] = 1'b0;
+            apply_bank[ev_a[next_event]] = 1'b0;
+            apply_seen[ev_a[next_event]] = 1'b0;
           end
           2: begin
             cfg_valid = 1'b1;
@@ -348,6 +414,8 @@ module tb_timing_front;
     $display("tb_timing_front: %0d of %0d output samples differ from the integer model",
              lanes_wrong, lanes);
     $display("tb_timing_front: %0d mixed slots equal to the run alone", compared_alone);
+    $display("tb_timing_front: %0d apply points posted, %0d tags checked", posts, tags_checked);
+    if (tags_checked < 20) fail($sformatf("only %0d apply tags checked", tags_checked));
     if (lanes < 100000) fail($sformatf("only %0d output samples compared", lanes));
 
     $fclose(beats_fd);
