@@ -183,12 +183,13 @@ Weaknesses
      - Not synthesized yet (``make synth`` was not run). The budget of 20,000
        was already exceeded.
    * - The apply margin of 24 symbols is checked only by an assertion in the
-       timing front (the tag must land on the posted symbol). No top-level test
-       commits in VERIFY or LOCK at every slot spacing yet.
+       timing front (the tag must land on the posted symbol). One top-level
+       test (``commit_lock``) commits in LOCK, on every second slot only.
      - The reference model applies a held commit after the first unique word
-       it processes at or after the commit cycle, without the margin of the
-       specification, so a top-level comparison of held commits is not in the
-       list.
+       it processes at or after the commit cycle, without the margin and the
+       decision symbol of the specification. The two agree in ``commit_lock``
+       but can pick different unique words for a commit that reaches the frame
+       sync fewer than 24 symbols before a unique word ends.
    * - The frequency discriminator saturates its 16-bit powers when the eighth
        power of an 8PSK symbol exceeds about 1.5 ``A_ref``.
      - Reaches the loop only at low Es/N0 with 8PSK.

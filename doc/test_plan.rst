@@ -114,6 +114,11 @@ Top-level tests
    * - ``qpsk_reenable``
      - A locked QPSK channel disabled and enabled again
      - As above, and no frame released between the enable and the new lock
+   * - ``commit_lock``
+     - A locked QPSK channel whose ``LLR_SHIFT`` and ``MISS_LIMIT`` are
+       committed twice in LOCK, each commit held for the next unique word
+     - As ``qpsk_sps4``, and every frame released, since a held commit does
+       not restart the channel
    * - ``qpsk_sps4_small``
      - ``qpsk_sps4`` on the small build
      - As ``qpsk_sps4``

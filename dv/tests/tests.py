@@ -72,8 +72,9 @@ TESTS = [
         name="commit_lock",
         scen="scen/commit_lock.txt",
         build="large",
-        seed=12,
+        seed=21,
         tready="always",
+        ci=True,
     ),
     dict(
         name="qpsk_sps4_small",
