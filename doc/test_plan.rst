@@ -60,7 +60,10 @@ RAM. Both runs must pass, print the same results and write the same files.
    * - ``frame_sync``
      - SEARCH, VERIFY and LOCK on framed noisy QPSK, posted steps, released
        frames, loss of lock, every search-hit note taken on the fourth symbol
-       after the hit (assertion)
+       after the hit (assertion), two held commits decided 23 and 24 symbols
+       before a unique word end (the apply point posted to the timing front,
+       the apply reported, and the committed frame length used from the apply
+       symbol on)
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``

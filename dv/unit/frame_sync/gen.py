@@ -17,6 +17,12 @@ TH_SEARCH, TH_VERIFY = 0xA0, 0x80
 STEP = 24
 EDGE_CH = 6
 EDGE_SEED = 606
+# Held commits: notice cycle and second-bank frame length per channel. The
+# decision of channel 1 comes 23 symbols before a unique word end, so the
+# commit waits a frame, and the one of channel 5 exactly APPLY_MARGIN before.
+COMMITS = {1: (13087, 200), 5: (9227, 160)}
+APPLY_MARGIN = 24
+MF_DELAY = 8
 
 
 def wrap(x):
@@ -34,14 +40,20 @@ class Stream:
         self.uw = np.array([-1.0 if (UW_PATTERN >> i) & 1 else 1.0 for i in range(n_uw)])
         self.slips = []          # (symbol, cycles) phase jumps of the transmitter
         self.missing = set()     # frame indices sent without their unique word
+        self.change = None       # (first symbol, frame length) of a new frame format
 
     def true_phase(self, j):
         extra = sum(c for s, c in self.slips if j >= s)
         return self.phase + self.freq * j + extra, extra
 
     def symbol(self, j):
-        pos = (j - self.start) % self.frame
-        frame_idx = (j - self.start) // self.frame
+        start, frame = self.start, self.frame
+        if self.change is not None and j >= self.change[0]:
+            # The frame that starts at the change ends with the next unique word
+            frame = self.change[1]
+            start = self.change[0] + frame - self.n_uw
+        pos = (j - start) % frame
+        frame_idx = (j - start) // frame
         if pos < self.n_uw and frame_idx not in self.missing:
             s = self.uw[pos]
         else:
@@ -67,6 +79,7 @@ class Model:
         self.pending = []
         self.theta, self.f_off, self.tracking, self.ambiguity = 0.0, 0.0, False, 0.0
         self.samples = []
+        self.apply, self.armed, self.new_frame = None, False, None
 
     def front(self, j):
         true, extra = self.st.true_phase(j)
@@ -97,8 +110,28 @@ class Model:
     def post(self, j, kind, **kw):
         self.events.append((j, kind, kw))
 
+    def decide(self, j):
+        """Choose the apply symbol of a held commit at decision symbol j."""
+        if self.state == SEARCH:
+            a = j + APPLY_MARGIN
+        elif self.end - j >= APPLY_MARGIN:
+            a = self.end + 1
+        else:
+            a = self.end + self.frame + 1
+        self.apply, self.armed = a, self.state != SEARCH
+        self.gap = self.end - j if self.state != SEARCH else None
+        self.post(j, "apost", sym=(a + MF_DELAY) & 0xFFFF)
+        return a
+
     def step(self, j, yi, yq):
         n, q = self.n, self.n // 4
+        if self.apply is not None and j == self.apply:
+            # The frame from the apply symbol on has the committed length
+            self.frame = self.new_frame
+            if self.armed and self.state == LOCK:
+                self.end = j - 1 + self.frame
+            self.post(j, "applied")
+            self.apply, self.armed = None, False
         y = complex(yi, yq)
         self.hist.append(complex(1 if yi >= 0 else -1, 1 if yq >= 0 else -1))
         u = self.st.uw
@@ -230,6 +263,9 @@ def main():
                            second["phase"], second["start"])
 
     models = {ch: Model(streams[ch], ch, 0) for ch in chans}
+    apply_at = {}
+    for ch, (_, frame) in COMMITS.items():
+        models[ch].new_frame = frame
 
     # Set the edge channel's SEARCH_TH just above its peak metric, so it must
     # stay in SEARCH. It takes the odd slots that the schedule leaves empty.
@@ -249,6 +285,13 @@ def main():
         p = chans[ch]
         cfg += [(ch, 1, 0x3301), (ch, 3, frame_word(p["n"], p["frame"])), (ch, 4, 0xD4F208B8),
                 (ch, 5, 0x7A687E0E), (ch, 10, (TH_VERIFY << 8) | models[ch].th_search)]
+    # The second bank of a commit channel differs in its frame length only
+    for ch, (_, frame) in COMMITS.items():
+        p = chans[ch]
+        cfg += [(ch, 1, 0x3301, 1), (ch, 3, frame_word(p["n"], frame), 1),
+                (ch, 4, 0xD4F208B8, 1), (ch, 5, 0x7A687E0E, 1),
+                (ch, 10, (TH_VERIFY << 8) | models[ch].th_search, 1)]
+    cfg = [c if len(c) == 4 else c + (0,) for c in cfg]
     second_cfg = [(restart_ch, 1, 0x3301), (restart_ch, 3, frame_word(second["n"], second["frame"])),
                   (restart_ch, 4, 0xD4F208B8), (restart_ch, 5, 0x7A687E0E),
                   (restart_ch, 10, (TH_VERIFY << 8) | TH_SEARCH)]
@@ -259,9 +302,12 @@ def main():
     in_second = False
     for cyc in range(NUM_CYCLES):
         row = dict(valid=0, ch=0, epoch=0, ontime=0, i=0, q=0, sym=0, rst=0, rch=0,
-                   cv=0, cch=0, cw=0, cd=0)
+                   cv=0, cch=0, cw=0, cd=0, bank=0, apply=0, nv=0, nch=0)
         if cyc < len(cfg):
-            row.update(cv=1, cch=cfg[cyc][0], cw=cfg[cyc][1], cd=cfg[cyc][2])
+            row.update(cv=1, cch=cfg[cyc][0], cw=cfg[cyc][1], cd=cfg[cyc][2], cb=cfg[cyc][3])
+        for ch, (at, _) in COMMITS.items():
+            if cyc == at:
+                row.update(nv=1, nch=ch)
         if cyc == restart_cycle:
             row.update(rst=1, rch=restart_ch)
             epoch[restart_ch] ^= 1
@@ -293,9 +339,15 @@ def main():
                         model = models[ch]
                         fed[ch].append((symnum[ch], cyc))
                     j = symnum[ch]
+                    # The notice is seen from the cycle after it, by the next on-time symbol
+                    if ch in COMMITS and cyc > COMMITS[ch][0] and ch not in apply_at:
+                        apply_at[ch] = model.decide(j)
+                        streams[ch].change = (apply_at[ch], COMMITS[ch][1])
                     yi, yq = model.front(j)
                     model.step(j, yi, yq)
                     row.update(ontime=1, i=yi, q=yq, sym=j & 0xFFFF)
+                    if ch in apply_at:
+                        row.update(bank=int(j >= apply_at[ch]), apply=int(j == apply_at[ch]))
                     symnum[ch] += 1
             last_ch = ch
         rows.append(row)
@@ -311,10 +363,11 @@ def main():
 
     with open(f"{OUT}/slots.txt", "w") as f:
         for r in rows:
-            f.write("{valid} {ch} {epoch} {ontime} {i} {q} {sym} {rst} {rch} {cv} {cch} {cw} {cd}\n"
-                    .format(**r))
+            r.setdefault("cb", 0)
+            f.write("{valid} {ch} {epoch} {ontime} {i} {q} {sym} {rst} {rch} {cv} {cch} {cw} {cd} "
+                    "{cb} {bank} {apply} {nv} {nch}\n".format(**r))
 
-    kinds = {"rel": 0, "cstep": 1, "cmode": 2, "tgear": 3, "state": 4}
+    kinds = {"rel": 0, "cstep": 1, "cmode": 2, "tgear": 3, "state": 4, "apost": 5, "applied": 6}
     counts = {}
     modes = {}
     with open(f"{OUT}/expect.txt", "w") as f:
@@ -335,6 +388,10 @@ def main():
                     modes[kw["mode"]] = modes.get(kw["mode"], 0) + 1
                 elif kind == "tgear":
                     vals = [kw["sym"] & 0xFFFF, kw["acq"], 0, 0, 0, 0, 0]
+                elif kind == "apost":
+                    vals = [kw["sym"], 0, 0, 0, 0, 0, 0]
+                elif kind == "applied":
+                    vals = [0, 0, 0, 0, 0, 0, 0]
                 else:
                     vals = [kw["value"], 0, 0, 0, 0, 0, 0]
                 f.write(f"{kinds[kind]} {model.ch} {model.sess} " + " ".join(map(str, vals)) + "\n")
@@ -345,15 +402,15 @@ def main():
         ch0 = [r for r in rows if r["valid"] and r["ch"] == 0]
         for cyc in range(3 * len(ch0) + START + 40):
             r = dict(valid=0, ch=0, epoch=0, ontime=0, i=0, q=0, sym=0, rst=0, rch=0,
-                     cv=0, cch=0, cw=0, cd=0)
+                     cv=0, cch=0, cw=0, cd=0, cb=0, bank=0, apply=0, nv=0, nch=0)
             if cyc < 5:
                 c = cfg[cyc]
                 r.update(cv=1, cch=c[0], cw=c[1], cd=c[2])
             if cyc >= START and (cyc - START) % 3 == 0 and k < len(ch0):
                 r.update({key: ch0[k][key] for key in ("valid", "ch", "epoch", "ontime", "i", "q", "sym")})
                 k += 1
-            f.write("{valid} {ch} {epoch} {ontime} {i} {q} {sym} {rst} {rch} {cv} {cch} {cw} {cd}\n"
-                    .format(**r))
+            f.write("{valid} {ch} {epoch} {ontime} {i} {q} {sym} {rst} {rch} {cv} {cch} {cw} {cd} "
+                    "{cb} {bank} {apply} {nv} {nch}\n".format(**r))
 
     print("frame_sync gen: cycles %d, expected %s" % (NUM_CYCLES, counts))
     print("  mode posts by mode %s" % dict(sorted(modes.items())))
@@ -367,6 +424,11 @@ def main():
         print("  ch %d states %s" % (ch, st))
     st = [kw["value"] for _, k, kw in second_model.events if k == "state"]
     print("  ch %d session 1 states %s" % (restart_ch, st))
+    if len(apply_at) != len(COMMITS) or counts.get("applied", 0) != len(COMMITS):
+        sys.exit("frame_sync gen: a held commit was not decided and applied")
+    for ch in COMMITS:
+        print("  ch %d commit applied at symbol %d, gap %s at the decision" %
+              (ch, apply_at[ch], models[ch].gap))
 
 
 if __name__ == "__main__":

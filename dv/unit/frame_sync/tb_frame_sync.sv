@@ -3,13 +3,15 @@
 module tb_frame_sync;
 
   localparam int NUM_CH = 8;
-  localparam int KINDS = 5;
+  localparam int KINDS = 7;
   localparam int FIELDS = 7;
   localparam int K_REL = 0;
   localparam int K_STEP = 1;
   localparam int K_MODE = 2;
   localparam int K_GEAR = 3;
   localparam int K_STATE = 4;
+  localparam int K_POST = 5;
+  localparam int K_APPLIED = 6;
   localparam int PHASE_TOL = 200;
   localparam int FREQ_TOL = 600;
   localparam int ROT_TOL = 3;
@@ -38,6 +40,16 @@ module tb_frame_sync;
   logic [11:0] sy_i[2];
   logic [11:0] sy_q[2];
   logic [15:0] sy_symnum[2];
+  logic cfg_bank[2];
+  logic sy_bank[2];
+  logic sy_apply[2];
+  logic commit_valid[2];
+  logic [5:0] commit_ch[2];
+  logic apost_valid[2];
+  logic [5:0] apost_ch[2];
+  logic [15:0] apost_symnum[2];
+  logic applied_valid[2];
+  logic [5:0] applied_ch[2];
 
   logic cstep_valid[2];
   logic [5:0] cstep_ch[2];
@@ -79,9 +91,9 @@ module tb_frame_sync;
         .cfg_ch        (cfg_ch[d]),
         .cfg_word      (cfg_word[d]),
         .cfg_data      (cfg_data[d]),
-        .cfg_bank      (1'b0),
-        .commit_valid  (1'b0),
-        .commit_ch     (6'd0),
+        .cfg_bank      (cfg_bank[d]),
+        .commit_valid  (commit_valid[d]),
+        .commit_ch     (commit_ch[d]),
         .restart_valid (restart_valid[d]),
         .restart_ch    (restart_ch[d]),
         .s_sy_valid    (sy_valid[d]),
@@ -91,8 +103,8 @@ module tb_frame_sync;
         .s_sy_i        (sy_i[d]),
         .s_sy_q        (sy_q[d]),
         .s_sy_symnum   (sy_symnum[d]),
-        .s_sy_bank     (1'b0),
-        .s_sy_apply    (1'b0),
+        .s_sy_bank     (sy_bank[d]),
+        .s_sy_apply    (sy_apply[d]),
         .cstep_valid   (cstep_valid[d]),
         .cstep_ch      (cstep_ch[d]),
         .cstep_symnum  (cstep_symnum[d]),
@@ -109,11 +121,11 @@ module tb_frame_sync;
         .tgear_symnum  (tgear_symnum[d]),
         .tgear_acq     (tgear_acq[d]),
         .fs_state_vec  (state_vec[d]),
-        .apost_valid   (),
-        .apost_ch      (),
-        .apost_symnum  (),
-        .applied_valid (),
-        .applied_ch    (),
+        .apost_valid   (apost_valid[d]),
+        .apost_ch      (apost_ch[d]),
+        .apost_symnum  (apost_symnum[d]),
+        .applied_valid (applied_valid[d]),
+        .applied_ch    (applied_ch[d]),
         .m_fs_valid    (fs_valid[d]),
         .m_fs_ch       (fs_ch[d]),
         .m_fs_epoch    (fs_epoch[d]),
@@ -207,11 +219,11 @@ module tb_frame_sync;
 
   // Drive one cycle of a slot file line into instance d
   task automatic drive(int d, int fd, output bit done);
-    int v [13];
+    int v [18];
     int n;
     n = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         v[0],
         v[1],
         v[2],
@@ -224,9 +236,14 @@ module tb_frame_sync;
         v[9],
         v[10],
         v[11],
-        v[12]
+        v[12],
+        v[13],
+        v[14],
+        v[15],
+        v[16],
+        v[17]
     );
-    done = (n != 13);
+    done = (n != 18);
     if (done) v = '{default: 0};
     sy_valid[d]      = v[0][0];
     sy_ch[d]         = v[1][5:0];
@@ -241,6 +258,11 @@ module tb_frame_sync;
     cfg_ch[d]        = v[10][5:0];
     cfg_word[d]      = v[11][4:0];
     cfg_data[d]      = v[12];
+    cfg_bank[d]      = v[13][0];
+    sy_bank[d]       = v[14][0];
+    sy_apply[d]      = v[15][0];
+    commit_valid[d]  = v[16][0];
+    commit_ch[d]     = v[17][5:0];
     if (v[7][0]) epoch_vec[d][v[8]] = ~epoch_vec[d][v[8]];
   endtask
 
@@ -374,6 +396,9 @@ module tb_frame_sync;
               128'd0, 32'(cmode_clear[0]), 32'(cmode_mode[0]), 32'(cmode_symnum[0])});
       if (tgear_valid[0])
         check(tgear_ch[0], K_GEAR, {160'd0, 32'(tgear_acq[0]), 32'(tgear_symnum[0])});
+      if (apost_valid[0]) check(apost_ch[0], K_POST, {192'd0, 32'(apost_symnum[0])});
+      if (applied_valid[0]) check(applied_ch[0], K_APPLIED, {224'd0});
+      if (apost_valid[1] || applied_valid[1]) fail("channel 0 alone posted an apply point");
       for (int c = 0; c < NUM_CH; c++) begin
         if (state_vec[0][2*c+:2] != state_seen[c]) begin
           state_seen[c] = state_vec[0][2*c+:2];
@@ -424,9 +449,11 @@ module tb_frame_sync;
 
     $display("frame_sync: checked rel %0d step %0d mode %0d gear %0d state %0d, alone events %0d",
              checked[0], checked[1], checked[2], checked[3], checked[4], trace_q[1].size());
+    $display("frame_sync: checked apply posts %0d, applied %0d", checked[K_POST],
+             checked[K_APPLIED]);
     if (errors != 0) $fatal(1, "frame_sync: %0d errors", errors);
     if (checked[K_REL] < 1000 || checked[K_STEP] < 10 || checked[K_MODE] < 15 ||
-        checked[K_STATE] < 10)
+        checked[K_STATE] < 10 || checked[K_POST] != 2 || checked[K_APPLIED] != 2)
       $fatal(1, "frame_sync: too few events checked");
     $display("PASS frame_sync");
     $finish;
