@@ -90,7 +90,7 @@ module ipk_control #(
   localparam integer CTRL_RESTART = 1;
   localparam integer CTRL_COMMIT = 2;
   localparam integer MODE_RRC_SET = 4;
-  localparam integer CTRL_PENDING = 3;
+  localparam integer STATUS_PENDING = 3;
 
   localparam integer READY_AT = STALL_CYCLES - 1;
   localparam integer LAST_WORD_AT = SHADOW_WORDS - 1;
@@ -428,7 +428,7 @@ module ipk_control #(
           read_value = {31'd0, enable_reg[dec_index]};
         end else if (dec_word_reg == CFGW_STATUS) begin
           read_value = {27'd0, dec_busy_reg, 1'b0, 1'b0, fs_state_vec[2*dec_index+:2]};
-          read_value[CTRL_PENDING] = dec_pending_reg;
+          read_value[STATUS_PENDING] = dec_pending_reg;
         end else begin
           read_value = shadow_word;
         end

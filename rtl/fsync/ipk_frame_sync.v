@@ -122,8 +122,8 @@ module ipk_frame_sync #(
   localparam integer REL_ROT = 6;
   localparam integer REL_W = 7;
 
-  integer                       stage;
-  integer                       ch_idx;
+  integer stage;
+  integer ch_idx;
 
   // Held commits: a notice from the control unit waits for the next on-time
   // symbol, which decides the apply point. A channel is armed when its apply
@@ -140,6 +140,7 @@ module ipk_frame_sync #(
   wire        [   SYMNUM_W-1:0] apply_gap;
   wire                          apply_far;
   reg         [   SYMNUM_W-1:0] apply_target;
+  wire                          applied_now;
 
   // Slot pipeline, index k holds the slot in cycle k after the port. Each
   // field is kept only as far as its last use: the symbol to cycle 3, the
@@ -759,6 +760,10 @@ module ipk_frame_sync #(
     end
   end
 
+  // Report the apply symbol of the current epoch to the control unit
+  assign applied_now = s_sy_valid && s_sy_ontime && s_sy_apply &&
+      (s_sy_epoch == epoch_vec[s_sy_ch[IDX_W-1:0]]);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       apost_valid   <= 1'b0;
@@ -770,8 +775,7 @@ module ipk_frame_sync #(
       apost_valid   <= live9 && take_reg[9];
       apost_ch      <= ch_reg[9];
       apost_symnum  <= apply_target;
-      applied_valid <= s_sy_valid && s_sy_ontime && s_sy_apply &&
-          (s_sy_epoch == epoch_vec[s_sy_ch[IDX_W-1:0]]);
+      applied_valid <= applied_now;
       applied_ch    <= s_sy_ch;
     end
   end

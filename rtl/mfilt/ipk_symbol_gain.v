@@ -381,8 +381,8 @@ module ipk_symbol_gain #(
     sy_first_reg <= g3_first_reg;
     sy_last_reg <= g3_last_reg;
     sy_symnum_reg <= g3_symnum_reg;
-    sy_bank_reg   <= g3_bank_reg;
-    sy_apply_reg  <= g3_apply_reg;
+    sy_bank_reg <= g3_bank_reg;
+    sy_apply_reg <= g3_apply_reg;
     sy_i_reg      <= (round_i > OUT_MAX) ? OUT_MAX[SYM_W-1:0] : (round_i < OUT_MIN) ? OUT_MIN[SYM_W-1:0] : round_i[SYM_W-1:0];
     sy_q_reg      <= (round_q > OUT_MAX) ? OUT_MAX[SYM_W-1:0] : (round_q < OUT_MIN) ? OUT_MIN[SYM_W-1:0] : round_q[SYM_W-1:0];
   end

@@ -286,7 +286,7 @@ module ipk_timing_front #(
   // it. Comparing by age rather than equality keeps a late post from hanging.
   wire [SYMNUM_W-1:0] apply_age = ctx_nnext - apply_symnum;
   assign f1_current = f1_valid_reg && (f1_epoch_reg == epoch_vec[f1_ch_reg[IDX_W-1:0]]);
-  assign apply_due = f1_pending_reg && on_emit && !apply_age[SYMNUM_W-1];
+  assign apply_due  = f1_pending_reg && on_emit && !apply_age[SYMNUM_W-1];
   wire bank_after = ctx_bank ^ apply_due;
 
   // Clear the flag in stage 1, so the next visit of the channel reads it clear
@@ -470,24 +470,24 @@ module ipk_timing_front #(
       f3_count_reg   <= 2'd0;
       f3_ontime_reg  <= 2'd0;
       f3_symnum_reg  <= {SYMNUM_W{1'b0}};
-      f3_bank_reg <= 1'b0;
-      f3_apply_reg <= 1'b0;
+      f3_bank_reg    <= 1'b0;
+      f3_apply_reg   <= 1'b0;
       f4_valid_reg   <= 1'b0;
       f4_ch_reg      <= {CH_W{1'b0}};
       f4_epoch_reg   <= 1'b0;
       f4_count_reg   <= 2'd0;
       f4_ontime_reg  <= 2'd0;
       f4_symnum_reg  <= {SYMNUM_W{1'b0}};
-      f4_bank_reg <= 1'b0;
-      f4_apply_reg <= 1'b0;
+      f4_bank_reg    <= 1'b0;
+      f4_apply_reg   <= 1'b0;
       out_valid_reg  <= 1'b0;
       out_ch_reg     <= {CH_W{1'b0}};
       out_epoch_reg  <= 1'b0;
       out_count_reg  <= 2'd0;
       out_ontime_reg <= 2'd0;
       out_symnum_reg <= {SYMNUM_W{1'b0}};
-      out_bank_reg <= 1'b0;
-      out_apply_reg <= 1'b0;
+      out_bank_reg   <= 1'b0;
+      out_apply_reg  <= 1'b0;
     end else begin
       f3_valid_reg   <= ctx_wr_valid;
       f3_ch_reg      <= f2_ch_reg;

@@ -90,6 +90,7 @@ and 3 are not met or not measured yet (see the known issues).
 | BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | 100% bit agreement, 0.39 and 0.21 steps mean LLR difference, SER within the specification's bound of theory | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
 | Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 171,310 of 171,310 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
 | A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 39 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
+| A locked QPSK channel with two commits of `LLR_SHIFT` and `MISS_LIMIT`, each held for the next unique word | All 40 model frames released, 100% bit agreement and 0.18 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=commit_lock SEED=21` |
 | A channel on every second slot restarted after lock under random backpressure | The new session's 5,676 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
 | Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 342,337 of 342,337 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
 | Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
