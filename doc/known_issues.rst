@@ -174,14 +174,17 @@ Weaknesses
        session from the early writes of symbols -8 to -1.
      - The ring write ports carry no session symbol count. A ring index off
        by one is caught only by the output comparison.
-   * - Held commits add about 760 flip-flops to the large build by count:
-       pending, bank and ``SPS`` or ``AGC`` write flags and the pending
-       coefficient set in the control unit, notice and armed flags in the
-       frame sync, the apply flag in the timing front, the second bank of
-       ``RRC_SET`` in the matched filter, fresh flags of the carrier back's
-       second bank and the tag and bank bits of the slot pipelines.
-     - Not synthesized yet (``make synth`` was not run). The budget of 20,000
-       was already exceeded.
+   * - Held commits add about 810 flip-flops to the large build, counted from
+       the RTL: pending, bank and ``SPS`` or ``AGC`` write flags and the
+       pending coefficient set in the control unit (about 330), notice and
+       armed flags and the post in the frame sync (about 190), the second bank
+       of ``RRC_SET`` in the matched filter (128), the apply flags of the timing
+       front (64), fresh flags of the carrier back's second bank (64) and the
+       tag and bank bits of the slot pipelines. The timing front's apply row
+       (17 bits per channel) takes one more register-file tile (``make elab``
+       counts 97 in the large build).
+     - ``make synth`` was not run after this change, so the synthesis figures
+       of the README predate it. The budget of 20,000 was already exceeded.
    * - The apply margin of 24 symbols is checked only by an assertion in the
        timing front (the tag must land on the posted symbol). One top-level
        test (``commit_lock``) commits in LOCK, on every second slot only.

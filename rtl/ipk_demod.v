@@ -144,6 +144,7 @@ module ipk_demod #(
   wire                  apost_valid;
   wire [      CH_W-1:0] apost_ch;
   wire [  SYMNUM_W-1:0] apost_symnum;
+  wire                  apost_bank;
 
   // Held commits between control and frame sync
   wire                  commit_valid;
@@ -303,6 +304,7 @@ module ipk_demod #(
       .apost_valid   (apost_valid),
       .apost_ch      (apost_ch),
       .apost_symnum  (apost_symnum),
+      .apost_bank    (apost_bank),
       .m_ip_valid    (ip0_valid),
       .m_ip_ch       (ip0_ch),
       .m_ip_epoch    (ip0_epoch),
@@ -508,6 +510,7 @@ module ipk_demod #(
       .apost_valid   (apost_valid),
       .apost_ch      (apost_ch),
       .apost_symnum  (apost_symnum),
+      .apost_bank    (apost_bank),
       .applied_valid (applied_valid),
       .applied_ch    (applied_ch),
       .m_fs_valid    (fs_valid),

@@ -5,22 +5,12 @@ module ipk_commit_front_sva #(
 ) (
     input wire              clk,
     input wire              rst_n,
-    input wire [NUM_CH-1:0] pending_vec,
-    input wire              post_valid,
-    input wire [       5:0] post_ch,
     input wire              tag_valid,
     input wire [      15:0] tag_symnum,
     input wire [      15:0] post_symnum,
     input wire              bank_read,
     input wire              bank_written
 );
-
-  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-
-  // One post per commit: the frame sync never posts over a pending apply point
-  a_post_free :
-  assert property (@(posedge clk) disable iff (!rst_n) post_valid |-> !pending_vec[post_ch[IDX_W-1:0]])
-  else $error("timing front: apply point of channel %0d posted twice", post_ch);
 
   // The margin holds: the tag lands on the posted on-time output, never past it
   a_tag_on_time :
@@ -38,12 +28,9 @@ bind ipk_timing_front ipk_commit_front_sva #(
 ) u_commit_front_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .pending_vec (apply_pending_reg),
-    .post_valid  (apost_valid),
-    .post_ch     (apost_ch),
-    .tag_valid   (f1_current && apply_due),
+    .tag_valid   (f1_valid_reg && apply_due),
     .tag_symnum  (ctx_nnext),
     .post_symnum (apply_symnum),
-    .bank_read   (f1_current && ctx_bank),
-    .bank_written(f1_current && bank_after)
+    .bank_read   (f1_valid_reg && ctx_bank),
+    .bank_written(f1_valid_reg && bank_after)
 );

@@ -43,6 +43,7 @@ module ipk_frame_sync #(
     output reg                 apost_valid,
     output reg  [         5:0] apost_ch,
     output reg  [        15:0] apost_symnum,
+    output reg                 apost_bank,
     output reg                 applied_valid,
     output reg  [         5:0] applied_ch,
     output reg                 m_fs_valid,
@@ -136,7 +137,7 @@ module ipk_frame_sync #(
   wire                          take0;
   reg                           take_reg           [       1:9];
   reg                           apply_reg          [       1:9];
-  reg                           bank_reg           [       1:2];
+  reg                           bank_reg           [       1:9];
   wire        [   SYMNUM_W-1:0] apply_gap;
   wire                          apply_far;
   reg         [   SYMNUM_W-1:0] apply_target;
@@ -325,8 +326,10 @@ module ipk_frame_sync #(
   end
 
   always @(posedge clk) begin
-    bank_reg[1]   <= s_sy_bank;
-    bank_reg[2]   <= bank_reg[1];
+    bank_reg[1] <= s_sy_bank;
+    for (stage = 2; stage <= 9; stage = stage + 1) begin
+      bank_reg[stage] <= bank_reg[stage-1];
+    end
     ch_reg[1]     <= s_sy_ch;
     epoch_reg[1]  <= s_sy_epoch;
     symnum_reg[1] <= s_sy_symnum;
@@ -769,12 +772,14 @@ module ipk_frame_sync #(
       apost_valid   <= 1'b0;
       apost_ch      <= {CH_W{1'b0}};
       apost_symnum  <= {SYMNUM_W{1'b0}};
+      apost_bank    <= 1'b0;
       applied_valid <= 1'b0;
       applied_ch    <= {CH_W{1'b0}};
     end else begin
       apost_valid   <= live9 && take_reg[9];
       apost_ch      <= ch_reg[9];
       apost_symnum  <= apply_target;
+      apost_bank    <= !bank_reg[9];
       applied_valid <= applied_now;
       applied_ch    <= s_sy_ch;
     end

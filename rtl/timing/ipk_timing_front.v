@@ -25,6 +25,7 @@ module ipk_timing_front #(
     apost_valid,
     apost_ch,
     apost_symnum,
+    apost_bank,
     m_ip_valid,
     m_ip_ch,
     m_ip_epoch,
@@ -92,6 +93,7 @@ module ipk_timing_front #(
   input wire apost_valid;
   input wire [CH_W-1:0] apost_ch;
   input wire [SYMNUM_W-1:0] apost_symnum;
+  input wire apost_bank;
   output wire m_ip_valid;
   output wire [CH_W-1:0] m_ip_ch;
   output wire m_ip_epoch;
@@ -155,12 +157,14 @@ module ipk_timing_front #(
   reg signed [X6_W-1:0] f1_q6_reg;
   reg f1_pending_reg;
 
-  // Apply points posted by the frame sync: a pending flag per channel and the
-  // on-time output that carries the tag
+  // Apply points posted by the frame sync: a flag per channel for a row
+  // written since the last restart, and in the row the on-time output that
+  // carries the tag and the bank that it switches to
   reg [NUM_CH-1:0] apply_pending_reg;
   wire [SYMNUM_W-1:0] apply_symnum;
+  wire apply_bank;
   wire apply_due;
-  wire f1_current;
+  wire apply_collide;
 
   ipk_timing_tnom #(
       .NUM_HB(NUM_HB)
@@ -201,19 +205,23 @@ module ipk_timing_front #(
       .rd_data (ring_rd_data)
   );
 
+  // A post that writes the row being read leaves the read undefined, so the
+  // slot ignores the row and the channel's next visit takes the post
+  assign apply_collide = apost_valid && (apost_ch[IDX_W-1:0] == s_smp_ch[IDX_W-1:0]);
+
   ipk_ram_1r1w #(
-      .WIDTH (SYMNUM_W),
+      .WIDTH (SYMNUM_W + 1),
       .DEPTH (NUM_CH),
       .ADDR_W(IDX_W)
   ) u_apply (
       .clk    (clk),
       .rd_en  (s_smp_valid),
       .rd_addr(s_smp_ch[IDX_W-1:0]),
-      .rd_data(apply_symnum),
+      .rd_data({apply_bank, apply_symnum}),
       .wr_en  (apost_valid),
       .wr_addr(apost_ch[IDX_W-1:0]),
-      .wr_mask({(SYMNUM_W) {1'b1}}),
-      .wr_data(apost_symnum)
+      .wr_mask({(SYMNUM_W + 1) {1'b1}}),
+      .wr_data({apost_bank, apost_symnum})
   );
 
   always @(posedge clk) begin
@@ -226,7 +234,7 @@ module ipk_timing_front #(
       f1_valid_reg   <= s_smp_valid;
       f1_ch_reg      <= s_smp_ch;
       f1_epoch_reg   <= s_smp_epoch;
-      f1_pending_reg <= apply_pending_reg[s_smp_ch[IDX_W-1:0]];
+      f1_pending_reg <= apply_pending_reg[s_smp_ch[IDX_W-1:0]] && !apply_collide;
     end
   end
 
@@ -282,21 +290,18 @@ module ipk_timing_front #(
   assign ring_rd_valid = f1_valid_reg && live_after;
   assign ring_rd_idx   = nnext_after[RING_IDX_W-1:0];
 
-  // Tag the on-time output at or past the posted symbol and switch the bank on
-  // it. Comparing by age rather than equality keeps a late post from hanging.
+  // Tag the on-time output at or past the posted symbol while the channel is
+  // still in the other bank, and switch the bank on it. Comparing by age
+  // rather than equality keeps a late post from hanging, and the bank keeps
+  // the row from tagging again.
   wire [SYMNUM_W-1:0] apply_age = ctx_nnext - apply_symnum;
-  assign f1_current = f1_valid_reg && (f1_epoch_reg == epoch_vec[f1_ch_reg[IDX_W-1:0]]);
-  assign apply_due  = f1_pending_reg && on_emit && !apply_age[SYMNUM_W-1];
+  assign apply_due = f1_pending_reg && on_emit && !apply_age[SYMNUM_W-1] && (ctx_bank != apply_bank);
   wire bank_after = ctx_bank ^ apply_due;
 
-  // Clear the flag in stage 1, so the next visit of the channel reads it clear
   always @(posedge clk) begin
     if (!rst_n) begin
       apply_pending_reg <= {NUM_CH{1'b0}};
     end else begin
-      if (f1_current && apply_due) begin
-        apply_pending_reg[f1_ch_reg[IDX_W-1:0]] <= 1'b0;
-      end
       if (apost_valid) begin
         apply_pending_reg[apost_ch[IDX_W-1:0]] <= 1'b1;
       end

@@ -120,7 +120,8 @@ class Model:
             a = self.end + self.frame + 1
         self.apply, self.armed = a, self.state != SEARCH
         self.gap = self.end - j if self.state != SEARCH else None
-        self.post(j, "apost", sym=(a + MF_DELAY) & 0xFFFF)
+        # The channel is in bank 0 until its first commit, so the post names bank 1
+        self.post(j, "apost", sym=(a + MF_DELAY) & 0xFFFF, bank=1)
         return a
 
     def step(self, j, yi, yq):
@@ -389,7 +390,7 @@ def main():
                 elif kind == "tgear":
                     vals = [kw["sym"] & 0xFFFF, kw["acq"], 0, 0, 0, 0, 0]
                 elif kind == "apost":
-                    vals = [kw["sym"], 0, 0, 0, 0, 0, 0]
+                    vals = [kw["sym"], kw["bank"], 0, 0, 0, 0, 0]
                 elif kind == "applied":
                     vals = [0, 0, 0, 0, 0, 0, 0]
                 else:

@@ -48,6 +48,7 @@ module tb_frame_sync;
   logic apost_valid[2];
   logic [5:0] apost_ch[2];
   logic [15:0] apost_symnum[2];
+  logic apost_bank[2];
   logic applied_valid[2];
   logic [5:0] applied_ch[2];
 
@@ -124,6 +125,7 @@ module tb_frame_sync;
         .apost_valid   (apost_valid[d]),
         .apost_ch      (apost_ch[d]),
         .apost_symnum  (apost_symnum[d]),
+        .apost_bank    (apost_bank[d]),
         .applied_valid (applied_valid[d]),
         .applied_ch    (applied_ch[d]),
         .m_fs_valid    (fs_valid[d]),
@@ -396,7 +398,8 @@ module tb_frame_sync;
               128'd0, 32'(cmode_clear[0]), 32'(cmode_mode[0]), 32'(cmode_symnum[0])});
       if (tgear_valid[0])
         check(tgear_ch[0], K_GEAR, {160'd0, 32'(tgear_acq[0]), 32'(tgear_symnum[0])});
-      if (apost_valid[0]) check(apost_ch[0], K_POST, {192'd0, 32'(apost_symnum[0])});
+      if (apost_valid[0])
+        check(apost_ch[0], K_POST, {160'd0, 32'(apost_bank[0]), 32'(apost_symnum[0])});
       if (applied_valid[0]) check(applied_ch[0], K_APPLIED, {224'd0});
       if (apost_valid[1] || applied_valid[1]) fail("channel 0 alone posted an apply point");
       for (int c = 0; c < NUM_CH; c++) begin

@@ -61,6 +61,7 @@ module tb_timing_front;
   reg apost_valid = 1'b0;
   reg [CH_W-1:0] apost_ch = '0;
   reg [SYMNUM_W-1:0] apost_symnum = '0;
+  reg apost_bank = 1'b0;
   wire m_ip_bank;
   wire m_ip_apply;
 
@@ -100,6 +101,7 @@ module tb_timing_front;
       .apost_valid   (apost_valid),
       .apost_ch      (apost_ch),
       .apost_symnum  (apost_symnum),
+      .apost_bank    (apost_bank),
       .m_ip_valid    (m_ip_valid),
       .m_ip_ch       (m_ip_ch),
       .m_ip_epoch    (m_ip_epoch),
@@ -346,6 +348,7 @@ module tb_timing_front;
             apost_valid = 1'b1;
             apost_ch = c[CH_W-1:0];
             apost_symnum = 16'(apply_last[c] + POST_AHEAD);
+            apost_bank = !apply_bank[c];
             apply_wait[c] = 1'b1;
             apply_target[c] = (apply_last[c] + POST_AHEAD) & 16'hFFFF;
             posts++;

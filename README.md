@@ -84,7 +84,7 @@ and 3 are not met or not measured yet (see the known issues).
 | Result | Figure | Measured by |
 | --- | --- | --- |
 | Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
-| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 96 register-file tiles, small build 52 | `make elab` |
+| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 97 register-file tiles, small build 52 | `make elab` |
 | One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 1.99e-3 against 1.56e-3 theory, lock at symbol 6,190, 100% bit agreement and 0.14 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
 | The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 38 model frames delivered, lock at symbol 5,164, 100% bit agreement and 0.21 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
 | BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | 100% bit agreement, 0.39 and 0.21 steps mean LLR difference, SER within the specification's bound of theory | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
