@@ -19,6 +19,22 @@ Features not yet built
        always reads 0 and no shadow write is refused for a pending commit.
      - The apply tag on the symbol bus and the deterministic upstream switch
        point are not built yet.
+   * - The switch of ``AGC`` and ``SPS`` at input beat ``s_A`` and the new
+       session that an ``SPS`` change starts there (interface specification,
+       section "Configuration"). A ``COMMIT`` in VERIFY or LOCK that follows a
+       write to ``SPS`` or ``AGC`` since the channel's last restart is still
+       applied at once by a restart, with its input hold-off and FIFO flush.
+     - The ingress and the timing front keep one copy of their fields, and the
+       timing front does not yet post the switch beat to the ingress. Every
+       other commit in VERIFY or LOCK is held and applied at symbol ``A``.
+   * - Per-channel counters (dropped frames and symbols, slips, unique-word
+       misses, losses of lock, symbols out) and the interrupt events.
+     - The registers are reserved in the map. The frame sync counts its events
+       internally and the output unit reports its drops and flushes, but the
+       control unit has no counters for them yet. ``irq`` stays low.
+   * - A cycle slip inside the unique word is not located by the partial
+       correlations. Slips are found from the whole correlation only.
+     - Part of the 8PSK work that is not built yet.
    * - Coverage, the gate-level run from X and layout.
      - Not built yet. ``make formal`` runs outside continuous integration.
 
@@ -235,10 +251,12 @@ Weaknesses
    * - The configuration rows of the timing front, timing back, frame sync and
        ingress have no forwarding. The carrier back writes its configuration
        row whole with the ``ACQ`` word.
-     - The control unit writes a channel's configuration only during its
-       apply, when every slot of the channel still in the pipeline is of the
-       old epoch. Bound checkers assert that no live read meets a write and
-       that the apply sends the carrier words in order.
+     - The control unit writes a channel's configuration during its apply,
+       when every slot of the channel still in the pipeline is of the old
+       epoch, or during a held commit into the bank that no slot of the channel
+       reads. Bound checkers assert that no live read of the timing back meets
+       a write of its bank and that the apply sends the carrier words in
+       order. The other units have no such checker for the bank.
    * - The ingress lane rows and the carrier back's mailbox row are built on
        the RAM wrapper with their own held write and forwarding, not on
        ``ipk_ctx_pipe``, and the two modules solve the same problem twice.
@@ -287,6 +305,25 @@ Weaknesses
        session from the early writes of symbols -8 to -1.
      - The ring write ports carry no session symbol count. A ring index off
        by one is caught only by the output comparison.
+   * - Held commits add about 810 flip-flops to the large build, counted from
+       the RTL: pending, bank and ``SPS`` or ``AGC`` write flags and the
+       pending coefficient set in the control unit (about 330), notice and
+       armed flags and the post in the frame sync (about 190), the second bank
+       of ``RRC_SET`` in the matched filter (128), the apply flags of the timing
+       front (64), fresh flags of the carrier back's second bank (64) and the
+       tag and bank bits of the slot pipelines. The timing front's apply row
+       (17 bits per channel) takes one more register-file tile (``make elab``
+       counts 97 in the large build).
+     - ``make synth`` was not run after this change, so the synthesis figures
+       of the README predate it. The budget of 20,000 was already exceeded.
+   * - The apply margin of 24 symbols is checked only by an assertion in the
+       timing front (the tag must land on the posted symbol). One top-level
+       test (``commit_lock``) commits in LOCK, on every second slot only.
+     - The reference model applies a held commit after the first unique word
+       it processes at or after the commit cycle, without the margin and the
+       decision symbol of the specification. The two agree in ``commit_lock``
+       but can pick different unique words for a commit that reaches the frame
+       sync fewer than 24 symbols before a unique word ends.
    * - The frequency discriminator saturates its 16-bit powers when the eighth
        power of an 8PSK symbol exceeds about 1.5 ``A_ref``.
      - Reaches the loop only at low Es/N0 with 8PSK.

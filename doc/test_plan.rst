@@ -45,7 +45,8 @@ RAM. Both runs must pass, print the same results and write the same files.
    * - ``timing_front``
      - NCO and interpolator bit-exact against an integer model, two-sample
        slots at r = 2.0 with +-200 ppm across the NCO wrap, ring use after 16
-       symbols
+       symbols, apply points posted 40 symbols ahead, each tag on exactly the
+       posted on-time output and the bank flipping there
    * - ``timing_back``
      - Gardner and PI against a NumPy model, ring writes for every on-time
        output, gear posts, no update for outputs without the acquired mark
@@ -66,6 +67,12 @@ RAM. Both runs must pass, print the same results and write the same files.
        (assertion), and 8PSK and QPSK cycle slips before, inside (at a quarter
        boundary, inside a quarter and in the last quarter) and after the unique
        word, each flagged on exactly one frame
+     - SEARCH, VERIFY and LOCK on framed noisy QPSK, posted steps, released
+       frames, loss of lock, every search-hit note taken on the fourth symbol
+       after the hit (assertion), two held commits decided 23 and 24 symbols
+       before a unique word end (the apply point posted to the timing front,
+       the apply reported, and the committed frame length used from the apply
+       symbol on)
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``
@@ -79,6 +86,12 @@ RAM. Both runs must pass, print the same results and write the same files.
        source in one cycle, events of one channel in every cycle while its
        counters are read, a W1C write that meets an event of its bit, and a
        reset in mid-traffic
+       restart refusal, coefficient-set refusal, held commits in VERIFY and
+       LOCK (words to the new bank, no restart, frame sync notice in the
+       completing cycle), shadow writes, commits and coefficient writes
+       refused while a commit is pending, ``COMMIT_PENDING``, cancel by
+       restart, and commits after an ``SPS`` or ``AGC`` write applied by
+       restart
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output
@@ -148,6 +161,11 @@ Top-level tests
    * - ``qpsk_reenable``
      - A locked QPSK channel disabled and enabled again
      - As above, and no frame released between the enable and the new lock
+   * - ``commit_lock``
+     - A locked QPSK channel whose ``LLR_SHIFT`` and ``MISS_LIMIT`` are
+       committed twice in LOCK, each commit held for the next unique word
+     - As ``qpsk_sps4``, and every frame released, since a held commit does
+       not restart the channel
    * - ``qpsk_sps4_small``
      - ``qpsk_sps4`` on the small build
      - As ``qpsk_sps4``

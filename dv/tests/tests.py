@@ -178,6 +178,14 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="commit_lock",
+        scen="scen/commit_lock.txt",
+        build="large",
+        seed=21,
+        tready="always",
+        ci=True,
+    ),
+    dict(
         name="qpsk_sps4_small",
         scen="scen/qpsk_sps4.txt",
         build="small",

@@ -17,6 +17,8 @@ module ipk_symbol_gain #(
     s_sg_epoch,
     s_sg_ontime,
     s_sg_symnum,
+    s_sg_bank,
+    s_sg_apply,
     s_sg_part_i,
     s_sg_part_q,
     m_sy_valid,
@@ -26,7 +28,9 @@ module ipk_symbol_gain #(
     m_sy_i,
     m_sy_q,
     m_sy_symnum,
-    m_sy_acq
+    m_sy_acq,
+    m_sy_bank,
+    m_sy_apply
 );
 
   // Each unit uses only some of the shared constants
@@ -44,6 +48,8 @@ module ipk_symbol_gain #(
   input wire s_sg_epoch;
   input wire s_sg_ontime;
   input wire [SYMNUM_W-1:0] s_sg_symnum;
+  input wire s_sg_bank;
+  input wire s_sg_apply;
   // The top bits of each partial sum only repeat its sign
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PART_NUM*SUM_W-1:0] s_sg_part_i;
@@ -57,6 +63,8 @@ module ipk_symbol_gain #(
   output wire [SYM_W-1:0] m_sy_q;
   output wire [SYMNUM_W-1:0] m_sy_symnum;
   output wire m_sy_acq;
+  output wire m_sy_bank;
+  output wire m_sy_apply;
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
@@ -143,6 +151,8 @@ module ipk_symbol_gain #(
   reg g1_epoch_reg;
   reg g1_ontime_reg;
   reg [SYMNUM_W-1:0] g1_symnum_reg;
+  reg g1_bank_reg;
+  reg g1_apply_reg;
   reg signed [PART_W-1:0] g1_part_i_reg[0:PART_NUM-2];
   reg signed [PART_W-1:0] g1_part_q_reg[0:PART_NUM-2];
   reg signed [LAST_W-1:0] g1_last_i_reg;
@@ -161,6 +171,8 @@ module ipk_symbol_gain #(
     g1_epoch_reg  <= s_sg_epoch;
     g1_ontime_reg <= s_sg_ontime;
     g1_symnum_reg <= s_sg_symnum;
+    g1_bank_reg   <= s_sg_bank;
+    g1_apply_reg  <= s_sg_apply;
     // Keep the bits that a sum of eight products or the centre product can reach
     for (node = 0; node < PART_NUM - 1; node = node + 1) begin
       g1_part_i_reg[node] <= s_sg_part_i[node*SUM_W+:PART_W];
@@ -286,6 +298,8 @@ module ipk_symbol_gain #(
   reg g2_step_reg;
   reg g2_acq_reg;
   reg [SYMNUM_W-1:0] g2_symnum_reg;
+  reg g2_bank_reg;
+  reg g2_apply_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -303,6 +317,8 @@ module ipk_symbol_gain #(
     g2_post_reg   <= block_post;
     g2_step_reg   <= block_step;
     g2_acq_reg    <= g1_ontime_reg && block_track;
+    g2_bank_reg   <= g1_bank_reg;
+    g2_apply_reg  <= g1_apply_reg;
     g2_symnum_reg <= g1_symnum_reg;
   end
 
@@ -332,6 +348,8 @@ module ipk_symbol_gain #(
   reg g3_step_reg;
   reg g3_acq_reg;
   reg [SYMNUM_W-1:0] g3_symnum_reg;
+  reg g3_bank_reg;
+  reg g3_apply_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -350,6 +368,8 @@ module ipk_symbol_gain #(
     g3_step_reg   <= g2_step_reg;
     g3_acq_reg    <= g2_acq_reg;
     g3_symnum_reg <= g2_symnum_reg;
+    g3_bank_reg   <= g2_bank_reg;
+    g3_apply_reg  <= g2_apply_reg;
   end
 
   // Stage 3: mantissa multiply, round and saturate
@@ -370,6 +390,8 @@ module ipk_symbol_gain #(
   reg sy_step_reg;
   reg sy_acq_reg;
   reg [SYMNUM_W-1:0] sy_symnum_reg;
+  reg sy_bank_reg;
+  reg sy_apply_reg;
   reg [SYM_W-1:0] sy_i_reg;
   reg [SYM_W-1:0] sy_q_reg;
 
@@ -390,6 +412,8 @@ module ipk_symbol_gain #(
     sy_step_reg <= g3_step_reg;
     sy_acq_reg <= g3_acq_reg;
     sy_symnum_reg <= g3_symnum_reg;
+    sy_bank_reg <= g3_bank_reg;
+    sy_apply_reg <= g3_apply_reg;
     sy_i_reg      <= (round_i > OUT_MAX) ? OUT_MAX[SYM_W-1:0] : (round_i < OUT_MIN) ? OUT_MIN[SYM_W-1:0] : round_i[SYM_W-1:0];
     sy_q_reg      <= (round_q > OUT_MAX) ? OUT_MAX[SYM_W-1:0] : (round_q < OUT_MIN) ? OUT_MIN[SYM_W-1:0] : round_q[SYM_W-1:0];
   end
@@ -402,6 +426,8 @@ module ipk_symbol_gain #(
   assign m_sy_q      = sy_q_reg;
   assign m_sy_symnum = sy_symnum_reg;
   assign m_sy_acq    = sy_acq_reg;
+  assign m_sy_bank   = sy_bank_reg;
+  assign m_sy_apply  = sy_apply_reg;
 
   // Power of each on-time output after the gain
   wire [ACC_W-1:0] acc_rd_data;

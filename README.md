@@ -47,6 +47,9 @@ and its own register writes.
 - APB4 registers with shadow copies applied by a restart of the channel.
 - Per-channel event counters, carrier, noise and gain status registers, and a
   level interrupt with per-channel sticky events.
+- APB4 registers with shadow copies, applied by a restart of the channel, or
+  in VERIFY and LOCK at the channel's next unique word from two banks of every
+  configuration row (except a change of `SPS` or `AGC`, see the known issues).
 
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The reference model is described in
@@ -85,11 +88,13 @@ and 3 are not met or not measured yet (see the known issues).
 | --- | --- | --- |
 | Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
 | Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 108 register-file tiles, small build 50 | `make elab` |
+| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 97 register-file tiles, small build 52 | `make elab` |
 | One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 1.99e-3 against 1.56e-3 theory, lock at symbol 6,190, 100% bit agreement and 0.14 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
 | The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 38 model frames delivered, lock at symbol 5,164, 100% bit agreement and 0.21 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
 | BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | 100% bit agreement, 0.39 and 0.21 steps mean LLR difference, SER within the specification's bound of theory | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
 | Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 171,310 of 171,310 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
 | A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 39 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
+| A locked QPSK channel with two commits of `LLR_SHIFT` and `MISS_LIMIT`, each held for the next unique word | All 40 model frames released, 100% bit agreement and 0.18 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=commit_lock SEED=21` |
 | A channel on every second slot restarted after lock under random backpressure | The new session's 5,676 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
 | Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 342,337 of 342,337 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
 | Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
