@@ -46,7 +46,8 @@ and its own register writes.
   exact forwarding.
 - APB4 registers with shadow copies, applied by a restart of the channel, or
   in VERIFY and LOCK at the channel's next unique word from two banks of every
-  configuration row (except a change of `SPS` or `AGC`, see the known issues).
+  configuration row. A commit that follows a write to `SPS` or `AGC` still
+  restarts the channel (see the known issues).
 
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The reference model is described in
