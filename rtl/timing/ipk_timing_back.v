@@ -47,16 +47,15 @@ module ipk_timing_back #(
   localparam integer PART_W = G_W + ERR_LO_W + 1;
   localparam integer TERM_W = PART_W + ERR_LO_W + 1;
   localparam integer SHIFT_W = 6;
-  localparam integer J_W = 39;
+  localparam integer J_W = 41;
   localparam integer V_W = J_W + 1;
   localparam integer J_FRAC_W = 42;
   localparam integer T_EXT_W = J_FRAC_W - TNCO_FRAC_W;
   localparam integer T_FULL_W = TNCO_W + T_EXT_W + 1;
   localparam integer BOUND_SHIFT = T_EXT_W - 5;
+  localparam integer J_BOUND_SHIFT = T_EXT_W - 4;
   localparam [SHIFT_W-1:0] SHIFT_BASE = 6'd14;
   localparam signed [TERM_W-1:0] TERM_ONE = 1;
-  localparam signed [TERM_W-1:0] J_MAX = (TERM_ONE <<< (J_W - 1)) - TERM_ONE;
-  localparam signed [TERM_W-1:0] J_MIN = -(TERM_ONE <<< (J_W - 1));
   localparam signed [TERM_W-1:0] V_MAX = (TERM_ONE <<< (V_W - 1)) - TERM_ONE;
   localparam signed [TERM_W-1:0] V_MIN = -(TERM_ONE <<< (V_W - 1));
   localparam [T_FULL_W-1:0] T_ROUND = 1 << (T_EXT_W - 1);
@@ -435,15 +434,21 @@ module ipk_timing_back #(
   wire signed [TERM_W-1:0] v_sum = j_wide + (b4_update_reg ? kp_term : {TERM_W{1'b0}});
   wire b4_current = (b4_epoch_reg == epoch_vec[b4_ch_reg[IDX_W-1:0]]);
 
+  // The integrator holds T_nom times the rate, so its limit of 1/16 of the rate
+  // scales with T_nom
+  wire signed [TERM_W-1:0] j_bound = {
+    {(TERM_W - TNCO_W - J_BOUND_SHIFT) {1'b0}}, b4_tnom_reg, {J_BOUND_SHIFT{1'b0}}
+  };
+
   reg signed [J_W-1:0] j_next;
   reg signed [V_W-1:0] v_next;
 
   // Saturate the integrator and the loop output
   always @(*) begin
-    if (j_sum > J_MAX) begin
-      j_next = J_MAX[J_W-1:0];
-    end else if (j_sum < J_MIN) begin
-      j_next = J_MIN[J_W-1:0];
+    if (j_sum > j_bound) begin
+      j_next = j_bound[J_W-1:0];
+    end else if (j_sum < -j_bound) begin
+      j_next = -j_bound[J_W-1:0];
     end else begin
       j_next = j_sum[J_W-1:0];
     end

@@ -9,7 +9,7 @@ import numpy as np
 A_REF_SQ = 512.0 ** 2
 SYMNUM_MOD = 1 << 16
 WRITE_LATENCY = 6
-J_LIMIT = 2.0 ** -4
+RATE_LIMIT = 2.0 ** -4
 CFGW_SPS, CFGW_TLOOP, CFGW_ACQ = 2, 6, 8
 CFG_WORDS = 11
 RST_TLOOP = 0x1299_0A9A
@@ -25,10 +25,12 @@ def gain(field):
     return (field & 0xFF) * 2.0 ** -(((field >> 8) & 0x1F) + 8)
 
 
-def symbol_stream(rng, count, start, skip_mid):
+def symbol_stream(rng, count, start, skip_mid, bias=0.0):
     """Matched-filter outputs: on-time symbol j, then the mid after it unless skipped.
     The kind is 0 for a mid output and 1 or 3 for an on-time output without or
-    with the acquired mark; the first 40 and a few later ones lack the mark."""
+    with the acquired mark; the first 40 and a few later ones lack the mark.
+    A bias moves every mid towards the symbol before it in the first half of the
+    stream and towards the symbol after it in the second half."""
     points = (rng.integers(0, 2, (count + 1, 2)) * 2 - 1) * 512.0
     out = []
     for k in range(count):
@@ -36,7 +38,8 @@ def symbol_stream(rng, count, start, skip_mid):
         on = points[k] * rng.uniform(0.8, 1.05) + rng.normal(0, 60, 2)
         out.append((3 if k >= 40 and rng.random() >= 0.02 else 1, j, on))
         if rng.random() >= skip_mid:
-            mid = 0.5 * (points[k] + points[k + 1]) + rng.normal(0, 120, 2)
+            lean = bias if k < count // 2 else -bias
+            mid = (0.5 + lean) * points[k] + (0.5 - lean) * points[k + 1] + rng.normal(0, 120, 2)
             out.append((0, j, mid))
     return [(o, j, tuple(int(np.clip(round(v), -2048, 2047)) for v in y)) for (o, j, y) in out]
 
@@ -134,7 +137,8 @@ def model(sc, ch):
         if prev is not None and mid is not None and ontime == 3:
             e = (mid[0] * (prev[0] - y[0]) + mid[1] * (prev[1] - y[1])) / A_REF_SQ
             v = state["integ"] + tn * gp * e
-            state["integ"] = min(max(state["integ"] + tn * gi * e, -J_LIMIT), J_LIMIT)
+            # the integrator is kept in units of T, so its rate limit scales with T_nom
+            state["integ"] = min(max(state["integ"] + tn * gi * e, -tn * RATE_LIMIT), tn * RATE_LIMIT)
             state["updates"] += 1
         else:
             v = state["integ"]
@@ -189,7 +193,17 @@ def build(out):
             pool = [ch for ch in (1, 2, 3, 4)
                     if not (ch == 2 and restart_at <= c and (resume_at is None or c < resume_at))]
             sc.slot(c, int(rng.choice(pool)))
-    last_cycle = stop + 20
+
+    # Channel 5 at T_nom 1.85 drives its integrator into the limit and back out
+    limit_rng = np.random.default_rng(78)
+    t = sc.session(stop, 5, int(3.7 * 2 ** 26), 0x1290_0A80, 0x0002_0000,
+                   symbol_stream(limit_rng, 4000, 100, 0.0, bias=0.2))
+    limit_start = t + 2 + t % 2
+    limit_stop = limit_start + 16000
+    print(f"gen: channel 5 drives the integrator limit from cycle {limit_start}")
+    for c in range(limit_start, limit_stop, 2):
+        sc.slot(c, 5)
+    last_cycle = limit_stop + 20
 
     out.mkdir(parents=True, exist_ok=True)
     with open(out / "stim.txt", "w") as f:
