@@ -111,7 +111,22 @@ Failing tests
        the RTL releases three frames that match no transmitted frame, from
        cycle 41,647 on, and then stops releasing, so the watchdog ends the run
        at cycle 67,552. The model stays in LOCK and misses no unique word.
-     - Not analysed yet.
+     - The specified loops do not hold lock through this step. For about 100
+       symbols after it the symbol outputs clip at 12 bits, near four times
+       ``A_ref``, so the gain of the Gardner detector rises about sixteen-fold
+       and that of the phase detector about fourfold, far past the stable range
+       of the timing loop with its 16-symbol delay. Both loops swing between
+       their limits until the symbol gain has caught up, and where the timing
+       integrator is left depends on small differences. In this run the RTL's
+       is left at -0.0139 (rate 0.986 of nominal), which the tracking gains do
+       not pull in, while the model's returns close to 0. Before the step the
+       RTL's symbols are within about 10 LSB of the model's, and through the
+       step its symbol gain is within 0.03 of the model's at every block. The
+       model itself loses lock after the step up at 9 of the seeds 1 to 12,
+       and after the step back down at 2 more (``python3 -m dv.model.gen --scen
+       dv/tests/cases/scen/input_step_30db.txt --build large --agc-read
+       --seed 1 --out build/step_s1`` and the other seeds), so seed 30 passes
+       in the model by chance.
 
    * - ``uw_slip``. Channel 1, whose second slip falls in the middle of the
        third quarter of a unique word, gets its slip flag on frame 11 instead
@@ -287,6 +302,12 @@ Weaknesses
        session from the early writes of symbols -8 to -1.
      - The ring write ports carry no session symbol count. A ring index off
        by one is caught only by the output comparison.
+   * - While the samples clip, as after a level step up, the RTL and the model
+       compute different samples. The carrier front saturates its output to
+       12 bits, where the model keeps the full magnitude of the rotated sample,
+       and the model does not saturate the interpolator output.
+     - The specification states the saturation of the interpolator but not
+       the output range of the carrier front.
    * - The frequency discriminator saturates its 16-bit powers when the eighth
        power of an 8PSK symbol exceeds about 1.5 ``A_ref``.
      - Reaches the loop only at low Es/N0 with 8PSK.
