@@ -126,12 +126,20 @@ Failing tests
        output FIFOs of all four channels overflow three times, and each
        channel then drops the rest of its frame, for example frame 3 after 210
        of 448 symbols (``make sim BUILD=small TEST=uw_slip_bp SEED=11``).
-     - Not analysed. The random pattern never holds ``m_axis_tready`` low for
-       more than 64 cycles, the output moves a beat in consecutive cycles, and
-       the four channels need 0.25 beats per cycle, so a 16-entry FIFO should
-       not fill. The same happens without the slips, and with three channels
-       at seeds 11 and 12 but not 13. With ``m_axis_tready`` always high every
-       symbol is delivered.
+     - The overflows are legitimate, so the test expects a delivery that its
+       own ``m_axis_tready`` pattern does not allow. The random pattern picks
+       the level of every run afresh, so runs of the same level follow each
+       other. In this run ``m_axis_tready`` is low for more than 64 cycles 216
+       times, for up to 182 cycles. From cycle 28,728, with every queue empty
+       in a model that shares its storage between channels, to cycle 29,209
+       it is high in 53 of 482 cycles while 122 symbols arrive. The RTL moves
+       a beat in each of the 53 cycles, and 122 - 53 = 69 symbols exceed the
+       64 FIFO entries and 4 staging entries whatever the order of service.
+       The pattern and the symbols entering the output unit were taken from
+       this run by a probe and replayed through a model of 16-entry FIFOs with
+       round-robin service and drop to the next frame. The model cuts the same
+       12 frames as the RTL, each 0 to 112 cycles earlier, because it has no
+       staging entries. The three-channel version was not analysed.
    * - ``8psk_phases_small``, ``8psk_phases`` on the small build with a read of
        every channel's ``SLIPS``.
      - The reads are refused, because the per-channel counters are not built.
