@@ -139,7 +139,9 @@ Failing tests
        this run by a probe and replayed through a model of 16-entry FIFOs with
        round-robin service and drop to the next frame. The model cuts the same
        12 frames as the RTL, each 0 to 112 cycles earlier, because it has no
-       staging entries. The three-channel version was not analysed.
+       staging entries. With the same symbols, the patterns of seeds 12 to 15
+       make the model cut 10 to 32 frames. The three-channel version was not
+       analysed.
    * - ``8psk_phases_small``, ``8psk_phases`` on the small build with a read of
        every channel's ``SLIPS``.
      - The reads are refused, because the per-channel counters are not built.
