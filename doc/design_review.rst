@@ -41,10 +41,11 @@ architecture get the same review and add rows here.
        on the sum of four partial-correlation magnitudes, and a frequency and
        phase load from the first soft unique word.
      - Target 3 trial set in the reference model (``python3 -m dv.model.acq
-       --trials 100``): 20 of 100 with the register defaults, 100 of 100
-       with a 256-symbol frame, a 32-symbol unique word, a frequency-loop gain
-       of 2^-7 and ``VERIFY_TH`` 0x40. Not run on the RTL. The target is
-       listed as missed.
+       --trials 100``): 96 to 100 of 100 with the register defaults on three
+       seed sets at five input levels from -45 to -3 dBFS. On the RTL, 98 of
+       100 trials of ``scen/acq50.txt`` (two runs of 50 channels, ``make ber``)
+       lock within 3,000 symbols. Lock losses after lock at 6 dB are listed in
+       the known issues.
    * - DR3
      - A channel at 3.7 samples per symbol reaches the interpolator with noise
        between 1.4 and 1.85 times the symbol rate, which folds into the matched
@@ -63,7 +64,9 @@ architecture get the same review and add rows here.
      - Every ambiguity and slip correction is a phase step at the carrier front
        at a posted symbol. The frame sync rotates only the symbols already past
        the front.
-     - Not covered yet (modulation-change tests).
+     - Top-level test ``mod_change``: 16 channels change 8PSK to QPSK, QPSK to
+       BPSK and QPSK to 8PSK in LOCK from every ambiguity, each frame held to
+       the specification's error bound for one frame.
    * - DR5
      - After a restart the timing front reads ring entries that nothing wrote in
        the new session: X in simulation, stale values in silicon.
@@ -97,7 +100,9 @@ architecture get the same review and add rows here.
      - Upstream fields switch at a deterministic input sample, and an SPS
        change restarts acquisition.
      - Not covered yet. A commit in VERIFY or LOCK that follows an ``SPS`` or
-       ``AGC`` write is applied as a restart (see the known issues).
+       ``AGC`` write is applied as a restart (see the known issues). The test
+       ``sps_change`` (two slot patterns of the other channels) is in the list
+       and fails until the switch at a fixed input sample is built.
    * - DR8
      - An 8PSK slip in the middle of a 64-symbol unique word averages to half a
        slip in the soft correlation.
@@ -105,18 +110,20 @@ architecture get the same review and add rows here.
      - The soft correlation is kept as four partials, which locate a slip
        inside the unique word.
      - Unit test ``frame_sync``: this 8PSK case and others before, inside and
-       after the unique word, each flagged on exactly one frame. The top-level
-       test ``uw_slip`` is not written yet.
+       after the unique word, each flagged on exactly one frame. Top-level test
+       ``uw_slip``: 8PSK slips of 45 degrees before, inside and after a unique
+       word and QPSK slips of 90 degrees, each flagged on exactly the expected
+       frame and counted once in ``SLIPS``.
    * - DR9
      - 8PSK at 14 dB with 5 degrees of phase error. The hard-decision correlator
        rounds to the wrong 45-degree ambiguity and reports a false slip.
      - False slips
      - The ambiguity comes from the first soft unique word in VERIFY, and
        payload is released only after it.
-     - Top-level test ``8psk_phases``: eight 8PSK channels at 14 dB with
-       carrier phases 5 + 45k degrees each release the model's first payload
-       frames. The slip flags of that run were read by hand (none set); no
-       check asserts them yet.
+     - Top-level tests ``8psk_phases`` and ``8psk_phases_small``: eight 8PSK
+       channels at 14 dB with carrier phases 5 + 45k degrees each release the
+       model's first payload frames within the error bound of one frame, with
+       no slip flag set and ``SLIPS`` reading 0.
    * - DR10
      - A two-sample slot places two on-time samples of one channel 2 cycles
        apart, so a ring delay sized for one symbol every 4 cycles is short by
