@@ -96,6 +96,7 @@ and 3 are not met or not measured yet (see the known issues).
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
+| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, about 207,000 payload symbols per point | Loss against theory at 31.9 samples per symbol 0.43, 0.27 and 0.29 dB for BPSK, QPSK and 8PSK, and at 15.9 0.39 and 0.30 dB for BPSK and QPSK | `make ber BUILD=large SCEN=scen/ser_wide.txt` |
 | Target 4 in the reference model, Es/N0 20 dB, BLT 0.002 | rms phase error 0.27, 0.30 and 0.39 degrees and rms timing error 1.12%, 1.11% and 1.14% of a symbol for BPSK, QPSK and 8PSK | `make ber BUILD=large SCEN=scen/track_qpsk.txt` (and `track_bpsk`, `track_8psk`) |
 | Synthesis of the large build at 333 MHz, units kept as modules | 336,948 cells (21,241 flip-flops), 96 register-file tiles with 66.1% of their bits used, area 65,403 um2, worst setup slack +824.5 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 
