@@ -55,11 +55,18 @@ Missed targets
        and the same for ``track_bpsk`` and ``track_8psk``).
      - The RTL's phase and timing errors cannot be seen at the ports. The RTL
        runs of the same scenarios pass the comparison with the model.
-   * - Target 2, SER within 0.5 dB of theory over the ratios of the
-       requirements.
-     - Not measured. The CI tests hold SER to the specification's bound of
-       theory at 4.0, 3.7, 6, 12 and 24 samples per symbol on short runs.
-     - The 200,000-symbol points per ratio and modulation are not run yet.
+   * - Target 2, SER within 0.5 dB of theory at SER 1e-2 over the ratios of
+       the requirements.
+     - 22 of 24 points pass. At 2.8 samples per symbol BPSK loses 0.68 dB and
+       8PSK 0.52 dB, and QPSK passes with 0.50 dB
+       (``make ber BUILD=large SCEN=scen/ser_narrow.txt``).
+     - The reference model loses the same over the same frames, so the loss
+       comes from the algorithm and not from the RTL's arithmetic. A ratio of
+       2.80 is written to ``SPS`` as 187,904,819 / 2^26, which is below 2.8,
+       so the channel runs without the anti-alias filter. Most BPSK points lose
+       0.43 to 0.46 dB, close to the limit. In a reference-model probe outside
+       the make targets, both forcing the filter on at 2.80 and narrowing the
+       timing loop below its default BLT of 0.005 lowered the loss.
    * - Flip-flop budget of 20,000 for the large build.
      - 21,241 flip-flops after synthesis with the units kept as modules
        (``make synth``), down from 70,381 before per-channel state moved into
@@ -100,6 +107,17 @@ Failing tests
      - Not analysed yet. Channel 54 agrees with the model in 99.98% of its
        bits, so its error rate is the algorithm's at roll-off 0.05 (see the
        Gardner weakness below). The other 62 channels pass.
+
+   * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 (8PSK at
+       7.98 samples per symbol, 16 dB, offset 0.010) releases its first frame
+       (frame 6) three frames after the model (frame 3), and channel 18 (BPSK
+       at 2.8 samples per symbol) has 4,663 symbol errors in 306,263 symbols
+       against the specification's bound of 4,353.6.
+     - Channel 18 is the loss of the target 2 point above, which the model
+       shares. For channel 8 the model's VERIFY at symbol 1,083 passes by 4.8%
+       of the threshold. With that unique word counted as a miss, the model
+       releases from frame 5, still one frame before the RTL, so a second
+       decision differs as well. The ports do not show which one.
 
 Weaknesses
 ==========
@@ -176,6 +194,14 @@ Weaknesses
        +-1/32 limit.
      - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel
        had 7 model and 9 RTL symbol errors in 1,736 symbols.
+   * - The first table of ``make ber`` prints each channel's Es/N0 of its
+       ``ch`` line and the model's SER and loss over every released symbol.
+       For the stepped target 2 channels these figures mix both Es/N0 values.
+     - The target 2 table below it counts only the frames at the point.
+   * - The short target 2 test fails a point only from a loss of about 0.7
+       dB (0.78 dB for BPSK) with a probability of one half.
+     - 20,000 symbols per point cannot resolve 0.5 dB. The full runs take
+       about an hour each and run outside continuous integration.
    * - The restart-under-stall test cannot read per-channel drop counts, so it
        cannot show that a restarted channel overflowed before its restart.
      - The per-channel counters are not built yet.

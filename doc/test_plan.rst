@@ -170,7 +170,7 @@ Target 2 is measured by ``make ber`` on two scenarios that together hold the
 24 points of the specification (three modulations at eight ratios). Every
 channel locks at 10 dB (16 dB for 8PSK) and is stepped to its point at cycle
 1,300,000. The channels take slots in proportion to their ratio, so each point
-collects about 205,000 payload symbols in 31.6 million cycles.
+collects 206,080 to 294,616 payload symbols in 31.6 million cycles.
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +182,9 @@ collects about 205,000 payload symbols in 31.6 million cycles.
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``
      - 8PSK at 15.9, BPSK, QPSK and 8PSK at 7.98, 4.0, 3.7, 3.0, 2.8 and 2.0
 
-Each run takes about 45 minutes of simulation and 15 minutes of waveform
-generation and model run. The report lists, per point, the symbols counted,
+On a shared machine the runs took 71 and 79 minutes, of which 62 and 55
+minutes were simulation. The ``ser_narrow`` run fails at present (see the known
+issues). The report lists, per point, the symbols counted,
 the errors, the frames missing, the loss of the RTL and the loss of the
 reference model over the same frames.
 

@@ -76,8 +76,8 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 ## Results
 
 Results are listed only where they were measured, with the command that
-measured them. Target 4 is measured in the reference model only, and targets 2
-and 3 are not met or not measured yet (see the known issues).
+measured them. Target 4 is measured in the reference model only, target 2 is
+missed at two of its 24 points and target 3 is not met (see the known issues).
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
@@ -96,7 +96,8 @@ and 3 are not met or not measured yet (see the known issues).
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
-| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, about 207,000 payload symbols per point | Loss against theory at 31.9 samples per symbol 0.43, 0.27 and 0.29 dB for BPSK, QPSK and 8PSK, and at 15.9 0.39 and 0.30 dB for BPSK and QPSK | `make ber BUILD=large SCEN=scen/ser_wide.txt` |
+| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | 22 of 24 points within 0.5 dB of theory. BPSK and 8PSK at 2.8 samples per symbol miss with 0.68 and 0.52 dB (table below) | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
+| Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Loss 0.23 to 0.46 dB, every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
 | Target 4 in the reference model, Es/N0 20 dB, BLT 0.002 | rms phase error 0.27, 0.30 and 0.39 degrees and rms timing error 1.12%, 1.11% and 1.14% of a symbol for BPSK, QPSK and 8PSK | `make ber BUILD=large SCEN=scen/track_qpsk.txt` (and `track_bpsk`, `track_8psk`) |
 | Synthesis of the large build at 333 MHz, units kept as modules | 336,948 cells (21,241 flip-flops), 96 register-file tiles with 66.1% of their bits used, area 65,403 um2, worst setup slack +824.5 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 
@@ -120,6 +121,23 @@ The per-unit figures of the same run (`make synth`, `build/orfs_large/units.rpt`
 | control | 7,038 | 877 | 6 | 28,672 | 22,528 | 78.6% |
 | top level | 8 | 0 | 0 | 0 | 0 | - |
 | block | 336,948 | 21,241 | 96 | 495,616 | 327,616 | 66.1% |
+
+The loss against theory of every target 2 point, in dB, from the same runs
+(`make ber BUILD=large SCEN=scen/ser_wide.txt` for 31.9 and for BPSK and QPSK
+at 15.9, `make ber BUILD=large SCEN=scen/ser_narrow.txt` for the others). The
+reference model's loss over the same frames differs from the RTL's by at most
+0.03 dB.
+
+| Samples per symbol | BPSK | QPSK | 8PSK |
+| ---: | ---: | ---: | ---: |
+| 2.0 | 0.43 | 0.30 | 0.37 |
+| 2.8 | 0.68 | 0.50 | 0.52 |
+| 3.0 | 0.45 | 0.32 | 0.29 |
+| 3.7 | 0.46 | 0.31 | 0.34 |
+| 4.0 | 0.45 | 0.29 | 0.39 |
+| 7.98 | 0.44 | 0.28 | 0.31 |
+| 15.9 | 0.39 | 0.30 | 0.32 |
+| 31.9 | 0.43 | 0.27 | 0.29 |
 
 ## Known issues
 
