@@ -198,10 +198,11 @@ Weaknesses
        ``ch`` line and the model's SER and loss over every released symbol.
        For the stepped target 2 channels these figures mix both Es/N0 values.
      - The target 2 table below it counts only the frames at the point.
-   * - The short target 2 test fails a point only from a loss of about 0.7
-       dB (0.78 dB for BPSK) with a probability of one half.
-     - 20,000 symbols per point cannot resolve 0.5 dB. The full runs take
-       about an hour each and run outside continuous integration.
+   * - The short target 2 test (``ser_short``) cannot tell a loss of 0.5 dB
+       from one somewhat above it (see the test plan, Error rate against
+       theory).
+     - 20,000 symbols per point are too few. The full runs take more than an
+       hour each and run outside continuous integration.
    * - The restart-under-stall test cannot read per-channel drop counts, so it
        cannot show that a restarted channel overflowed before its restart.
      - The per-channel counters are not built yet.
