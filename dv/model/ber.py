@@ -87,7 +87,7 @@ def rtl_ser(directory, number, truth, beats):
 
 
 def point_window(truth):
-    """First frame of the measurement at the final Es/N0, or None without symbols there."""
+    """First frame of the measurement, the third to start after the last Es/N0 change."""
     esn0 = np.asarray(truth.esn0)
     changed = np.flatnonzero(esn0 != esn0[-1])
     change_beat = int(changed[-1]) + 1 if len(changed) else 0
