@@ -104,9 +104,17 @@ Failing tests
        frames after the model, and channel 54 (QPSK, roll-off 0.05, 10 dB) has
        33 symbol errors in 5,868 symbols against the bound of 31.8
        (``make sim BUILD=large TEST=mixmod64 SEED=65``).
-     - Not analysed yet. Channel 54 agrees with the model in 99.98% of its
-       bits, so its error rate is the algorithm's at roll-off 0.05 (see the
-       Gardner weakness below). The other 62 channels pass.
+     - The reference model makes the same 33 errors in the same 5,868 symbols
+       of channel 54, so the loss at roll-off 0.05 is the algorithm's (see the
+       Gardner weakness below), and the bound, whose 0.5 dB margin is that of
+       target 2 at roll-off 0.20, does not hold for it. On channel 2 the
+       model's VERIFY margins climb as the frequency loop converges (0.03,
+       0.02, 0.47 and 1.25 of the threshold at four unique words) and it locks
+       at symbol 4,624. The RTL locks three unique words later, and two frames
+       later again in the session after the restart. The model's decisions
+       around its lock are not near the threshold, so this is no rounding
+       difference but points to a slower frequency acquisition of 8PSK in
+       the RTL. The ports do not show which. The other 62 channels pass.
 
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 (8PSK at
        7.98 samples per symbol, 16 dB, offset 0.010) releases its first frame
@@ -117,7 +125,9 @@ Failing tests
        shares. For channel 8 the model's VERIFY at symbol 1,083 passes by 4.8%
        of the threshold. With that unique word counted as a miss, the model
        releases from frame 5, still one frame before the RTL, so a second
-       decision differs as well. The ports do not show which one.
+       decision differs as well. The ports do not show which one. Like channel
+       2 of ``mixmod64``, this is an 8PSK channel that locks later than the
+       model.
 
 Weaknesses
 ==========
