@@ -943,8 +943,10 @@ modulation. The channel may lock at a higher Es/N0 and be stepped to the point
 afterwards. The count starts with the third frame transmitted after the last
 Es/N0 change and covers the payload symbols of every frame the channel
 releases from there on, at least 200,000 symbols. A released frame that matches
-no transmitted frame, and a transmitted frame missing between two released
-ones, count every payload symbol as an error.
+no transmitted frame counts every payload symbol as an error, and so does every
+transmitted frame that is missing up to the last released one. Missing frames
+are counted from the first frame of the count when the channel released a
+frame before it, and otherwise from its first released frame.
 
 The loss of a point is the Es/N0 of the point less the Es/N0 at which the
 theoretical curve gives the measured SER. A point passes when its loss is at

@@ -98,11 +98,14 @@ def point_window(truth):
 
 def window_errors(truth, spans, first_frame):
     """Symbol errors over released frames from first_frame on. A frame that matches
-    no transmitted frame, and a transmitted frame missing between two released
-    ones, count every payload symbol as an error."""
+    no transmitted frame, and a transmitted frame missing up to the last released
+    one, count every payload symbol as an error. Missing frames count from
+    first_frame when the channel released a frame before it, and otherwise from
+    its first released frame."""
     errors = symbols = missing = 0
     released = []
     started = False
+    locked_before = any(0 <= frame < first_frame for frame, _, _ in spans)
     for frame, llrs, mod in spans:
         if frame >= first_frame:
             started = True
@@ -117,7 +120,8 @@ def window_errors(truth, spans, first_frame):
         symbols += n
         released.append(frame)
     if released:
-        for frame in set(range(released[0], released[-1] + 1)) - set(released):
+        low = first_frame if locked_before else released[0]
+        for frame in set(range(low, released[-1] + 1)) - set(released):
             payload = int(truth.frame_len[frame] - truth.frame_uw[frame])
             errors += payload
             symbols += payload
