@@ -916,7 +916,6 @@ for each channel:
   ``lambda + 3 sqrt(lambda) + 3``, with ``lambda = n * SER(Es/N0 - 0.5 dB)`` from
   the theoretical curve.
 
-
 Symbol error rate against theory
 ================================
 
@@ -953,6 +952,7 @@ theoretical curve gives the measured SER. A point passes when its loss is at
 most 0.5 dB. A point whose error count is so low that a receiver on the
 theoretical curve would give it with a probability below 0.1% (binomial
 distribution) fails too, because the noise or the count is then wrong.
+
 Scenario files
 ==============
 
