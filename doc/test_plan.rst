@@ -147,7 +147,8 @@ Top-level tests
    * - ``ser_short``
      - Target 2 on 20,000 symbols per point: BPSK, QPSK and 8PSK at 2.0, 3.7 and
        7.98 samples per symbol and 8PSK at 15.9, roll-off 0.20, 200 ppm
-     - As above, and the statistical bound on the loss described below
+     - Comparison with the reference model, and the statistical bound on the
+       loss described below
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset
