@@ -106,7 +106,7 @@ def rtl_ser(directory, number, truth, beats, info, model):
 
 
 def point_window(truth):
-    """First frame of the measurement at the final Es/N0, or None without symbols there."""
+    """First frame of the measurement, the third to start after the last Es/N0 change."""
     esn0 = np.asarray(truth.esn0)
     changed = np.flatnonzero(esn0 != esn0[-1])
     change_beat = int(changed[-1]) + 1 if len(changed) else 0
@@ -117,11 +117,14 @@ def point_window(truth):
 
 def window_errors(truth, spans, first_frame):
     """Symbol errors over released frames from first_frame on. A frame that matches
-    no transmitted frame, and a transmitted frame missing between two released
-    ones, count every payload symbol as an error."""
+    no transmitted frame, and a transmitted frame missing up to the last released
+    one, count every payload symbol as an error. Missing frames count from
+    first_frame when the channel released a frame before it, and otherwise from
+    its first released frame."""
     errors = symbols = missing = 0
     released = []
     started = False
+    locked_before = any(0 <= frame < first_frame for frame, _, _ in spans)
     for frame, llrs, mod in spans:
         if frame >= first_frame:
             started = True
@@ -136,7 +139,8 @@ def window_errors(truth, spans, first_frame):
         symbols += n
         released.append(frame)
     if released:
-        for frame in set(range(released[0], released[-1] + 1)) - set(released):
+        low = first_frame if locked_before else released[0]
+        for frame in set(range(low, released[-1] + 1)) - set(released):
             payload = int(truth.frame_len[frame] - truth.frame_uw[frame])
             errors += payload
             symbols += payload
