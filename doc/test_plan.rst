@@ -159,6 +159,29 @@ continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
 ``make sim``. The tracking scenarios ``track_bpsk``, ``track_qpsk`` and
 ``track_8psk`` (Es/N0 20 dB, BLT 0.002) run with ``make ber``.
 
+Coverage
+========
+
+``make test`` builds the unit testbenches and the small build's top-level
+testbench with Verilator's line coverage, which counts every statement block
+and every arm of an ``if`` or ``case`` as a point, and its user coverage, which
+counts the ``cover property`` statements of the bound checkers. The large
+build's top-level tests run without coverage, because its instrumented model
+takes many times longer to compile. It shares every RTL line with the small
+build, and the third halfband stage, which only the large build instantiates,
+is covered by the ``decimator`` unit test.
+
+``make coverage`` then merges the data of that run and fails when fewer than
+90% of the statement blocks or of the branch arms of ``rtl/`` are hit, or when
+a cover point of the checkers is never hit. The cover points of this plan are
+those ``cover property`` statements: handshake stalls and back-to-back
+transfers at every port, refused transfers, forwarding at distance one and two,
+a restart meeting a write-back, the mailbox and hit-note hand-overs and the
+limits of the AGC gain. Exclusions are listed with their reasons in
+``dv/coverage/exclusions.txt``. Only the simulation models of the two
+register-file macros are excluded, because the macros are placed as hard
+blocks.
+
 Model checks
 ============
 

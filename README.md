@@ -59,9 +59,10 @@ and for synthesis the OpenROAD flow scripts with ASAP7 (`FLOW_HOME`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint test elab formal mutants` | The continuous-integration checks (this is the test command, run by `.ci/run`) |
+| `make lint test elab coverage formal mutants` | The continuous-integration checks (this is the test command, run by `.ci/run`) |
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | Unit tests and top-level tests |
+| `make test` | Unit tests and top-level tests, four at a time (`JOBS=`), with coverage data of the unit tests and the small build |
+| `make coverage` | Statement-block, branch-arm and cover-point coverage of the last `make test`, held to 90% |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make unit UNIT=timing_front` | One unit testbench |
 | `make sim BUILD=large TEST=qpsk_sps4 SEED=1` | One top-level test |
