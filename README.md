@@ -44,13 +44,16 @@ and its own register writes.
   and `fakeregfile_128x64` register-file tiles behind one RAM wrapper with a bit
   write mask, and every context read and written through one context pipe with
   exact forwarding.
-- APB4 registers with shadow copies applied by a restart of the channel.
-- Per-channel event counters, carrier, noise and gain status registers, and a
-  level interrupt with per-channel sticky events.
 - APB4 registers with shadow copies, applied by a restart of the channel, or
   in VERIFY and LOCK at the channel's next unique word from two banks of every
   configuration row. A commit that follows a write to `SPS` or `AGC` still
   restarts the channel (see the known issues).
+- Per-channel event counters, carrier, noise and gain status registers, and a
+  level interrupt with per-channel sticky events.
+- Acquisition that does not depend on the input level from -45 to -3 dBFS: a
+  one-step AGC and symbol-gain acquisition before the loops and the search
+  start, and cycle slips located inside the unique word from its four partial
+  correlations.
 
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The reference model is described in
