@@ -6,7 +6,9 @@ The architecture was reviewed against the requirements before design work
 began. Each finding below was shown on a concrete case and fixed in the
 architecture before the RTL was written. The last column names the test or run
 that covers the fix, or says plainly that none does yet. Later changes to the
-architecture get the same review and add rows here.
+architecture get the same review and add rows here. Rows R5 to R7 come from a
+review of the RTL of the held commit, and their fixes are proposed but not yet
+made.
 
 .. list-table::
    :header-rows: 1
@@ -175,3 +177,65 @@ architecture get the same review and add rows here.
      - Order proof ``count`` of ``make formal``, now unbounded without a queue
        assumption, and the output unit test's restart pile-up case (six
        restarts 18 cycles apart while a symbol is dropped in every cycle).
+   * - R5
+     - A held commit is decided in VERIFY fewer than 24 symbols before the
+       expected end ``E``, so ``A = E + FRAME_LEN + 1`` and the frame sync
+       arms the channel. The unique word at ``E`` is missed and the frame
+       sync returns to SEARCH. A hit at a later unique word ``h``, more than
+       four symbols before ``A``, moves it to VERIFY with the end expected at
+       ``h + FRAME_LEN``, and the hit's note sets the window's end there. At
+       ``A`` the armed apply moves the window's end to ``A - 1 +
+       FRAME_LEN`` although the state window is in VERIFY and keeps its own
+       end. The window then does not accumulate the unique word that VERIFY
+       evaluates, and a unique word that is present is missed. With
+       ``FRAME_LEN`` 256 and ``UW_LEN`` 32: hit at 100, commit taken at
+       ``j`` = 346 (``E`` = 356, ``A`` = 613), miss at 356, hit at 396, and
+       VERIFY misses the unique word at 652. Both banks hold the same fields
+       in this run, and the same symbols without the commit lock at 652. The
+       specification's statement that ``A - 1`` is an expected end whenever
+       the decision was not taken in SEARCH does not hold in this case.
+     - Missed lock
+     - Clear the armed flag when the state window leaves VERIFY or LOCK for
+       SEARCH, so that the apply at ``A`` then moves neither window, as for a
+       decision taken in SEARCH. The sentence of the specification needs the
+       same exception.
+     - Not covered yet. Shown on the frame sync alone by a directed
+       testbench outside the suite, which sends noise-free symbols on every
+       fourth cycle and sets the apply tag and bank on the posted symbol as
+       the timing front does.
+   * - R6
+     - A commit that changes ``FRAME_LEN`` and a search hit in the last four
+       symbols before ``A``. The state window expects the next unique word at
+       ``h + FRAME_LEN`` with the old length, because ``h`` is before ``A``.
+       The window takes the hit's note on symbol ``h + 4``, which is at or
+       after ``A`` and reads the new bank, so it sets its end with the new
+       length. VERIFY evaluates sums that belong to no unique word. Example
+       with a decision in SEARCH: ``j`` = 78, ``A`` = 102, hit at 100, old
+       ``FRAME_LEN`` 256 and new 300. The state window expects 356, the
+       window ends at 400, and the unique word at 356 is missed. With 256 in
+       both banks the same symbols lock at 356. An armed apply with a hit in
+       the same four symbols ends the same way.
+     - Missed lock
+     - Carry the hit's ``FRAME_LEN`` (or its expected end) in the note, and
+       set the window's end from it rather than from the bank of the symbol
+       that takes the note.
+     - Not covered yet. Shown by the same directed frame sync testbench as
+       R5.
+   * - R7
+     - Channel 0 is enabled and in LOCK. ``MODE`` is written with
+       ``RRC_SET`` 2 and ``COMMIT`` is held (``STATUS`` reads 0x0A). A write
+       to ``COEF[2][0]`` is refused. ``CTRL`` is then written with 0, and
+       ``STATUS`` still reads ``COMMIT_PENDING`` 1. A second write to
+       ``COEF[2][0]`` completes without ``PSLVERR``, although the
+       specification refuses a coefficient write to the set that a pending
+       commit selects. The control unit marks the active and pending sets as
+       used for enabled channels only. When the beats accepted before the
+       disable carry the channel to ``A``, the matched filter computes its
+       outputs from ``A`` on with a set that is being rewritten.
+     - Wrong register value
+     - Mark the pending set as used while the commit is pending, whatever
+       ``ENABLE`` is. The configuration section refuses only writes to a set
+       that an enabled channel uses, so the two rules of the specification
+       must first be brought into line.
+     - Not covered yet. Shown by a directed testbench of the control unit
+       outside the suite.
