@@ -181,7 +181,7 @@ made.
      - A held commit is decided in VERIFY fewer than 24 symbols before the
        expected end ``E``, so ``A = E + FRAME_LEN + 1`` and the frame sync
        arms the channel. The unique word at ``E`` is missed and the frame
-       sync returns to SEARCH. A hit at a later unique word ``h``, more than
+       sync returns to SEARCH, from VERIFY or by a loss of lock. A hit at a later unique word ``h``, more than
        four symbols before ``A``, moves it to VERIFY with the end expected at
        ``h + FRAME_LEN``, and the hit's note sets the window's end there. At
        ``A`` the armed apply moves the window's end to ``A - 1 +
@@ -191,7 +191,10 @@ made.
        ``FRAME_LEN`` 256 and ``UW_LEN`` 32: hit at 100, commit taken at
        ``j`` = 346 (``E`` = 356, ``A`` = 613), miss at 356, hit at 396, and
        VERIFY misses the unique word at 652. Both banks hold the same fields
-       in this run, and the same symbols without the commit lock at 652. The
+       in this run, and the same symbols without the commit lock at 652. In
+       LOCK with ``MISS_LIMIT`` 1, a commit taken at 602 (``E`` = 612, ``A`` =
+       869), a loss at 612 and a hit at 652 make VERIFY miss the unique word
+       at 908, where the run without the commit locks again. The
        specification's statement that ``A - 1`` is an expected end whenever
        the decision was not taken in SEARCH does not hold in this case.
      - Missed lock
