@@ -216,8 +216,10 @@ made.
        with a decision in SEARCH: ``j`` = 78, ``A`` = 102, hit at 100, old
        ``FRAME_LEN`` 256 and new 300. The state window expects 356, the
        window ends at 400, and the unique word at 356 is missed. With 256 in
-       both banks the same symbols lock at 356. An armed apply with a hit in
-       the same four symbols ends the same way.
+       both banks the same symbols lock at 356. An armed apply ends the same
+       way: a commit taken at 346 in VERIFY (``A`` = 613), a miss at 356 and
+       a hit at 611 make VERIFY miss the unique word at 867 with the new
+       length 300, and find it with 256 in both banks.
      - Missed lock
      - Carry the hit's ``FRAME_LEN`` (or its expected end) in the note, and
        set the window's end from it rather than from the bank of the symbol
