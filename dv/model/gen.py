@@ -186,7 +186,8 @@ def main(argv=None):
                              "commit, which must be refused while the commit is pending")
     parser.add_argument("--reset-at", type=int,
                         help="cycle of a 16-cycle global reset in mid-traffic, after which every "
-                             "channel is configured and enabled again")
+                             "channel is configured and enabled again. A reset at or after the end "
+                             "of the scenario only ends the run, for the check modules")
     parser.add_argument("--drop-counts", action="store_true",
                         help="read DROP_FRAMES and DROP_SYMBOLS of every channel once the output "
                              "has drained, for the checker to compare with the output")
@@ -217,9 +218,12 @@ def main(argv=None):
     log(f"scenario {args.scen}: {len(scen.channels)} channels, {len(scen.events)} events, "
         f"{scen.cycles} cycles, seed {seed}, {args.build} build")
 
+    # Bring the channels up again only after a reset that has traffic behind it
+    traffic_reset = args.reset_at if args.reset_at is not None and args.reset_at < scen.cycles else None
+
     # slots and register program
     owner = schedule.build(scen)
-    program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe, args.reset_at)
+    program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe, traffic_reset)
     log(f"schedule built, {len(program.transfers)} APB transfers")
 
     # SLIPS expected per channel
@@ -241,7 +245,7 @@ def main(argv=None):
         sessions = channel_sessions(number, beats, samples, program.controls, program.coef_sets, log,
                                     info["stages"])
         # a reset clears the input counters, so only later sessions count
-        first_beat = 0 if args.reset_at is None else int(np.searchsorted(beats, args.reset_at))
+        first_beat = 0 if traffic_reset is None else int(np.searchsorted(beats, traffic_reset))
         accepted += sum(s.stop - s.start for s in sessions if s.start >= first_beat)
         if sessions and sessions[-1].ended_by is None:
             final_gains[number] = (sessions[-1], beats)
@@ -302,7 +306,7 @@ def main(argv=None):
     port_counts = None
     if args.port_counts:
         # read the input counters once the last beat has passed the ingress
-        counted = owner if args.reset_at is None else owner[args.reset_at + registers.RESET_LENGTH:]
+        counted = owner if traffic_reset is None else owner[traffic_reset + registers.RESET_LENGTH:]
         sent = int(np.sum(counted >= 0))
         port_counts = {"sent": sent, "accepted": accepted, "discarded": sent - accepted}
         cycle = max(scen.cycles, program.transfers[-1].cycle + registers.TRANSFER_GAP) + COUNT_READ_DELAY
