@@ -259,7 +259,7 @@ Top-level tests
    * - ``reset_mid``
      - A global reset in mid-traffic
      - No beat counted during reset, an APB access and an input beat in the
-       first cycle after it
+       first cycle after it, the beat counted as discarded
    * - ``regs_map``, ``regs_map_small``
      - Every register of every channel and every coefficient, on each build:
        reset values, writes to read-only registers, shadow registers with
@@ -298,7 +298,6 @@ Top-level tests
      - ``SLIPS``, ``UW_MISSES`` and ``LOSSES`` equal the model's events,
        ``SYMBOLS_OUT`` equals the beats of the channel seen at the port, drops
        are 0, and ``CH_IRQ_STATUS`` holds exactly the model's events
-       first cycle after it, the beat counted as discarded
    * - ``reset_traffic``
      - A global reset while three locked channels have symbols waiting behind
        a stalled output, with a beat and a read of ``CTRL`` in the first cycle
@@ -337,7 +336,9 @@ testbench stops at the first mismatch, and
 lists every mismatch of a run and fails at the end.
 
 Error rate against theory
-===========Target 2 is measured by ``make ber`` on two scenarios that together hold the
+=========================
+
+Target 2 is measured by ``make ber`` on two scenarios that together hold the
 24 points of the specification (three modulations at eight ratios). Every
 channel locks at 10 dB (16 dB for 8PSK) and is stepped to its point at cycle
 1,300,000. The channels take slots in proportion to their ratio, so each point
@@ -369,14 +370,6 @@ distribution). At 20,000 symbols such a point fails from 335 errors (BPSK) or
 fails with a probability below 0.1%. The bound assumes independent symbol
 errors. Bursts, such as those of a cycle slip, widen the spread of the count,
 so a point with bursts can fail at a loss below 0.5 dB.
-=======
-continuous integration (``ci=True`` in ``dv/tests/tests.py``). A test marked
-``known_issue`` still runs and reports XFAIL, and the known issues give its
-reason. ``mix64``,
-=======
-``full64`` and ``iso64`` take several minutes each and run on request with
-``make sim``. The tracking scenarios ``track_bpsk``, ``track_qpsk`` and
-``track_8psk`` (Es/N0 20 dB, BLT 0.002) run with ``make ber``.
 
 Model checks
 ============
@@ -435,14 +428,6 @@ Corner cases still to be written
 The requirements name these cases. They are planned as directed tests and are
 not written yet:
 
-* a modulation change in mid-stream (8PSK to QPSK, QPSK to BPSK, QPSK to 8PSK,
-  from every ambiguity);
-* an 8PSK cycle slip before, inside and after the unique word (``uw_slip``);
-* a 30 dB input step up and down (``input_step_30db``);
-* a channel restart in mid-traffic followed by an input beat and an APB
-  access in the first cycle after the restart's hold-off ends;
-* a reset while a mailbox entry of the channel is pending, and two restarts in
-  a row, after which the old entry never acts.
-* a 30 dB input step up and down (``input_step_30db``);
+* a reset while a mailbox entry of the channel is pending;
 * a restart in the exact cycle of a frame sync post, which cannot be placed
   from the ports because the post's cycle is not specified.
