@@ -100,28 +100,14 @@ Failing tests
        RTL's frames, so the RTL's fixed-point result falls on the other side
        of the threshold. Every other channel passes.
 
-   * - ``level_low``, ``level_high`` and ``input_step_30db``. The read of
-       ``AGC_GAIN`` is refused with ``PSLVERR``.
-     - The status register ``AGC_GAIN`` is not built. Run on the RTL of the
-       acquisition steps with the reads left out, ``level_low`` and
-       ``level_high`` pass (lock at about symbol 1,067 and 2,091, bit
-       agreement 99.99 % and 99.98 %).
-
    * - ``input_step_30db``. After the step from -35 to -5 dBFS at cycle 40,000
        the RTL releases three frames that match no transmitted frame, from
        cycle 41,647 on, and then stops releasing, so the watchdog ends the run
-       at cycle 67,552. The model stays in LOCK and misses no unique word.
+       at cycle 67,552 after 4,480 output beats. The model stays in LOCK and
+       misses no unique word. The ``AGC_GAIN`` read before the step passes
+       (148, within 140 to 157).
      - Not analysed yet.
 
-   * - ``uw_slip``. Channel 1, whose second slip falls in the middle of the
-       third quarter of a unique word, gets its slip flag on frame 11 instead
-       of 10 and loses frame 10. Channel 3 (QPSK), whose first slip falls on
-       the last quarter boundary, gets its flag on frame 7 instead of 6 and
-       loses frame 6. Every ``SLIPS`` read is refused
-       (``make sim BUILD=small TEST=uw_slip SEED=11``).
-     - The frame sync does not locate a slip inside the unique word yet, and
-       the per-channel counters are not built. The slips before and after the
-       unique word are flagged on the expected frames.
    * - ``uw_slip_bp``, the same scenario under random ``m_axis_tready``. The
        output FIFOs of all four channels overflow three times, and each
        channel then drops the rest of its frame, for example frame 3 after 210
@@ -132,21 +118,20 @@ Failing tests
        not fill. The same happens without the slips, and with three channels
        at seeds 11 and 12 but not 13. With ``m_axis_tready`` always high every
        symbol is delivered.
-   * - ``8psk_phases_small``, ``8psk_phases`` on the small build with a read of
-       every channel's ``SLIPS``.
-     - The reads are refused, because the per-channel counters are not built.
-       The flag checks pass.
-   * - ``mod_change``. Every channel loses the rest of the frame in which its
-       commit arrives and the frames up to its new lock.
+   * - ``mod_change``. Every channel restarts at its commit in cycle
+       180,000 and none releases a frame before the watchdog ends the run at
+       cycle 281,278, 100,304 cycles after the last output beat.
      - A ``COMMIT`` in LOCK restarts the channel instead of being applied at
-       the next unique word.
-   * - ``sps_change``. The generator stops with an error before the
-       simulation.
-     - The model does not yet start the new session that a commit of a new
-       ``SPS`` calls for, and stops at a pending commit that changes the
-       number of halfband stages. The RTL also applies the commit by a
-       restart at once. Channel 2 also fails the delivery check on the last
-       symbol of the run (see the weaknesses).
+       the next unique word, and a new acquisition takes longer than the
+       watchdog's limit.
+   * - ``sps_change`` (seed 52). Channel 0 lacks two of the model's frames
+       from frame 7 on and receives frame 6 cut after 180 of 448 symbols.
+       Channel 2 releases one frame of 127 symbols, the last of the run, whose
+       bits all agree with the model's but whose mean LLR difference is 4.35
+       steps against the specification's 3.
+     - The RTL applies the commit of channel 0 by a restart at once. The
+       channel 2 difference is not analysed (see the weakness on single
+       frames).
    * - ``mixmod64`` (not in continuous integration). Channel 2 (8PSK at 3.7
        samples per symbol, 16 dB, offset 0.040) releases its first frame three
        frames after the model, and channel 54 (QPSK, roll-off 0.05, 10 dB) has
@@ -155,19 +140,6 @@ Failing tests
      - Not analysed yet. Channel 54 agrees with the model in 99.98% of its
        bits, so its error rate is the algorithm's at roll-off 0.05 (see the
        Gardner weakness below). The other 62 channels pass.
-
-   * - ``reset_apb`` and ``reset_mid``. Reads of ``IRQ_STATUS`` (0x0008),
-       ``IRQ_CHANNELS0`` (0x001C) and ``FREQ`` of channel 0 (0x2044) differ
-       from the expected register values.
-     - The expected values were written while these addresses were unmapped or
-       read as constant 0. ``IRQ_STATUS`` now shows ``DISCARD`` and
-       ``REFUSED`` (0x2 after the first discarded beat, 0x6 at cycle 400), and
-       the other two addresses are now mapped.
-   * - ``fifo_overflow`` and ``stall_restart_drops`` (in continuous
-       integration, reported as XFAIL). The reads of ``DROP_FRAMES`` and
-       ``DROP_SYMBOLS`` end with ``PSLVERR``.
-     - The per-channel counters are not built yet. Every other check of both
-       tests passes (``make sim BUILD=small TEST=fifo_overflow SEED=91``).
 
    * - ``commit_uw`` (in continuous integration, reported as XFAIL). The
        shadow write after the commit write is accepted.
@@ -212,12 +184,13 @@ Weaknesses
        symbol does not move.
      - The symbol gain alone brings the outputs to ``A_ref``. Only the
        ``AGC_GAIN`` reads of ``level_low``, ``level_high`` and
-       ``input_step_30db`` depend on the AGC, and that register is not built.
-       On the RTL of the acquisition steps, with ``level_low`` and
-       ``level_high`` added to the bypass runs and their reads left out in a
-       scratch copy, the AGC bypass passes all four tests (``python3
-       scripts/bypass.py run --only baseline,ingress_agc``), so no test
-       catches it yet.
+       ``input_step_30db`` depend on the AGC. On the RTL of the acquisition
+       steps, with ``level_low`` and ``level_high`` added to the bypass runs
+       and their reads left out in a scratch copy, the AGC bypass passes all
+       four tests (``python3 scripts/bypass.py run --only
+       baseline,ingress_agc``). ``AGC_GAIN`` is now built and both tests pass
+       with their reads, but they have not been added to the bypass runs, so
+       no run has yet shown that a test catches the AGC bypass.
    * - A 30 dB input step in LOCK costs symbol errors in the two frames around
        the step (206 errors in 11,722 symbols of ``input_step_30db`` against
        about 18 from theory, ``python3 -m dv.model.gen``).
@@ -310,13 +283,6 @@ Weaknesses
        +-1/32 limit.
      - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel
        had 7 model and 9 RTL symbol errors in 1,736 symbols.
-   * - The restart-under-stall test does not read the per-channel drop
-       counts, so it cannot show that a restarted channel overflowed before its
-       restart. No top-level test reads the per-channel counters, status
-       registers or interrupt registers yet.
-     - The counters, status and interrupt logic is checked by the control unit
-       test, whose events come from the testbench, and by bound checkers in
-       every simulation.
    * - Every per-channel counter RAM has a second copy that only register reads
        use, and the copies keep fresh bits of their own beside those of the
        context pipes (256 flip-flops in the large build). The counters add 10
@@ -336,9 +302,6 @@ Weaknesses
        backing up. ``DROP_SYMBOLS`` is not checked on a restarted channel,
        because the number of symbols that a restart flushes depends on the
        RTL's timing.
-   * - The restart-under-stall test cannot read per-channel drop counts, so it
-       cannot show that a restarted channel overflowed before its restart.
-     - The per-channel counters are not built yet.
    * - ``DROP_SYMBOLS`` of a channel restarted while its output is stalled is
        checked within a range, not exactly (up to 10 symbols wide in
        ``stall_restart_drops``).

@@ -417,8 +417,8 @@ in a copy of the RTL and runs ``qpsk_sps4`` and ``qpsk_sps37`` on it. Each
 bypass must make at least one of them fail. Over the specified input range
 the symbol gain alone brings the outputs to ``A_ref``, so the AGC bypass can
 only be caught by the ``AGC_GAIN`` reads of ``level_low`` and ``level_high``.
-These two join the bypass runs once ``AGC_GAIN`` is built, because until then
-they fail without any bypass. ``python3 scripts/mutants.py run``
+``AGC_GAIN`` is now built and both tests pass with their reads, but they have
+not yet joined the bypass runs. ``python3 scripts/mutants.py run``
 does the same for the one-line faults of ``dv/mutants/mutants.tsv`` against
 the unit tests, and ``make mutants`` runs it.
 

@@ -41,7 +41,6 @@ TESTS = [
         seed=1,
         tready="always",
         ci=True,
-        known_issue="the status, counter and interrupt registers are not built, so their reads are refused",
     ),
     dict(
         name="regs_map_small",
@@ -50,7 +49,6 @@ TESTS = [
         seed=2,
         tready="always",
         ci=True,
-        known_issue="the status, counter and interrupt registers are not built, so their reads are refused",
     ),
     dict(
         name="irq",
@@ -64,7 +62,6 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.irq_checks", "--reset-at", "140000"],
         check_args=["--delivery"],
         ci=True,
-        known_issue="the channel event bits, counters and irq are not built",
     ),
     dict(
         name="commit_pending",
@@ -87,7 +84,6 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.irq_checks", "--reset-at", "140000"],
         check_args=["--delivery"],
         ci=True,
-        known_issue="the channel event bits, counters and irq are not built",
     ),
     dict(
         name="drop_irq",
@@ -110,7 +106,6 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters"],
         check_args=["--delivery"],
         ci=True,
-        known_issue="the channel counters are not built, so their reads are refused",
     ),
     dict(
         name="counters64",
@@ -121,8 +116,7 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the channel counters are not built, and ch 43 locks four frames after the model "
-                    "as in mix64",
+        known_issue="ch 43 locks four frames after the model as in mix64",
     ),
     dict(
         name="reset_mid",
@@ -194,7 +188,6 @@ TESTS = [
         gen_args=["--agc-read"],
         check_args=["--lock-by", "3000"],
         ci=True,
-        known_issue="AGC_GAIN is refused with PSLVERR, the status register is not built",
     ),
     dict(
         name="level_high",
@@ -205,7 +198,6 @@ TESTS = [
         gen_args=["--agc-read"],
         check_args=["--lock-by", "3000"],
         ci=True,
-        known_issue="AGC_GAIN is refused with PSLVERR, the status register is not built",
     ),
     dict(
         name="input_step_30db",
@@ -217,7 +209,7 @@ TESTS = [
         # The frames within 1,024 symbols of each step are held to the model only
         check_args=["--lock-by", "3000", "--ser-skip", "40000-49000,80000-89000"],
         ci=True,
-        known_issue="AGC_GAIN is refused, and the RTL loses lock after the step up where the model keeps it",
+        known_issue="the RTL loses lock after the step up where the model keeps it",
     ),
     dict(
         name="qpsk_hb1",
@@ -294,7 +286,6 @@ TESTS = [
         gen_args=["--port-counts", "--out-count", "--drop-counts"],
         check_args=["--stall", "240000-241500", "--overflow", "0,2,3,5", "--drop-counts"],
         ci=True,
-        known_issue="DROP_FRAMES and DROP_SYMBOLS are not built, so their reads are refused",
     ),
     dict(
         name="fifo_overflow",
@@ -309,7 +300,6 @@ TESTS = [
         check_args=["--stall", "158000-159200,175900-177100,189000-190200", "--overflow", "0",
                     "--drop-counts", "--self-test"],
         ci=True,
-        known_issue="DROP_FRAMES and DROP_SYMBOLS are not built, so their reads are refused",
     ),
     dict(
         name="mix8",
@@ -548,7 +538,6 @@ TESTS = [
         gen_args=["--slip-count"],
         check_args=["--slips", "--first-frame"],
         ci=True,
-        known_issue="SLIPS is not counted yet",
     ),
     dict(
         name="uw_slip",
@@ -559,7 +548,6 @@ TESTS = [
         gen_args=["--slip-count"],
         check_args=["--delivery", "--slips", "--frame-bound"],
         ci=True,
-        known_issue="slips inside the unique word are not located and SLIPS is not counted yet",
     ),
     dict(
         name="uw_slip_bp",
@@ -595,8 +583,8 @@ TESTS = [
         # The channels around the watched one start and stop, and may not lock
         check_args=["--delivery", "--allow-silent", "1-7"],
         ci=True,
-        known_issue="a commit in lock restarts the channel at once, the model does not yet start the "
-                    "new session of an SPS change, and ch 2 lacks the model's last symbol of the run",
+        known_issue="a commit in lock restarts the channel at once, and ch 2's one frame differs from the "
+                    "model by 4.35 LLR steps on average",
     ),
 ]
 
