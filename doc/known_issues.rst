@@ -19,7 +19,7 @@ Features not yet built
        always reads 0 and no shadow write is refused for a pending commit.
      - The apply tag on the symbol bus and the deterministic upstream switch
        point are not built yet.
-   * - Coverage, the gate-level run from X and layout.
+   * - The gate-level run from X and layout.
      - Not built yet. ``make formal`` runs outside continuous integration.
 
 Missed targets
@@ -89,6 +89,16 @@ Failing tests
        reads and writes are refused and ``irq`` stays low. The ``irq`` run
        agrees with the model in every released frame, slip and loss included.
        ``counters64`` also meets the ``mix64`` issue below.
+   * - ``make coverage`` (outside continuous integration). The coverage data
+       of ``make test`` is incomplete, because ``commit_pending``,
+       ``commit_uw`` and ``commit_sps`` stop in the testbench and write none.
+       Over the 51 data files that were written, line coverage is 100.0% of
+       363 lines and branch coverage 96.9% of 621 branches, and the cover
+       point ``c_gain_min`` of the ingress checker is never hit.
+     - Verilator writes coverage data only when a run ends normally, and the
+       three tests fail until a commit in LOCK is applied at the unique word.
+       Why ``c_gain_min`` (the AGC gain at its limit of -8) is never reached
+       has not been analysed.
    * - ``commit_pending``.
      - A commit in LOCK is applied at once by a restart (see the features not
        yet built), so ``COMMIT_PENDING`` reads 0, the shadow writes are taken

@@ -371,6 +371,19 @@ fails with a probability below 0.1%. The bound assumes independent symbol
 errors. Bursts, such as those of a cycle slip, widen the spread of the count,
 so a point with bursts can fail at a loss below 0.5 dB.
 
+Coverage
+========
+
+``make test`` builds the unit testbenches and the small build's testbench with
+Verilator line and branch coverage under ``build/cov`` and lists the data
+files of every unit run and of the main run of every small-build test.
+``make coverage`` merges them and reports line and branch coverage per RTL
+file. It fails when a listed data file is missing, when line or branch
+coverage is below 90%, or when a cover point of the bound checkers is never
+hit. Every exclusion in ``dv/coverage/exclusions.txt`` gives its reason. The
+large build is left out because its instrumented model takes far longer to
+compile.
+
 Model checks
 ============
 

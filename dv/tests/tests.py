@@ -95,7 +95,6 @@ TESTS = [
         gen_args=["--port-counts", "--out-count", "--checks", "dv.tests.drop_checks"],
         check_args=["--stall", "240000-241500", "--overflow", "0,2,3,5"],
         ci=True,
-        known_issue="the channel event bits, counters and irq are not built",
     ),
     dict(
         name="counters8",
