@@ -92,9 +92,10 @@ Failing tests
    * - ``make coverage`` (outside continuous integration). The coverage data
        of ``make test`` is incomplete, because ``commit_pending``,
        ``commit_uw`` and ``commit_sps`` stop in the testbench and write none.
-       Over the 51 data files that were written, line coverage is 100.0% of
-       363 lines and branch coverage 96.9% of 621 branches, and the cover
-       point ``c_gain_min`` of the ingress checker is never hit.
+       Run by hand on the other 51 of the 55 listed files (``drop_irq`` was
+       also missing, from a run before its stall option was fixed), the
+       coverage script gives 100.0% of 363 lines and 96.9% of 621 branches,
+       and the cover point ``c_gain_min`` of the ingress checker is never hit.
      - Verilator writes coverage data only when a run ends normally, and the
        three tests fail until a commit in LOCK is applied at the unique word.
        Why ``c_gain_min`` (the AGC gain at its limit of -8) is never reached
