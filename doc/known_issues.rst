@@ -83,12 +83,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``regs_map``, ``regs_map_small``, ``irq``, ``irq_large``, ``drop_irq``
-       and ``counters8``, and ``counters64`` outside continuous integration.
-     - The status, counter and interrupt registers are not built, so their
-       reads and writes are refused and ``irq`` stays low. The ``irq`` run
-       agrees with the model in every released frame, slip and loss included.
-       ``counters64`` also meets the ``mix64`` issue below.
+   * - ``counters64`` (seed 64, not in continuous integration). Every counter
+       read passes, but three QPSK channels at roll-off 0.05 exceed the
+       specification's symbol error bound: channel 30 has 30 errors in 3,729
+       symbols (bound 23.3), channel 42 has 39 in 5,824 (bound 31.7) and
+       channel 62 has 19 in 3,459 (bound 3.3)
+       (``make sim BUILD=large TEST=counters64 SEED=64``).
+     - The RTL agrees with the model in 99.97%, 99.98% and 99.91% of the bits
+       of these channels, and the model has 32, 39 and 25 errors over the same
+       symbols, so the error rate is the algorithm's at roll-off 0.05 (see the
+       Gardner weakness). Channel 43 now releases its first frame with the
+       model. ``mix64``, which runs the same scenario and seed, was not run
+       again.
    * - ``make coverage`` (outside continuous integration). The coverage data
        of ``make test`` is incomplete, because ``commit_pending``,
        ``commit_uw`` and ``commit_sps`` stop in the testbench and write none.

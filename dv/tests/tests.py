@@ -115,7 +115,8 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="ch 43 locks four frames after the model as in mix64",
+        known_issue="ch 30, 42 and 62 (roll-off 0.05) exceed the SER bound, and the model's errors do "
+                    "too",
     ),
     dict(
         name="reset_mid",
