@@ -309,16 +309,15 @@ Weaknesses
        context pipe does not export its fresh bits.
    * - No test reaches the wrap of a 32-bit counter.
      - It takes 2^32 events of one channel.
-   * - The register tests leave some rules of the specification unchecked: the
-       values of nonzero drop counters, counter wrap, a read whose 32
-       bits come from one cycle, an event in the cycle of a write of 1 to its
+   * - The register tests leave some rules of the specification unchecked:
+       counter wrap, a read whose 32 bits come from one cycle, an event in the cycle of a write of 1 to its
        bit, ``irq`` within one to three cycles of its cause (it is sampled
        three and a half cycles after a write), ``RESTART_BUSY``, and the status
        registers ``FREQ``, ``NOISE`` and ``AGC_GAIN`` of a running channel.
      - The counter reads of ``counters8`` and ``irq`` run with the output never
-       backing up. ``DROP_SYMBOLS`` is not checked on a restarted channel,
-       because the number of symbols that a restart flushes depends on the
-       RTL's timing.
+       backing up. Nonzero drop counters are checked only by ``fifo_overflow``
+       and ``stall_restart_drops``, on a restarted channel within a range (see
+       below).
    * - ``DROP_SYMBOLS`` of a channel restarted while its output is stalled is
        checked within a range, not exactly (up to 10 symbols wide in
        ``stall_restart_drops``).
