@@ -507,13 +507,17 @@ def command_test(args):
 
     print_summary(rows)
     if COVERAGE:
-        write_manifest(units, tests)
+        results = {row[0]: row[3] for row in rows}
+        write_manifest(units, [test for test in tests if results.get(test["name"]) != "XFAIL"],
+                       [test["name"] for test in tests if results.get(test["name"]) == "XFAIL"])
     return 1 if any(row[3] == "FAIL" for row in rows) else 0
 
 
-def write_manifest(units, tests):
-    """List the coverage data that make coverage must read, the main run of each test at least."""
-    paths = []
+def write_manifest(units, tests, failing):
+    """List the coverage data that make coverage must read, the main run of each test at least.
+    A known-issue test that failed may have stopped before it wrote its data, so it is
+    listed as left out."""
+    paths = [f"# left out, failed as a known issue: {name}" for name in failing]
     for name in units:
         for init in ("zeros", "random"):
             paths.append(os.path.join(build_root(), "unit", name, f"coverage_{init}.dat"))

@@ -70,7 +70,11 @@ def main():
         say(f"coverage: FAIL, no {MANIFEST}; run make test first")
         return 1
     with open(manifest) as handle:
-        paths = [line.strip() for line in handle if line.strip()]
+        lines = [line.strip() for line in handle if line.strip()]
+    for line in lines:
+        if line.startswith("#"):
+            say("coverage: " + line[1:].strip())
+    paths = [line for line in lines if not line.startswith("#")]
     missing = [path for path in paths if not os.path.exists(os.path.join(ROOT, path))]
     if not paths or missing:
         for path in missing:
