@@ -14,11 +14,6 @@ Features not yet built
 
    * - Item
      - Reason
-   * - A ``COMMIT`` in VERIFY or LOCK is applied at once by a restart of the
-       channel, not held pending until the next unique word. ``COMMIT_PENDING``
-       always reads 0 and no shadow write is refused for a pending commit.
-     - The apply tag on the symbol bus and the deterministic upstream switch
-       point are not built yet.
    * - The switch of ``AGC`` and ``SPS`` at input beat ``s_A`` and the new
        session that an ``SPS`` change starts there (interface specification,
        section "Configuration"). A ``COMMIT`` in VERIFY or LOCK that follows a
@@ -27,16 +22,8 @@ Features not yet built
      - The ingress and the timing front keep one copy of their fields, and the
        timing front does not yet post the switch beat to the ingress. Every
        other commit in VERIFY or LOCK is held and applied at symbol ``A``.
-   * - Per-channel counters (dropped frames and symbols, slips, unique-word
-       misses, losses of lock, symbols out) and the interrupt events.
-     - The registers are reserved in the map. The frame sync counts its events
-       internally and the output unit reports its drops and flushes, but the
-       control unit has no counters for them yet. ``irq`` stays low.
-   * - A cycle slip inside the unique word is not located by the partial
-       correlations. Slips are found from the whole correlation only.
-     - Part of the 8PSK work that is not built yet.
-   * - Coverage, the gate-level run from X and layout.
-     - Not built yet. ``make formal`` runs outside continuous integration.
+   * - The gate-level run from X and layout.
+     - Not built yet.
 
 Missed targets
 ==============
@@ -49,22 +36,22 @@ Missed targets
      - Reason
    * - Target 3, unique-word lock of QPSK at 6 dB and 5% carrier offset within
        3,000 symbols in 95 of 100 trials.
-     - Met in the reference model only: 96 to 100 of 100 trials with the
-       register reset values at -45, -35, -20, -10 and -3 dBFS from seeds 1,
-       101 and 201 (``python3 -m dv.model.acq --trials 100 --seed 1
-       --level=-45`` and the other seeds and levels). On the RTL of the
-       acquisition steps, 98 of 100 channels of ``acq50.txt`` with seeds 1
-       and 2 lock by symbol 3,000 and release frames to the end without a
-       gap (``python3 dv/run.py ber --build large --scen scen/acq50.txt
-       --seed 1`` and ``--seed 2``).
-     - Seed 2 channels 5 and 6 (offsets -0.0398 and -0.0378) lose lock in
-       the RTL, where the model keeps it. Seed 1 channel 34 loses lock in the
-       model and not in the RTL. Many locked channels slip (see the
-       weaknesses), so ``check`` fails both runs on 34 and 31 channels with
-       frames that match no transmitted frame.
+     - Met with a small margin. In the reference model 96 to 100 of 100 trials
+       lock with the register reset values at -45, -35, -20, -10 and -3 dBFS
+       from seeds 1, 101 and 201 (``python3 -m dv.model.acq --trials 100 --seed
+       1 --level=-45`` and the other seeds and levels). On the RTL, 98 of the
+       100 channels of ``acq50.txt`` with seeds 1 and 2 lock by symbol 3,000
+       (``make ber BUILD=large SCEN=scen/acq50.txt`` and ``python3 dv/run.py
+       ber --build large --scen scen/acq50.txt --seed 2``), run before the
+       counter, status and held-commit logic was merged.
+     - Many channels that lock at 6 dB slip later or lose lock again (see the
+       weaknesses), so the comparison with the model fails both ``acq50``
+       runs on 34 and 31 channels. Seed 2 channels 5 and 6 lose lock in the
+       RTL where the model keeps it, and seed 1 channel 34 loses lock in the
+       model and not in the RTL.
    * - Target 4, tracking at Es/N0 20 dB and BLT 0.002.
-     - Met in the reference model only: rms phase error 0.27, 0.30 and 0.39
-       degrees and rms timing error 1.12%, 1.11% and 1.14% of a symbol for
+     - Met in the reference model only: rms phase error 0.25, 0.26 and 0.36
+       degrees and rms timing error 1.15%, 1.08% and 1.09% of a symbol for
        BPSK, QPSK and 8PSK (``make ber BUILD=large SCEN=scen/track_qpsk.txt``
        and the same for ``track_bpsk`` and ``track_8psk``).
      - The RTL's phase and timing errors cannot be seen at the ports. The RTL
@@ -101,35 +88,14 @@ Missed targets
 Failing tests
 =============
 
+Tests in the continuous-integration list that fail for a listed reason report
+XFAIL and do not fail ``make test``.
+
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Reason
-   * - ``regs_map``, ``regs_map_small``, ``irq``, ``irq_large``, ``drop_irq``
-       and ``counters8``, and ``counters64`` outside continuous integration.
-     - The status, counter and interrupt registers are not built, so their
-       reads and writes are refused and ``irq`` stays low. The ``irq`` run
-       agrees with the model in every released frame, slip and loss included.
-       ``counters64`` also meets the ``mix64`` issue below.
-   * - ``commit_pending``.
-     - A commit in LOCK is applied at once by a restart (see the features not
-       yet built), so ``COMMIT_PENDING`` reads 0, the shadow writes are taken
-       and the output leaves the model's.
-   * - ``mix64`` (not in continuous integration). Channel 43 releases its
-       first frame four frames after the reference model.
-     - The model's VERIFY at symbol 2,098 passes by 3% of the threshold. With
-       that unique word counted as a miss, the model releases exactly the
-       RTL's frames, so the RTL's fixed-point result falls on the other side
-       of the threshold. Every other channel passes.
-
-   * - ``level_low``, ``level_high`` and ``input_step_30db``. The read of
-       ``AGC_GAIN`` is refused with ``PSLVERR``.
-     - The status register ``AGC_GAIN`` is not built. Run on the RTL of the
-       acquisition steps with the reads left out, ``level_low`` and
-       ``level_high`` pass (lock at about symbol 1,067 and 2,091, bit
-       agreement 99.99 % and 99.98 %).
-
    * - ``input_step_30db``. After the step from -35 to -5 dBFS at cycle 40,000
        the RTL releases three frames that match no transmitted frame, from
        cycle 41,647 on, and then stops releasing, so the watchdog ends the run
@@ -146,21 +112,17 @@ Failing tests
        RTL's symbols are within about 10 LSB of the model's, and through the
        step its symbol gain is within 0.03 of the model's at every block. The
        model itself loses lock after the step up at 9 of the seeds 1 to 12,
-       and after the step back down at 2 more (``python3 -m dv.model.gen --scen
-       dv/tests/cases/scen/input_step_30db.txt --build large --agc-read
-       --seed 1 --out build/step_s1`` and the other seeds), so seed 30 passes
-       in the model by chance.
-
-   * - ``uw_slip``. Channel 1, whose second slip falls in the middle of the
-       third quarter of a unique word, gets its slip flag on frame 11 instead
-       of 10 and loses frame 10. Channel 3 (QPSK), whose first slip falls on
-       the last quarter boundary, gets its flag on frame 7 instead of 6 and
-       loses frame 6. Every ``SLIPS`` read is refused
-       (``make sim BUILD=small TEST=uw_slip SEED=11``).
-     - The frame sync does not locate a slip inside the unique word yet, and
-       the per-channel counters are not built. The slips before and after the
-       unique word are flagged on the expected frames.
-   * - ``uw_slip_bp``, the same scenario under random ``m_axis_tready``. The
+       and after the step back down at 2 more, so seed 30 passes in the model
+       by chance. A fix needs a change of the specification (loops held while
+       the outputs clip or the block power is far from ``A_ref``), which was
+       tried on the model only.
+   * - ``commit_sps`` and ``sps_change``. The committed ``SPS`` restarts the
+       channel at once, so ``IN_ACCEPTED`` is 4 below the model's (the
+       channel's beats in the 16 cycles after the write) and frames are lost.
+     - The switch of ``SPS`` at a fixed input beat is not built (see the
+       features not yet built). ``sps_change`` also finds channel 2's only
+       frame 4.35 LLR steps from the model on average, with every bit equal.
+   * - ``uw_slip_bp``, ``uw_slip`` under random ``m_axis_tready``. The
        output FIFOs of all four channels overflow three times, and each
        channel then drops the rest of its frame, for example frame 3 after 210
        of 448 symbols (``make sim BUILD=small TEST=uw_slip_bp SEED=11``).
@@ -168,86 +130,53 @@ Failing tests
        own ``m_axis_tready`` pattern does not allow. The random pattern picks
        the level of every run afresh, so runs of the same level follow each
        other. In this run ``m_axis_tready`` is low for more than 64 cycles 216
-       times, for up to 182 cycles. From cycle 28,728, with every queue empty
-       in a model that shares its storage between channels, to cycle 29,209
-       it is high in 53 of 482 cycles while 122 symbols arrive. The RTL moves
-       a beat in each of the 53 cycles, and 122 - 53 = 69 symbols exceed the
-       64 FIFO entries and 4 staging entries whatever the order of service.
-       The pattern and the symbols entering the output unit were taken from
-       this run by a probe and replayed through a model of 16-entry FIFOs with
-       round-robin service and drop to the next frame. The model cuts the same
-       12 frames as the RTL, each 0 to 112 cycles earlier, because it has no
-       staging entries. With the same symbols, the patterns of seeds 12 to 15
-       make the model cut 10 to 32 frames. The three-channel version was not
-       analysed.
-   * - ``8psk_phases_small``, ``8psk_phases`` on the small build with a read of
-       every channel's ``SLIPS``.
-     - The reads are refused, because the per-channel counters are not built.
-       The flag checks pass.
-   * - ``mod_change``. Every channel loses the rest of the frame in which its
-       commit arrives and the frames up to its new lock.
-     - A ``COMMIT`` in LOCK restarts the channel instead of being applied at
-       the next unique word.
-   * - ``sps_change``. The generator stops with an error before the
-       simulation.
-     - The model does not yet start the new session that a commit of a new
-       ``SPS`` calls for, and stops at a pending commit that changes the
-       number of halfband stages. The RTL also applies the commit by a
-       restart at once. Channel 2 also fails the delivery check on the last
-       symbol of the run (see the weaknesses).
+       times, for up to 182 cycles. From cycle 28,728 to cycle 29,209 it is
+       high in 53 of 482 cycles while 122 symbols arrive. The RTL moves a beat
+       in each of the 53 cycles, and the other 69 symbols exceed the 64 FIFO
+       entries and 4 staging entries whatever the order of service. A model
+       of 16-entry FIFOs with round-robin service, fed with the pattern and
+       the symbols of this run, cuts the same 12 frames.
+   * - ``mix64`` (not in continuous integration). Channel 43 released its
+       first frame four frames after the reference model when it was last run,
+       before the acquisition changes.
+     - The model's VERIFY at symbol 2,098 passed by 3% of the threshold, and
+       the RTL's fixed-point result fell on the other side of it. ``mix64``
+       was not run again on the present RTL. ``counters64``, the same
+       scenario with counter reads, was run once on the RTL before the
+       held-commit merge and did not show it.
+   * - ``counters64`` (not in continuous integration). Every counter read
+       passes. Channels 30, 42 and 62 (roll-off 0.05) have 30, 39 and 19
+       symbol errors against bounds of 23.3, 31.7 and 3.3.
+     - The model makes 32, 39 and 25 errors on the same symbols, so the loss
+       at roll-off 0.05 is the algorithm's (see the Gardner weakness). The
+       bound of the comparison carries the 0.5 dB margin of target 2, which is
+       stated at roll-off 0.20.
    * - ``mixmod64`` (not in continuous integration). Channel 2 (8PSK at 3.7
        samples per symbol, 16 dB, offset 0.040) releases its first frame three
        frames after the model, and channel 54 (QPSK, roll-off 0.05, 10 dB) has
        33 symbol errors in 5,868 symbols against the bound of 31.8
        (``make sim BUILD=large TEST=mixmod64 SEED=65``).
-     - The reference model makes the same 33 errors in the same 5,868 symbols
-       of channel 54, so the loss at roll-off 0.05 is the algorithm's (see the
-       Gardner weakness below), and the bound, whose 0.5 dB margin is that of
-       target 2 at roll-off 0.20, does not hold for it. On channel 2 the
-       model's VERIFY margins climb as the frequency loop converges (0.03,
-       0.02, 0.47 and 1.25 of the threshold at four unique words) and it locks
-       at symbol 4,624. The RTL locks three unique words later, and two frames
-       later again in the session after the restart. The model's decisions
-       around its lock are not near the threshold, so this is no rounding
-       difference but points to a slower frequency acquisition of 8PSK in
-       the RTL. The ports do not show which. The other 62 channels pass.
-
+     - The model makes the same 33 errors on channel 54, as in
+       ``counters64``. On channel 2 the model's VERIFY margins climb as the
+       frequency loop converges (0.03, 0.02, 0.47 and 1.25 of the threshold at
+       four unique words) and it locks at symbol 4,624. The RTL locks three
+       unique words later. The model's decisions around its lock are not near
+       the threshold, which points to a slower frequency acquisition of 8PSK
+       in the RTL. The ports do not show it, and it was not traced.
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 (8PSK at
        7.98 samples per symbol, 16 dB, offset 0.010) releases its first frame
-       (frame 6) three frames after the model (frame 3), and channel 18 (BPSK
-       at 2.8 samples per symbol) has 4,663 symbol errors in 306,263 symbols
-       against the specification's bound of 4,353.6.
-     - Channel 18 is the loss of the target 2 point above, which the model
-       shares. For channel 8 the model's VERIFY at symbol 1,083 passes by 4.8%
-       of the threshold. With that unique word counted as a miss, the model
-       releases from frame 5, still one frame before the RTL, so a second
-       decision differs as well. The ports do not show which one. Like channel
-       2 of ``mixmod64``, this is an 8PSK channel that locks later than the
-       model.
-
-   * - ``reset_apb`` and ``reset_mid``. Reads of ``IRQ_STATUS`` (0x0008),
-       ``IRQ_CHANNELS0`` (0x001C) and ``FREQ`` of channel 0 (0x2044) differ
-       from the expected register values.
-     - The expected values were written while these addresses were unmapped or
-       read as constant 0. ``IRQ_STATUS`` now shows ``DISCARD`` and
-       ``REFUSED`` (0x2 after the first discarded beat, 0x6 at cycle 400), and
-       the other two addresses are now mapped.
-   * - ``fifo_overflow`` and ``stall_restart_drops`` (in continuous
-       integration, reported as XFAIL). The reads of ``DROP_FRAMES`` and
-       ``DROP_SYMBOLS`` end with ``PSLVERR``.
-     - The per-channel counters are not built yet. Every other check of both
-       tests passes (``make sim BUILD=small TEST=fifo_overflow SEED=91``).
-
-   * - ``commit_uw`` (in continuous integration, reported as XFAIL). The
-       shadow write after the commit write is accepted.
-     - A commit in LOCK is applied at once by a restart (see the features not
-       yet built).
-
-   * - ``commit_sps`` (in continuous integration, reported as XFAIL).
-       ``IN_ACCEPTED`` is 4 below the model's, the channel's beats of the 16
-       cycles after the commit write.
-     - A commit that changes ``SPS`` is applied at once by a restart, not by a
-       new session at the switch beat.
+       three frames after the model, and channel 18 (BPSK at 2.8 samples per
+       symbol) has 4,663 symbol errors in 306,263 symbols against the
+       specification's bound of 4,353.6.
+     - Channel 18 is the missed target 2 point above, which the model shares.
+       Channel 8 is another 8PSK channel that locks later than the model, as
+       channel 2 of ``mixmod64``.
+   * - ``make coverage`` (reported as XFAIL). The cover point ``c_gain_min``
+       of the ingress checker, the AGC gain at its lower limit of -8, is never
+       hit.
+     - No unit test or small-build test drives a channel's input far enough
+       above the AGC target. The large build's tests, where ``level_high``
+       runs at -3 dBFS, are not instrumented for coverage.
 
 Weaknesses
 ==========
@@ -279,14 +208,13 @@ Weaknesses
        little. With the AGC held at 0 the model's bits agree with the normal
        model in 99.94 % at -45 dBFS and 99.98 % at -3 dBFS, and the lock
        symbol does not move.
-     - The symbol gain alone brings the outputs to ``A_ref``. Only the
-       ``AGC_GAIN`` reads of ``level_low``, ``level_high`` and
-       ``input_step_30db`` depend on the AGC, and that register is not built.
-       On the RTL of the acquisition steps, with ``level_low`` and
-       ``level_high`` added to the bypass runs and their reads left out in a
-       scratch copy, the AGC bypass passes all four tests (``python3
-       scripts/bypass.py run --only baseline,ingress_agc``), so no test
-       catches it yet.
+     - The symbol gain alone brings the outputs to ``A_ref``. The AGC bypass
+       (gain held at its reset value, applied to a copy of the RTL) makes
+       ``level_low`` and ``level_high`` fail on their ``AGC_GAIN`` reads, for
+       example 64 read where 246 to 263 is expected, and ``qpsk_sps4``
+       passes. No test catches the bypass through the output alone, and
+       ``scripts/bypass.py`` still runs only ``qpsk_sps4`` and
+       ``qpsk_sps37``.
    * - A 30 dB input step in LOCK costs symbol errors in the two frames around
        the step (206 errors in 11,722 symbols of ``input_step_30db`` against
        about 18 from theory, ``python3 -m dv.model.gen``).
@@ -367,16 +295,8 @@ Weaknesses
        tag and bank bits of the slot pipelines. The timing front's apply row
        (17 bits per channel) takes one more register-file tile (``make elab``
        counts 97 in the large build).
-     - ``make synth`` was not run after this change, so the synthesis figures
-       of the README predate it. The budget of 20,000 was already exceeded.
-   * - The apply margin of 24 symbols is checked only by an assertion in the
-       timing front (the tag must land on the posted symbol). One top-level
-       test (``commit_lock``) commits in LOCK, on every second slot only.
-     - The reference model applies a held commit after the first unique word
-       it processes at or after the commit cycle, without the margin and the
-       decision symbol of the specification. The two agree in ``commit_lock``
-       but can pick different unique words for a commit that reaches the frame
-       sync fewer than 24 symbols before a unique word ends.
+     - The budget of 20,000 was already exceeded. ``make synth`` counts the
+       whole block (see the missed targets).
    * - While the samples clip, as after a level step up, the RTL and the model
        compute different samples. The carrier front saturates its output to
        12 bits, where the model keeps the full magnitude of the rotated sample,
@@ -406,13 +326,6 @@ Weaknesses
        +-1/32 limit.
      - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel
        had 7 model and 9 RTL symbol errors in 1,736 symbols.
-   * - The restart-under-stall test does not read the per-channel drop
-       counts, so it cannot show that a restarted channel overflowed before its
-       restart. No top-level test reads the per-channel counters, status
-       registers or interrupt registers yet.
-     - The counters, status and interrupt logic is checked by the control unit
-       test, whose events come from the testbench, and by bound checkers in
-       every simulation.
    * - Every per-channel counter RAM has a second copy that only register reads
        use, and the copies keep fresh bits of their own beside those of the
        context pipes (256 flip-flops in the large build). The counters add 10
@@ -422,8 +335,8 @@ Weaknesses
        context pipe does not export its fresh bits.
    * - No test reaches the wrap of a 32-bit counter.
      - It takes 2^32 events of one channel.
-   * - The register tests leave some rules of the specification unchecked: the
-       values of nonzero drop counters, counter wrap, a read whose 32
+   * - The register tests leave some rules of the specification unchecked:
+       counter wrap, a read whose 32
        bits come from one cycle, an event in the cycle of a write of 1 to its
        bit, ``irq`` within one to three cycles of its cause (it is sampled
        three and a half cycles after a write), ``RESTART_BUSY``, and the status
@@ -441,9 +354,6 @@ Weaknesses
        theory).
      - 20,000 symbols per point are too few. The full runs take more than an
        hour each and run outside continuous integration.
-   * - The restart-under-stall test cannot read per-channel drop counts, so it
-       cannot show that a restarted channel overflowed before its restart.
-     - The per-channel counters are not built yet.
    * - ``DROP_SYMBOLS`` of a channel restarted while its output is stalled is
        checked within a range, not exactly (up to 10 symbols wide in
        ``stall_restart_drops``).
