@@ -29,7 +29,8 @@ VERILATOR_ARGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "--top-module", "tb_top",
 ]
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Split the instrumented functions, or gcc takes some twenty minutes on the largest ones
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
 BUILD_TIMEOUT = 3600
 UNIT_TIMEOUT = 1800
 # Exit code of scripts/unit.sh when only the run from random initial state fails
