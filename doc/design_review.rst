@@ -7,8 +7,8 @@ began. Each finding below was shown on a concrete case and fixed in the
 architecture before the RTL was written. The last column names the test or run
 that covers the fix, or says plainly that none does yet. Later changes to the
 architecture get the same review and add rows here. Rows R5 to R7 come from a
-review of the RTL of the held commit, and their fixes are proposed but not yet
-made.
+review of the RTL of the held commit. The fix of R7 is made, and the fixes of
+R5 and R6 are proposed but not yet made.
 
 .. list-table::
    :header-rows: 1
@@ -248,6 +248,9 @@ made.
      - Mark the pending set as used while the commit is pending, whatever
        ``ENABLE`` is. The configuration section refuses only writes to a set
        that an enabled channel uses, so the two rules of the specification
-       must first be brought into line.
-     - Not covered yet. Shown by a directed testbench of the control unit
-       outside the suite.
+       must first be brought into line. The specification now refuses writes
+       to both the active and the committed set of a channel with a pending
+       commit, enabled or not, and the control unit marks both.
+     - Unit test ``control``, case of a held commit's sets after the channel
+       is disabled. Writes to the committed and the active set are refused
+       until the apply and accepted after it. The case fails without the fix.

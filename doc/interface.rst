@@ -782,7 +782,7 @@ frame sync, which is before that symbol can leave on ``m_axis``, or for a
 commit that changes ``SPS`` in the cycle after beat ``s_A``. While it reads 1,
 a write to the channel's shadow registers and a further ``COMMIT`` of the
 channel are refused, and the matched-filter sets of both the active and the
-committed ``RRC_SET`` count as used.
+committed ``RRC_SET`` count as used, even after ``CTRL.ENABLE`` is cleared.
 
 A restart or enable rise of the channel cancels a pending commit and applies
 the shadow by the restart, so the committed values take effect at once.
@@ -794,8 +794,10 @@ symbol ``A`` (and to beat ``s_A`` for a change of ``SPS``), the commit is
 applied there. Otherwise it stays pending until the channel's next restart or
 enable rise.
 
-The four matched-filter coefficient sets are shared. A write to a set that an
-enabled channel uses is refused.
+The four matched-filter coefficient sets are shared. A write to a set is
+refused when an enabled channel uses it, or when a channel with a pending commit
+uses it as its active set or selects it by the commit, whether that channel is
+enabled or not.
 
 Register map
 ============

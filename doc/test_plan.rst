@@ -90,8 +90,9 @@ RAM. Both runs must pass, print the same results and write the same files.
        LOCK (words to the new bank, no restart, frame sync notice in the
        completing cycle), shadow writes, commits and coefficient writes
        refused while a commit is pending, ``COMMIT_PENDING``, cancel by
-       restart, and commits after an ``SPS`` or ``AGC`` write applied by
-       restart
+       restart, commits after an ``SPS`` or ``AGC`` write applied by
+       restart, and coefficient writes refused for the active and committed
+       sets of a disabled channel whose commit is still pending
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output

@@ -561,15 +561,17 @@ module ipk_control #(
     end
   end
 
-  // Mark the coefficient sets that an enabled channel selects, now or after its held commit
+  // Mark the coefficient sets in use
+  // A held commit keeps both sets of its channel marked after a disable, because the beats
+  // already accepted can still carry the channel to the apply symbol.
   always @(*) begin
     set_used_next = {MF_SETS{1'b0}};
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-      if (enable_reg[ch]) begin
+      if (enable_reg[ch] || pending_reg[ch]) begin
         set_used_next[active_set_reg[ch]] = 1'b1;
-        if (pending_reg[ch]) begin
-          set_used_next[pending_set_reg[ch]] = 1'b1;
-        end
+      end
+      if (pending_reg[ch]) begin
+        set_used_next[pending_set_reg[ch]] = 1'b1;
       end
     end
   end

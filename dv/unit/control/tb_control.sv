@@ -360,6 +360,7 @@ module control_env #(
   int access_cycle;
   int checks = 0;
   int held_checks = 0;
+  int disabled_pending_refusals = 0;
   int applied_checks = 0;
 
   always @(posedge clk) begin
@@ -744,6 +745,8 @@ module control_env #(
     bit restart;
     bit commit;
     bit held;
+    bit set_by_enabled = 1'b0;
+    bit set_by_disabled = 1'b0;
     int waits;
     int ch;
     int word;
@@ -759,9 +762,14 @@ module control_env #(
     end
     if (!want_err && addr >= 16'h1000 && addr < 16'h1200) begin
       for (int c = 0; c < NUM_CH; c++) begin
-        if (enable[c] && active_set[c] == addr[8:7]) want_err = 1'b1;
-        if (enable[c] && pending[c] && pending_set[c] == addr[8:7]) want_err = 1'b1;
+        if (enable[c] && active_set[c] == addr[8:7]) set_by_enabled = 1'b1;
+        if (pending[c] && (pending_set[c] == addr[8:7] || active_set[c] == addr[8:7])) begin
+          if (enable[c]) set_by_enabled = 1'b1;
+          else set_by_disabled = 1'b1;
+        end
       end
+      want_err = set_by_enabled || set_by_disabled;
+      if (set_by_disabled && !set_by_enabled) disabled_pending_refusals++;
     end
     if (!want_err && addr >= 16'h2000 && word >= 1 && word <= SHADOW_WORDS && pending[ch]) begin
       want_err = 1'b1;
@@ -862,6 +870,7 @@ module control_env #(
     int waits;
     int ch;
     int at;
+    int held_set;
     done   = 1'b0;
     errors = 0;
     model_reset();
@@ -1066,6 +1075,35 @@ module control_env #(
     model_write(chan_addr(ch, 0), 32'h5);
     check_read(chan_addr(ch, 16));
 
+    $display("tb %s: held commit's set after the channel is disabled", NAME);
+    for (int c = 0; c < NUM_CH; c++) begin
+      model_applied(c);
+      if (c != ch && enable[c]) model_write(chan_addr(c, 0), 32'h0);
+    end
+    held_set = (active_set[ch] + 1) % 4;
+    access_at(cycle + 300);
+    model_write(chan_addr(ch, 0), 32'h1);
+    model_write(chan_addr(ch, 1), (shadow[ch][1] & ~32'h30) | (32'(held_set) << 4));
+    fs_state_vec[2*ch+:2] <= 2'd2;
+    model_write(chan_addr(ch, 0), 32'h5);
+    if (!pending[ch] || pending_set[ch] != held_set) begin
+      $error("%s: commit in LOCK to coefficient set %0d was not held", NAME, held_set);
+      errors++;
+    end
+    check_read(chan_addr(ch, 16));
+    model_write(coef_addr(held_set, 0), 32'h0051);
+    model_write(chan_addr(ch, 0), 32'h0);
+    check_read(chan_addr(ch, 16));
+    model_write(coef_addr(held_set, 0), 32'h0052);
+    check_read(coef_addr(held_set, 0));
+    model_write(coef_addr(active_set[ch], 1), 32'h0054);
+    check_read(coef_addr(active_set[ch], 1));
+    model_applied(ch);
+    check_read(chan_addr(ch, 16));
+    model_write(coef_addr(held_set, 0), 32'h0053);
+    check_read(coef_addr(held_set, 0));
+    fs_state_vec[2*ch+:2] <= 2'd0;
+
     $display("tb %s: reset during an apply", NAME);
     events_mode = 0;
     access_at(cycle + 300);
@@ -1105,6 +1143,12 @@ module control_env #(
              held_checks, applied_checks);
     if (held_checks == 0 || applied_checks == 0) begin
       $error("%s: no held commit was exercised", NAME);
+      errors++;
+    end
+    $display("tb %s: %0d coefficient writes refused only for a disabled channel's held commit",
+             NAME, disabled_pending_refusals);
+    if (disabled_pending_refusals == 0) begin
+      $error("%s: no coefficient write met the set of a disabled channel's held commit", NAME);
       errors++;
     end
     done = 1'b1;
