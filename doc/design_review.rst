@@ -7,8 +7,8 @@ began. Each finding below was shown on a concrete case and fixed in the
 architecture before the RTL was written. The last column names the test or run
 that covers the fix, or says plainly that none does yet. Later changes to the
 architecture get the same review and add rows here. Rows R5 to R7 come from a
-review of the RTL of the held commit. The fix of R7 is made, and the fixes of
-R5 and R6 are proposed but not yet made.
+review of the RTL of the held commit. The fixes of R5 and R7 are made, and the
+fix of R6 is proposed but not yet made.
 
 .. list-table::
    :header-rows: 1
@@ -209,10 +209,11 @@ R5 and R6 are proposed but not yet made.
        SEARCH, so that the apply at ``A`` then moves neither window, as for a
        decision taken in SEARCH. The sentence of the specification needs the
        same exception.
-     - Not covered yet. Shown on the frame sync alone by a directed
-       testbench outside the suite, which sends noise-free symbols on every
-       fourth cycle and sets the apply tag and bank on the posted symbol as
-       the timing front does.
+     - Unit test ``frame_sync``, channel 7. A false hit at 151 expects the end
+       at 279, the commit is decided 11 symbols before it (``A`` = 408), VERIFY
+       misses, the moved unique word is hit at 319 and VERIFY finds it at 447.
+       The case fails without the fix. The return to SEARCH by a loss of lock
+       is not covered yet.
    * - R6
      - A commit that changes ``FRAME_LEN`` and a search hit in the last four
        symbols before ``A``. The state window expects the next unique word at

@@ -749,16 +749,21 @@ there. The fields switch as follows:
      - Input beat ``s_A``, by a new session (see below)
 
 The frame that starts at symbol ``A`` follows the new fields. When symbol ``A -
-1`` is the expected end of a unique word in VERIFY or LOCK, which is always the
-case unless the decision was taken in SEARCH, the next unique word is expected
-to end at ``A - 1 + FRAME_LEN`` with the new ``FRAME_LEN``, ``UW_LEN`` and
-pattern, and its payload ``A`` to ``A - 1 + FRAME_LEN - UW_LEN`` is demapped
-with the new ``MOD`` and ``LLR_SHIFT``. In LOCK, the first output
+1`` is the expected end of a unique word in VERIFY or LOCK, the next unique word
+is expected to end at ``A - 1 + FRAME_LEN`` with the new ``FRAME_LEN``,
+``UW_LEN`` and pattern, and its payload ``A`` to ``A - 1 + FRAME_LEN - UW_LEN``
+is demapped with the new ``MOD`` and ``LLR_SHIFT``. In LOCK, the first output
 frame that uses the new fields is therefore the frame whose frame start flag is
 on symbol ``A``, unless the unique word that ends at ``A - 1`` is the one that
 moves the channel into LOCK, whose payload is never released. The miss count
 carries over, and the noise estimate of the unique word that ends at ``A - 1``
 is used for that frame as usual.
+
+Symbol ``A - 1`` is an expected end in every case but two: the decision was
+taken in SEARCH, or ``A`` is ``E + FRAME_LEN + 1`` and the frame sync returned
+to SEARCH at ``E`` by a VERIFY miss or a loss of lock. In these two cases the
+apply at ``A`` moves no expected end. The next unique word is expected where
+a search hit places it, as without a commit.
 
 The ingress fields switch at a fixed input beat of the channel, never at the
 next visit of a slot, so the switch does not depend on other channels. The

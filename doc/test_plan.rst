@@ -72,7 +72,8 @@ RAM. Both runs must pass, print the same results and write the same files.
        after the hit (assertion), two held commits decided 23 and 24 symbols
        before a unique word end (the apply point posted to the timing front,
        the apply reported, and the committed frame length used from the apply
-       symbol on)
+       symbol on), and a held commit armed before a VERIFY miss, after which
+       the unique word hit before the apply symbol must lock
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``

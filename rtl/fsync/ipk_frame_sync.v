@@ -826,6 +826,13 @@ module ipk_frame_sync #(
       if (live9 && take_reg[9] && (state_old != FS_SEARCH)) begin
         armed_reg[ch_reg[9][IDX_W-1:0]] <= 1'b1;
       end
+
+      // Disarm on a fall to SEARCH
+      // A later hit sets both windows' ends, so the apply must then move neither. This clear
+      // wins over an arm by a decision taken at the same unique word end.
+      if (live9 && (ev_verify_miss || ev_loss)) begin
+        armed_reg[ch_reg[9][IDX_W-1:0]] <= 1'b0;
+      end
       if (restart_valid) begin
         notice_reg[restart_ch[IDX_W-1:0]] <= 1'b0;
         armed_reg[restart_ch[IDX_W-1:0]]  <= 1'b0;

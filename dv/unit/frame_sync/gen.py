@@ -23,6 +23,16 @@ EDGE_SEED = 606
 # commit waits a frame, and the one of channel 5 exactly APPLY_MARGIN before.
 COMMITS = {1: (13087, 200), 5: (9227, 160)}
 APPLY_MARGIN = 24
+# Channel 7 takes the empty slots of cycles 3 mod 4 and draws from its own
+# generator, so the other channels see the same schedule without it. Its
+# transmitter moves its framing at the unique word after the first hit, and a
+# held commit is noticed just before that end, so the commit is armed, VERIFY
+# misses, and the moved unique word is hit more than four symbols before the
+# apply symbol.
+REARM_CH = 7
+REARM_SEED = 707
+REARM_NOTICE = 12
+REARM_MOVE = 40
 MF_DELAY = 8
 
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
@@ -62,6 +72,7 @@ class Stream:
         self.freq, self.phase, self.start = freq, phase, start
         self.uw = np.array([-1.0 if (UW_PATTERN >> i) & 1 else 1.0 for i in range(n_uw)])
         self.slips = []          # (symbol, cycles) phase jumps of the transmitter
+        self.moved = None        # (first symbol, start) of a moved framing
         self.missing = set()     # frame indices sent without their unique word
         self.change = None       # (first symbol, frame length) of a new frame format
 
@@ -71,6 +82,8 @@ class Stream:
 
     def symbol(self, j):
         start, frame = self.start, self.frame
+        if self.moved is not None and j >= self.moved[0]:
+            start = self.moved[1]
         if self.change is not None and j >= self.change[0]:
             # The frame that starts at the change ends with the next unique word
             frame = self.change[1]
@@ -206,6 +219,7 @@ class Model:
                     self.post(j, "cmode", sym=s, mode=CM_FREQ, clear=0)
                     self.pending.append((s, "mode", (CM_FREQ,)))
                     self.state = SEARCH
+                    self.armed = False
             else:
                 if found:
                     ph = np.angle(c_tail) / (2 * np.pi)
@@ -232,6 +246,7 @@ class Model:
                         self.pending += [(s, "step", (0.0, 0.0, True)), (s, "mode", (CM_FREQ,))]
                         self.state, self.miss = SEARCH, 0
                         self.desc = (j, False, False, 0)
+                        self.armed = False
                     else:
                         self.end = j + self.frame
                         self.desc = (j, True, False, 0)
@@ -266,6 +281,30 @@ def edge_threshold(symbols):
     if th > 255:
         sys.exit("frame_sync gen: edge threshold %d does not fit SEARCH_TH" % th)
     return probe.peak, th
+
+
+def rearm_plan(model, j, cyc, state_before, notice_at):
+    """Move the framing after the first hit and notice the commit near the end."""
+    stream, n = model.st, model.n
+    if stream.moved is None and state_before == SEARCH and model.state == VERIFY:
+        end = model.end
+        stream.moved = (end - n + 1, end + REARM_MOVE - n + 1)
+    if (REARM_CH not in notice_at and stream.moved is not None and model.state == VERIFY
+            and j == model.end - REARM_NOTICE):
+        notice_at[REARM_CH] = cyc + 1
+
+
+def check_rearm(model, apply):
+    """Require the armed commit, the VERIFY miss, the hit before A - 4 and the lock."""
+    states = [(j, kw["value"]) for j, kind, kw in model.events if kind == "state"]
+    end = apply - 1 - model.frame
+    hits = [j for j, value in states if value == VERIFY and end < j < apply - 4]
+    print("  ch %d states %s, apply at %d, gap %s at the decision" % (
+        REARM_CH, states, apply, model.gap))
+    if model.gap is None or model.gap >= APPLY_MARGIN or (end, SEARCH) not in states:
+        sys.exit("frame_sync gen: ch %d commit not armed before a VERIFY miss" % REARM_CH)
+    if len(hits) != 1 or (hits[0] + model.frame, LOCK) not in states:
+        sys.exit("frame_sync gen: ch %d has no hit before A - 4 that locks" % REARM_CH)
 
 
 def main():
@@ -309,6 +348,16 @@ def main():
     models[EDGE_CH] = Model(edge_stream(), EDGE_CH, 0, th_search=edge_th)
     chans[EDGE_CH] = dict(n=16, frame=128)
     print("frame_sync gen: channel %d peak metric %d, SEARCH_TH %d" % (EDGE_CH, edge_peak, edge_th))
+
+    # Add the channel whose held commit is armed and then disarmed by a VERIFY miss
+    rearm_rng = np.random.default_rng(REARM_SEED + 1)
+    chans[REARM_CH] = dict(n=32, frame=128, esn0=16, freq=0.001, phase=0.1, start=5)
+    p = chans[REARM_CH]
+    streams[REARM_CH] = Stream(p["n"], p["frame"], p["esn0"], p["freq"], p["phase"], p["start"],
+                               rng=np.random.default_rng(REARM_SEED))
+    models[REARM_CH] = Model(streams[REARM_CH], REARM_CH, 0)
+    models[REARM_CH].new_frame = p["frame"]
+    notice_at = {ch: at for ch, (at, _) in COMMITS.items()}
     second_model = Model(second_stream, restart_ch, 1)
     symnum = {ch: 0 for ch in chans}
     epoch = {ch: 0 for ch in chans}
@@ -321,8 +370,11 @@ def main():
         mode = 0x3300 | {2: 0, 4: 1, 8: 2}[p.get("mod", 4)]
         cfg += [(ch, 1, mode), (ch, 3, frame_word(p["n"], p["frame"])), (ch, 4, 0xD4F208B8),
                 (ch, 5, 0x7A687E0E), (ch, 10, (TH_VERIFY << 8) | models[ch].th_search)]
-    # The second bank of a commit channel differs in its frame length only
-    for ch, (_, frame) in COMMITS.items():
+    # The second bank of a commit channel differs in its frame length only, and
+    # not at all for the channel that moves its framing
+    held_frames = {ch: frame for ch, (_, frame) in COMMITS.items()}
+    held_frames[REARM_CH] = chans[REARM_CH]["frame"]
+    for ch, frame in held_frames.items():
         p = chans[ch]
         cfg += [(ch, 1, 0x3301, 1), (ch, 3, frame_word(p["n"], frame), 1),
                 (ch, 4, 0xD4F208B8, 1), (ch, 5, 0x7A687E0E, 1),
@@ -341,9 +393,11 @@ def main():
                    cv=0, cch=0, cw=0, cd=0, bank=0, apply=0, nv=0, nch=0)
         if cyc < len(cfg):
             row.update(cv=1, cch=cfg[cyc][0], cw=cfg[cyc][1], cd=cfg[cyc][2], cb=cfg[cyc][3])
-        for ch, (at, _) in COMMITS.items():
-            if cyc == at:
-                row.update(nv=1, nch=ch)
+        noticed = [ch for ch, at in notice_at.items() if cyc == at]
+        if len(noticed) > 1:
+            sys.exit("frame_sync gen: two held commit notices in cycle %d" % cyc)
+        for ch in noticed:
+            row.update(nv=1, nch=ch)
         if cyc == restart_cycle:
             row.update(rst=1, rch=restart_ch)
             epoch[restart_ch] ^= 1
@@ -357,11 +411,13 @@ def main():
                 ch = int(RNG.choice(others)) if RNG.random() > 0.08 else None
                 if ch is None and cyc % 4 == 1:
                     ch = EDGE_CH
+                elif ch is None and cyc % 4 == 3:
+                    ch = REARM_CH
                 if ch == restart_ch and restart_cycle - 1 <= cyc < restart_cycle + 17:
                     ch = None
             if ch is not None and ch != last_ch:
                 row.update(valid=1, ch=ch, epoch=epoch[ch])
-                draw = edge_rng if ch == EDGE_CH else RNG
+                draw = {EDGE_CH: edge_rng, REARM_CH: rearm_rng}.get(ch, RNG)
                 if draw.random() < 0.12:
                     row.update(ontime=0, i=int(draw.integers(-900, 900)),
                                q=int(draw.integers(-900, 900)), sym=symnum[ch] & 0xFFFF)
@@ -376,14 +432,18 @@ def main():
                         fed[ch].append((symnum[ch], cyc))
                     j = symnum[ch]
                     # The notice is seen from the cycle after it, by the next on-time symbol
-                    if ch in COMMITS and cyc > COMMITS[ch][0] and ch not in apply_at:
+                    if ch in notice_at and cyc > notice_at[ch] and ch not in apply_at:
                         apply_at[ch] = model.decide(j)
-                        streams[ch].change = (apply_at[ch], COMMITS[ch][1])
+                        if ch in COMMITS:
+                            streams[ch].change = (apply_at[ch], COMMITS[ch][1])
                     yi, yq = model.front(j)
                     # Symbols before ACQ_FROM lack the acquired mark, so no
                     # search hit can come from them
                     acquired = j >= ACQ_FROM
+                    state_before = model.state
                     model.step(j, yi, yq, acquired)
+                    if ch == REARM_CH:
+                        rearm_plan(model, j, cyc, state_before, notice_at)
                     row.update(ontime=1 + 2 * int(acquired), i=yi, q=yq, sym=j & 0xFFFF)
                     if ch in apply_at:
                         row.update(bank=int(j >= apply_at[ch]), apply=int(j == apply_at[ch]))
@@ -463,9 +523,10 @@ def main():
         print("  ch %d states %s" % (ch, st))
     st = [kw["value"] for _, k, kw in second_model.events if k == "state"]
     print("  ch %d session 1 states %s" % (restart_ch, st))
-    if len(apply_at) != len(COMMITS) or counts.get("applied", 0) != len(COMMITS):
+    if len(apply_at) != len(notice_at) or counts.get("applied", 0) != len(notice_at):
         sys.exit("frame_sync gen: a held commit was not decided and applied")
-    for ch in COMMITS:
+    check_rearm(models[REARM_CH], apply_at[REARM_CH])
+    for ch in notice_at:
         print("  ch %d commit applied at symbol %d, gap %s at the decision" %
               (ch, apply_at[ch], models[ch].gap))
 

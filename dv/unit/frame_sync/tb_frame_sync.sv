@@ -470,7 +470,7 @@ module tb_frame_sync;
              checked[K_APPLIED]);
     if (errors != 0) $fatal(1, "frame_sync: %0d errors", errors);
     if (checked[K_REL] < 1000 || checked[K_STEP] < 10 || checked[K_MODE] < 15 ||
-        checked[K_STATE] < 10 || checked[K_POST] != 2 || checked[K_APPLIED] != 2)
+        checked[K_STATE] < 10 || checked[K_POST] != 3 || checked[K_APPLIED] != 3)
       $fatal(1, "frame_sync: too few events checked");
     $display("PASS frame_sync");
     $finish;
