@@ -72,7 +72,8 @@ RAM. Both runs must pass, print the same results and write the same files.
        after the hit (assertion), two held commits decided 23 and 24 symbols
        before a unique word end (the apply point posted to the timing front,
        the apply reported, and the committed frame length used from the apply
-       symbol on)
+       symbol on), and a held commit armed before a VERIFY miss, after which
+       the unique word hit before the apply symbol must lock
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``
@@ -90,8 +91,9 @@ RAM. Both runs must pass, print the same results and write the same files.
        LOCK (words to the new bank, no restart, frame sync notice in the
        completing cycle), shadow writes, commits and coefficient writes
        refused while a commit is pending, ``COMMIT_PENDING``, cancel by
-       restart, and commits after an ``SPS`` or ``AGC`` write applied by
-       restart
+       restart, commits after an ``SPS`` or ``AGC`` write applied by
+       restart, and coefficient writes refused for the active and committed
+       sets of a disabled channel whose commit is still pending
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output
