@@ -24,6 +24,13 @@ Features not yet built
        other commit in VERIFY or LOCK is held and applied at symbol ``A``.
    * - The gate-level run from X and layout.
      - Not built yet.
+   * - A search hit in the four symbols before the apply symbol of a held
+       commit that changes ``FRAME_LEN`` (review finding R6). The frame sync's
+       window then takes the new frame length while its state window keeps the
+       old one, and VERIFY misses the next unique word.
+     - The fix, carrying the hit's frame length in its note, is not built.
+       A held commit decided in LOCK whose unique word is then missed is
+       disarmed (R5), but only the VERIFY path of that fix is tested.
 
 Missed targets
 ==============
