@@ -76,18 +76,22 @@ Missed targets
        the make targets, both forcing the filter on at 2.80 and narrowing the
        timing loop below its default BLT of 0.005 lowered the loss.
    * - Flip-flop budget of 20,000 for the large build.
-     - 21,241 flip-flops after synthesis with the units kept as modules
-       (``make synth``), down from 70,381 before per-channel state moved into
-       register-file tiles, after two passes over every unit.
+     - 23,742 flip-flops after synthesis with the units kept as modules
+       (``make synth``, run before the fixes of the timing integrator limit
+       and of review findings R5 and R7), up from 21,241 before the counters,
+       status registers, interrupt and held commits were added.
      - The four coefficient sets, the pipelines of the matched filter and the
-       frame sync's unique-word evaluation hold most of the rest.
+       frame sync's unique-word evaluation hold most of them. The control
+       unit now holds 2,713, mostly the per-channel interrupt bits, fresh and
+       valid bits of the counter and status RAMs and the pending-commit
+       state.
    * - Cell count. The architecture expects about 55,000 cells and 70
        register-file tiles for the large build.
-     - 336,948 cells and 96 register-file tiles, 66.1% of the tile bits used
+     - 359,841 cells and 109 register-file tiles, 66.9% of the tile bits used
        (``make synth``, units kept as modules).
      - The multipliers are not yet shared or narrowed.
    * - Timing at 333 MHz after layout.
-     - Worst setup slack +824.5 ps at the slow corner after synthesis, with
+     - Worst setup slack +798.2 ps at the slow corner after synthesis, with
        ideal clock and wires; worst hold slack -102.3 ps at tile write pins at
        the fast corner before clock tree and hold repair (``make synth``).
      - No placement or routing has been run.

@@ -86,32 +86,37 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 ## Results
 
 Results are listed only where they were measured, with the command that
-measured them. Target 4 is measured in the reference model only, target 2 is
-missed at two of its 24 points and target 3 is not met (see the known issues).
+measured them. Target 2 is missed at two of its 24 points, and target 4 is
+measured in the reference model only (see the known issues).
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
 | Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
-| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 108 register-file tiles, small build 50 | `make elab` |
-| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 97 register-file tiles, small build 52 | `make elab` |
-| One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 1.99e-3 against 1.56e-3 theory, lock at symbol 6,190, 100% bit agreement and 0.14 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
-| The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 38 model frames delivered, lock at symbol 5,164, 100% bit agreement and 0.21 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
-| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | 100% bit agreement, 0.39 and 0.21 steps mean LLR difference, SER within the specification's bound of theory | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
-| Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 171,310 of 171,310 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
-| A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 39 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
-| A locked QPSK channel with two commits of `LLR_SHIFT` and `MISS_LIMIT`, each held for the next unique word | All 40 model frames released, 100% bit agreement and 0.18 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=commit_lock SEED=21` |
-| A channel on every second slot restarted after lock under random backpressure | The new session's 5,676 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
-| Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 342,337 of 342,337 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
-| Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
-| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state, and 25 top-level tests pass | `make test` |
-| Bypass study, one unit removed or one loop opened at a time (run on the RTL before per-channel state moved into register-file tiles) | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail; the ingress AGC bypass does not | `python3 scripts/bypass.py run` |
+| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 109 register-file tiles, small build 52 | `make elab` |
+| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 45 top-level tests pass and 4 fail as listed known issues (`input_step_30db`, `commit_sps`, `sps_change`, `uw_slip_bp`) | `make test` |
+| Coverage of the unit tests and the small build's top-level tests | 100% of 374 statement blocks and 96.8% of 625 branch arms of `rtl/`; 22 of 23 cover points hit (`c_gain_min` is not, a listed known issue) | `make coverage` after `make test` |
+| One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.46e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.11 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
+| The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 46 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.16 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
+| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 27 model frames each, lock at symbol 1,070, 100% bit agreement, 0.34 and 0.17 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
+| One QPSK channel at -45 and at -3 dBFS | Lock at about symbol 1,067 and 2,091 (model 1,070 and 2,094, bound 3,000), `AGC_GAIN` within 8 steps of 1/64 of the model's gain | `make sim BUILD=large TEST=level_low SEED=45`, `make sim BUILD=large TEST=level_high SEED=3` |
+| Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 172,206 of 172,206 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
+| A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 52 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
+| Commits held in LOCK and applied at the next unique word | Two commits of `LLR_SHIFT` and `MISS_LIMIT` on one channel: all 46 model frames, 100% bit agreement. Four commits written in mid-frame, at a unique-word end and one cycle after it: the new fields start at exactly the model's symbols, with `COMMIT_PENDING` and 8 refused writes as specified | `make sim BUILD=large TEST=commit_lock SEED=21`, `make sim BUILD=small TEST=commit_uw SEED=23` |
+| Modulation change in LOCK, 8PSK to QPSK, QPSK to BPSK and QPSK to 8PSK, from every ambiguity (16 channels) | 49,280 of 49,280 symbols delivered, every frame within the error bound of one frame | `make sim BUILD=large TEST=mod_change SEED=51` |
+| Cycle slips of 45 degrees (8PSK) and 90 degrees (QPSK) before, inside and after a unique word | Every slip flagged on exactly the expected frame and counted once in `SLIPS`, 20,739 of 20,739 symbols delivered | `make sim BUILD=small TEST=uw_slip SEED=11` |
+| A channel on every second slot restarted after lock under random backpressure | The new session's 7,468 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
+| Output FIFO overflow of one channel under a stalled output | 4 frames cut, each up to its next frame start; `DROP_FRAMES` 4 and `DROP_SYMBOLS` 1,131, equal to what the output lacks against the model; the other channels unaffected | `make sim BUILD=small TEST=fifo_overflow SEED=91` |
+| Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 349,057 of 349,057 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
+| Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds (84,331 beats in the large build) | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
+| Bypass study, one unit removed or one loop opened at a time (run on the RTL before per-channel state moved into register-file tiles) | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail. The ingress AGC bypass does not, and on the present RTL it makes `level_low` and `level_high` fail on their `AGC_GAIN` reads only | `python3 scripts/bypass.py run`, and the AGC bypass applied to a copy with `make sim` |
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
 | Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | 22 of 24 points within 0.5 dB of theory. BPSK and 8PSK at 2.8 samples per symbol miss with 0.68 and 0.52 dB (table below) | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
-| Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Loss 0.23 to 0.46 dB, every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
-| Target 4 in the reference model, Es/N0 20 dB, BLT 0.002 | rms phase error 0.27, 0.30 and 0.39 degrees and rms timing error 1.12%, 1.11% and 1.14% of a symbol for BPSK, QPSK and 8PSK | `make ber BUILD=large SCEN=scen/track_qpsk.txt` (and `track_bpsk`, `track_8psk`) |
-| Synthesis of the large build at 333 MHz, units kept as modules | 336,948 cells (21,241 flip-flops), 96 register-file tiles with 66.1% of their bits used, area 65,403 um2, worst setup slack +824.5 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
+| Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
+| Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model: 96 to 100 of 100 lock within 3,000 symbols on three seed sets at five levels from -45 to -3 dBFS. RTL: 98 of 100 (run before the counter, status and held-commit logic was merged) | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
+| Target 4 in the reference model, Es/N0 20 dB, BLT 0.002 | rms phase error 0.25, 0.26 and 0.36 degrees and rms timing error 1.15%, 1.08% and 1.09% of a symbol for BPSK, QPSK and 8PSK | `make ber BUILD=large SCEN=scen/track_qpsk.txt` (and `track_bpsk`, `track_8psk`) |
+| Synthesis of the large build at 333 MHz, units kept as modules (run before the fixes of the timing integrator limit and of review findings R5 and R7) | 359,841 cells (23,742 flip-flops), 109 register-file tiles with 66.9% of their bits used, area 71,329 um2, worst setup slack +798.2 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 
 `make synth` keeps the eleven units as modules so that it can count them, which
 costs about 7% in cells against a flat synthesis of the same RTL.
@@ -120,19 +125,19 @@ The per-unit figures of the same run (`make synth`, `build/orfs_large/units.rpt`
 
 | Unit | Cells | Flip-flops | Tiles | Tile bits | Bits used | Used |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: |
-| ingress | 12,992 | 1,418 | 4 | 16,384 | 7,744 | 47.3% |
-| decimator | 34,490 | 3,760 | 21 | 86,016 | 80,128 | 93.2% |
-| timing_front | 35,745 | 1,343 | 13 | 86,016 | 49,088 | 57.1% |
-| carrier_front | 26,435 | 1,416 | 11 | 77,824 | 33,984 | 43.7% |
-| matched_filter | 77,214 | 4,179 | 14 | 57,344 | 52,672 | 91.9% |
-| timing_back | 24,877 | 1,032 | 4 | 16,384 | 10,816 | 66.0% |
-| carrier_back | 27,823 | 1,960 | 4 | 16,384 | 9,792 | 59.8% |
-| frame_sync | 62,531 | 3,454 | 11 | 45,056 | 38,336 | 85.1% |
-| demapper | 20,357 | 989 | 0 | 0 | 0 | - |
-| output | 7,438 | 813 | 8 | 65,536 | 22,528 | 34.4% |
-| control | 7,038 | 877 | 6 | 28,672 | 22,528 | 78.6% |
-| top level | 8 | 0 | 0 | 0 | 0 | - |
-| block | 336,948 | 21,241 | 96 | 495,616 | 327,616 | 66.1% |
+| ingress | 13,002 | 1,438 | 4 | 16,384 | 7,808 | 47.7% |
+| decimator | 34,778 | 3,760 | 21 | 86,016 | 80,128 | 93.2% |
+| timing_front | 36,604 | 1,417 | 14 | 90,112 | 50,240 | 55.8% |
+| carrier_front | 26,168 | 1,432 | 11 | 77,824 | 33,984 | 43.7% |
+| matched_filter | 78,672 | 4,331 | 14 | 57,344 | 52,864 | 92.2% |
+| timing_back | 25,430 | 1,034 | 4 | 20,480 | 14,720 | 71.9% |
+| carrier_back | 28,359 | 2,037 | 4 | 20,480 | 12,608 | 61.6% |
+| frame_sync | 65,435 | 3,758 | 11 | 53,248 | 45,312 | 85.1% |
+| demapper | 20,674 | 989 | 0 | 0 | 0 | - |
+| output | 8,790 | 833 | 8 | 65,536 | 22,528 | 34.4% |
+| control | 21,920 | 2,713 | 18 | 77,824 | 58,048 | 74.6% |
+| top level | 9 | 0 | 0 | 0 | 0 | - |
+| block | 359,841 | 23,742 | 109 | 565,248 | 378,240 | 66.9% |
 
 The loss against theory of every target 2 point, in dB, from the same runs
 (`make ber BUILD=large SCEN=scen/ser_wide.txt` for 31.9 and for BPSK and QPSK
