@@ -397,19 +397,6 @@ so a point with bursts can fail at a loss below 0.5 dB.
 Coverage
 ========
 
-``make test`` builds the unit testbenches and the small build's testbench with
-Verilator line and branch coverage under ``build/cov`` and lists the data
-files of every unit run and of the main run of every small-build test.
-``make coverage`` merges them and reports line and branch coverage per RTL
-file. It fails when a listed data file is missing, when line or branch
-coverage is below 90%, or when a cover point of the bound checkers is never
-hit. Every exclusion in ``dv/coverage/exclusions.txt`` gives its reason. The
-large build is left out because its instrumented model takes far longer to
-compile.
-
-Coverage
-========
-
 ``make test`` builds the unit testbenches and the small build's top-level
 testbench with Verilator's line coverage, which counts every statement block
 and every arm of an ``if`` or ``case`` as a point, and its user coverage, which
@@ -476,8 +463,9 @@ in a copy of the RTL and runs ``qpsk_sps4`` and ``qpsk_sps37`` on it. Each
 bypass must make at least one of them fail. Over the specified input range
 the symbol gain alone brings the outputs to ``A_ref``, so the AGC bypass can
 only be caught by the ``AGC_GAIN`` reads of ``level_low`` and ``level_high``.
-``AGC_GAIN`` is now built and both tests pass with their reads, but they have
-not yet joined the bypass runs. ``python3 scripts/mutants.py run``
+The AGC bypass applied to a copy of the present RTL makes both fail on those
+reads and leaves ``qpsk_sps4`` passing. The two tests have not joined
+``scripts/bypass.py`` yet. ``python3 scripts/mutants.py run``
 does the same for the one-line faults of ``dv/mutants/mutants.tsv`` against
 the unit tests, and ``make mutants`` runs it.
 
@@ -489,4 +477,9 @@ not written yet:
 
 * a reset while a mailbox entry of the channel is pending;
 * a restart in the exact cycle of a frame sync post, which cannot be placed
-  from the ports because the post's cycle is not specified.
+  from the ports because the post's cycle is not specified;
+* a held commit whose unique word is missed in LOCK, so that the channel
+  returns to SEARCH before the apply symbol (the frame sync unit test covers
+  the VERIFY case only);
+* a search hit in the four symbols before the apply symbol of a commit that
+  changes ``FRAME_LEN``.
