@@ -251,7 +251,10 @@ Weaknesses
        order. The other units have no such checker for the bank.
    * - The ingress lane rows and the carrier back's mailbox row are built on
        the RAM wrapper with their own held write and forwarding, not on
-       ``ipk_ctx_pipe``, and the two modules solve the same problem twice.
+       ``ipk_ctx_pipe``, and the two modules solve the same problem twice. The
+       status mirrors (``ipk_status_mirror``) and the read copies of the
+       counter RAMs (``ipk_count_bank``) repeat the context pipe's fresh bits
+       and its bypass of a write in the read cycle once more.
      - The context pipe has no write mask. Both are checked by bound checkers
        and unit tests of their own (``lane_row``, ``carrier_mailbox``) but
        have no formal proof.
