@@ -147,41 +147,31 @@ XFAIL and do not fail ``make test``.
        entries and 4 staging entries whatever the order of service. A model
        of 16-entry FIFOs with round-robin service, fed with the pattern and
        the symbols of this run, cuts the same 12 frames.
-   * - ``mix64`` (not in continuous integration). Channel 43 released its
-       first frame four frames after the reference model when it was last run,
-       before the acquisition changes.
-     - The model's VERIFY at symbol 2,098 passed by 3% of the threshold, and
-       the RTL's fixed-point result fell on the other side of it. ``mix64``
-       was not run again on the present RTL. ``counters64``, the same
-       scenario with counter reads, was run once on the RTL before the
-       held-commit merge and did not show it.
-   * - ``counters64`` (not in continuous integration). Every counter read
-       passes. Channels 30, 42 and 62 (roll-off 0.05) have 30, 39 and 19
-       symbol errors against bounds of 23.3, 31.7 and 3.3.
-     - The model makes 32, 39 and 25 errors on the same symbols, so the loss
+   * - ``mix64``, ``counters64`` and ``mixmod64`` (not in continuous
+       integration). Every channel agrees with the model, and every channel
+       at roll-off 0.20 passes, but the roll-off 0.05 channels exceed the
+       symbol error bound of the comparison: in ``mix64`` channels 30, 42 and
+       62 have 30, 39 and 19 errors against bounds of 23.3, 31.7 and 3.3, and
+       in ``mixmod64`` channels 6, 26, 46 and 54 have 29, 11, 5 and 33 against
+       27.2, 5.0, 3.3 and 31.8 (``make sim BUILD=large TEST=mix64 SEED=64``
+       and ``make sim BUILD=large TEST=mixmod64 SEED=65``). ``counters64``,
+       run once on the RTL before the held commits were merged, read every
+       counter as expected and failed on the same channels as ``mix64``.
+     - The reference model makes 32, 39 and 25 errors on the ``mix64``
+       channels and 33, 17, 7 and 33 on the ``mixmod64`` channels, so the loss
        at roll-off 0.05 is the algorithm's (see the Gardner weakness). The
-       bound of the comparison carries the 0.5 dB margin of target 2, which is
-       stated at roll-off 0.20.
-   * - ``mixmod64`` (not in continuous integration). Channel 2 (8PSK at 3.7
-       samples per symbol, 16 dB, offset 0.040) releases its first frame three
-       frames after the model, and channel 54 (QPSK, roll-off 0.05, 10 dB) has
-       33 symbol errors in 5,868 symbols against the bound of 31.8
-       (``make sim BUILD=large TEST=mixmod64 SEED=65``).
-     - The model makes the same 33 errors on channel 54, as in
-       ``counters64``. On channel 2 the model's VERIFY margins climb as the
-       frequency loop converges (0.03, 0.02, 0.47 and 1.25 of the threshold at
-       four unique words) and it locks at symbol 4,624. The RTL locks three
-       unique words later. The model's decisions around its lock are not near
-       the threshold, which points to a slower frequency acquisition of 8PSK
-       in the RTL. The ports do not show it, and it was not traced.
+       bound carries the 0.5 dB margin of target 2, which is stated at
+       roll-off 0.20. The late first frames of ``mix64`` channel 43 and
+       ``mixmod64`` channel 2, seen before the acquisition changes, no longer
+       occur.
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 (8PSK at
        7.98 samples per symbol, 16 dB, offset 0.010) releases its first frame
        three frames after the model, and channel 18 (BPSK at 2.8 samples per
        symbol) has 4,663 symbol errors in 306,263 symbols against the
        specification's bound of 4,353.6.
      - Channel 18 is the missed target 2 point above, which the model shares.
-       Channel 8 is another 8PSK channel that locks later than the model, as
-       channel 2 of ``mixmod64``.
+       Channel 8 is an 8PSK channel that locked later than the model in this
+       run, made before the acquisition changes. It was not run again.
    * - ``make coverage`` (reported as XFAIL). The cover point ``c_gain_min``
        of the ingress checker, the AGC gain at its lower limit of -8, is never
        hit.

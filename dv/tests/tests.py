@@ -114,8 +114,7 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="ch 30, 42 and 62 (roll-off 0.05) exceed the SER bound, and the model's errors do "
-                    "too",
+        known_issue="the roll-off 0.05 channels 30, 42 and 62 exceed the SER bound, as the model's errors do",
     ),
     dict(
         name="reset_mid",
@@ -360,7 +359,7 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="ch 43 locks four frames after the model, whose VERIFY at symbol 2098 passes by 3 %",
+        known_issue="the roll-off 0.05 channels 30, 42 and 62 exceed the SER bound, as the model's errors do",
     ),
     dict(
         name="mixmod64",
@@ -371,8 +370,7 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="an 8PSK channel locks three frames after the model and a roll-off 0.05 "
-                    "channel exceeds the SER bound",
+        known_issue="the roll-off 0.05 channels 6, 26, 46 and 54 exceed the SER bound, as the model's errors do",
     ),
     dict(
         name="full64",
