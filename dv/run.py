@@ -71,9 +71,12 @@ def say(text):
         print(text, flush=True)
 
 
+def covered(build=None):
+    return COVERAGE and (build is None or build in COVERAGE_BUILDS)
+
+
 def build_root(build=None):
-    covered = COVERAGE and (build is None or build in COVERAGE_BUILDS)
-    return os.path.join("build", "cov") if covered else "build"
+    return os.path.join("build", "cov") if covered(build) else "build"
 
 
 def run_logged(command, log_path, timeout, echo=True):
@@ -175,8 +178,7 @@ def verilate(build):
     params = BUILDS[build]
     out_dir = os.path.join(build_root(build), f"tb_{build}")
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
-    covered = build_root(build) != "build"
-    command = (["verilator"] + VERILATOR_ARGS + (COVERAGE_ARGS if covered else [])
+    command = (["verilator"] + VERILATOR_ARGS + (COVERAGE_ARGS if covered(build) else [])
                + [f"-G{name}={value}" for name, value in params.items()]
                + tb_sources()
                + ["-Mdir", os.path.join(out_dir, "obj"), "-o", "tb_top"])
@@ -302,7 +304,7 @@ def simulate(binary, test, test_dir, init, log_name):
         command.append("+apb_keep_going")
     if "stall" in test:
         command.append("+stalls=" + ",".join(f"{first}-{end}" for first, end in test["stall"]))
-    if build_root(test["build"]) != "build":
+    if covered(test["build"]):
         command.append("+verilator+coverage+file+" + os.path.join(ROOT, test_dir, f"coverage_{init[0]}.dat"))
     log_path = os.path.join(ROOT, test_dir, log_name)
     say(f"  tb: {stimulus_cycles} stimulus cycles, budget {budget}, {init[0]} initial state")
@@ -523,7 +525,7 @@ def write_manifest(units, tests, failing):
         for init in ("zeros", "random"):
             paths.append(os.path.join(build_root(), "unit", name, f"coverage_{init}.dat"))
     for test in tests:
-        if test["build"] not in COVERAGE_BUILDS:
+        if not covered(test["build"]):
             continue
         tag = f"{test['name']}_{test['build']}_s{test['seed']}"
         paths.append(os.path.join(build_root(), "tests", tag, "coverage_random.dat"))
