@@ -35,6 +35,26 @@ REARM_NOTICE = 12
 REARM_MOVE = 40
 MF_DELAY = 8
 
+# Held commits near a search hit, each on its own channel of a third instance
+# with a schedule of its own. Channels 0 and 1 commit a longer frame and are
+# hit in the last four symbols before the apply symbol, after a decision in
+# SEARCH and after an armed decision and a VERIFY miss. Channel 2 commits the
+# same fields with MISS_LIMIT 1, decides in LOCK and loses lock at the unique
+# word it was armed on. The unique word hit before the apply symbol must lock a
+# frame of the old length later in every case.
+HELD_SEED = 808
+HELD_SYMBOLS = 1500
+HELD_CASES = {
+    0: dict(frame=256, new_frame=300, miss_limit=3, ends=[100, 356, 656, 956, 1256],
+            decide=78, apply=102, states=[(100, VERIFY), (356, LOCK)]),
+    1: dict(frame=256, new_frame=300, miss_limit=3, ends=[100, 611, 867, 1167, 1467],
+            decide=346, apply=613,
+            states=[(100, VERIFY), (356, SEARCH), (611, VERIFY), (867, LOCK)]),
+    2: dict(frame=256, new_frame=256, miss_limit=1, ends=[100, 356, 652, 908, 1164, 1420],
+            decide=602, apply=869,
+            states=[(100, VERIFY), (356, LOCK), (612, SEARCH), (652, VERIFY), (908, LOCK)]),
+}
+
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
 # count it as (frame, J, k)), a negative position lying in the frame before.
 # The QPSK slip at the middle of the unique word takes |C|^2 below the found
@@ -75,12 +95,21 @@ class Stream:
         self.moved = None        # (first symbol, start) of a moved framing
         self.missing = set()     # frame indices sent without their unique word
         self.change = None       # (first symbol, frame length) of a new frame format
+        self.ends = None         # unique word ends that replace the framing
 
     def true_phase(self, j):
         extra = sum(c for s, c in self.slips if j >= s)
         return self.phase + self.freq * j + extra, extra
 
     def symbol(self, j):
+        if self.ends is not None:
+            pos = next((j - e + self.n_uw - 1 for e in self.ends if e - self.n_uw < j <= e), None)
+            if pos is not None:
+                s = self.uw[pos]
+            else:
+                s = np.exp(2j * np.pi * self.rng.integers(0, self.mod) / self.mod)
+            noise = self.sigma * (self.rng.standard_normal() + 1j * self.rng.standard_normal())
+            return s * A_REF, noise
         start, frame = self.start, self.frame
         if self.moved is not None and j >= self.moved[0]:
             start = self.moved[1]
@@ -117,6 +146,7 @@ class Model:
         self.samples = []
         self.tails = []
         self.apply, self.armed, self.new_frame = None, False, None
+        self.miss_limit = MISS_LIMIT
 
     def front(self, j):
         true, extra = self.st.true_phase(j)
@@ -239,7 +269,7 @@ class Model:
                     self.desc = (j, True, k != 0, rot)
                 else:
                     self.miss += 1
-                    if self.miss >= MISS_LIMIT:
+                    if self.miss >= self.miss_limit:
                         self.post(j, "cstep", sym=s, phase=0.0, freq=0.0, clear=1)
                         self.post(j, "cmode", sym=s, mode=CM_FREQ, clear=1)
                         self.post(j, "tgear", sym=s, acq=1)
@@ -305,6 +335,130 @@ def check_rearm(model, apply):
         sys.exit("frame_sync gen: ch %d commit not armed before a VERIFY miss" % REARM_CH)
     if len(hits) != 1 or (hits[0] + model.frame, LOCK) not in states:
         sys.exit("frame_sync gen: ch %d has no hit before A - 4 that locks" % REARM_CH)
+
+
+KINDS = {"rel": 0, "cstep": 1, "cmode": 2, "tgear": 3, "state": 4, "apost": 5, "applied": 6}
+
+
+def write_slots(path, rows):
+    with open(path, "w") as f:
+        for r in rows:
+            r.setdefault("cb", 0)
+            f.write("{valid} {ch} {epoch} {ontime} {i} {q} {sym} {rst} {rch} {cv} {cch} {cw} {cd} "
+                    "{cb} {bank} {apply} {nv} {nch}\n".format(**r))
+
+
+def write_expect(path, models, keep):
+    """Write the kept events of every model, returning counts by kind and by mode."""
+    counts = {}
+    modes = {}
+    with open(path, "w") as f:
+        for model in models:
+            for j, kind, kw in model.events:
+                if not keep(model, j, kind):
+                    continue
+                counts[kind] = counts.get(kind, 0) + 1
+                if kind == "rel":
+                    vals = [kw["i"], kw["q"], kw["sof"], kw["slip"],
+                            int(np.round(kw["rot"] * 1024)) % 1024,
+                            int(np.round(kw["amp"])), int(np.round(kw["noise"]))]
+                elif kind == "cstep":
+                    vals = [kw["sym"] & 0xFFFF, int(np.round(kw["phase"] * 65536)) % 65536,
+                            int(np.round(kw["freq"] * 2 ** 24)), kw["clear"], 0, 0, 0]
+                elif kind == "cmode":
+                    vals = [kw["sym"] & 0xFFFF, kw["mode"], kw["clear"], 0, 0, 0, 0]
+                    modes[kw["mode"]] = modes.get(kw["mode"], 0) + 1
+                elif kind == "tgear":
+                    vals = [kw["sym"] & 0xFFFF, kw["acq"], 0, 0, 0, 0, 0]
+                elif kind == "apost":
+                    vals = [kw["sym"], kw["bank"], 0, 0, 0, 0, 0]
+                elif kind == "applied":
+                    vals = [0, 0, 0, 0, 0, 0, 0]
+                else:
+                    vals = [kw["value"], 0, 0, 0, 0, 0, 0]
+                f.write(f"{KINDS[kind]} {model.ch} {model.sess} " + " ".join(map(str, vals)) + "\n")
+    return counts, modes
+
+
+def blank_row():
+    return dict(valid=0, ch=0, epoch=0, ontime=0, i=0, q=0, sym=0, rst=0, rch=0,
+                cv=0, cch=0, cw=0, cd=0, cb=0, bank=0, apply=0, nv=0, nch=0)
+
+
+def held_cases(out):
+    """Write the slots and events of the held-commit instance."""
+    held_rng = np.random.default_rng(HELD_SEED)
+    models, streams = {}, {}
+    cfg = []
+    for ch, case in HELD_CASES.items():
+        stream = Stream(32, case["frame"], 16, 0.0008 * (ch + 1), 0.1 + 0.2 * ch, 0,
+                        rng=np.random.default_rng(HELD_SEED + 1 + ch))
+        stream.ends = case["ends"]
+        model = Model(stream, ch, 0)
+        model.new_frame = case["new_frame"]
+        model.miss_limit = case["miss_limit"]
+        streams[ch], models[ch] = stream, model
+        mode = (case["miss_limit"] << 12) | 0x301
+        for bank, frame in ((0, case["frame"]), (1, case["new_frame"])):
+            cfg += [(ch, 1, mode, bank), (ch, 3, frame_word(32, frame), bank),
+                    (ch, 4, 0xD4F208B8, bank), (ch, 5, 0x7A687E0E, bank),
+                    (ch, 10, (TH_VERIFY << 8) | TH_SEARCH, bank)]
+
+    rows = []
+    symnum = {ch: 0 for ch in HELD_CASES}
+    notice_at, apply_at = {}, {}
+    last_ch = None
+    cyc = 0
+    while min(symnum.values()) < HELD_SYMBOLS or len(rows) < START:
+        row = blank_row()
+        if cyc < len(cfg):
+            c = cfg[cyc]
+            row.update(cv=1, cch=c[0], cw=c[1], cd=c[2], cb=c[3])
+        noticed = [ch for ch, at in notice_at.items() if cyc == at]
+        if len(noticed) > 1:
+            sys.exit("frame_sync gen: two held commit notices in cycle %d" % cyc)
+        for ch in noticed:
+            row.update(nv=1, nch=ch)
+        ch = int(held_rng.integers(0, len(HELD_CASES) + 1)) if cyc >= START else None
+        if ch not in HELD_CASES or ch == last_ch or symnum[ch] >= HELD_SYMBOLS:
+            ch = None
+        if ch is not None:
+            row.update(valid=1, ch=ch)
+            if held_rng.random() < 0.12:
+                row.update(i=int(held_rng.integers(-900, 900)), q=int(held_rng.integers(-900, 900)),
+                           sym=symnum[ch] & 0xFFFF)
+            else:
+                model, j = models[ch], symnum[ch]
+                if ch in notice_at and cyc > notice_at[ch] and ch not in apply_at:
+                    apply_at[ch] = model.decide(j)
+                    if j != HELD_CASES[ch]["decide"]:
+                        sys.exit("frame_sync gen: held ch %d decided at %d" % (ch, j))
+                yi, yq = model.front(j)
+                acquired = j >= ACQ_FROM
+                model.step(j, yi, yq, acquired)
+                row.update(ontime=1 + 2 * int(acquired), i=yi, q=yq, sym=j & 0xFFFF)
+                if ch in apply_at:
+                    row.update(bank=int(j >= apply_at[ch]), apply=int(j == apply_at[ch]))
+                if j == HELD_CASES[ch]["decide"] - 1:
+                    notice_at[ch] = cyc + 1
+                symnum[ch] += 1
+        last_ch = ch
+        rows.append(row)
+        cyc += 1
+    rows += [blank_row() for _ in range(60)]
+
+    write_slots(f"{out}/held_slots.txt", rows)
+    counts, _ = write_expect(f"{out}/held_expect.txt", models.values(), lambda model, j, kind: True)
+    print("frame_sync gen: held commit instance, cycles %d, expected %s" % (len(rows), counts))
+
+    # Require each case to take exactly the path of its review example
+    for ch, case in HELD_CASES.items():
+        model = models[ch]
+        states = [(j, kw["value"]) for j, kind, kw in model.events if kind == "state"]
+        print("  held ch %d states %s, decided at %d, apply at %s, gap %s" % (
+            ch, states, case["decide"], apply_at.get(ch), model.gap))
+        if apply_at.get(ch) != case["apply"] or states != case["states"]:
+            sys.exit("frame_sync gen: held ch %d does not follow its planned path" % ch)
 
 
 def main():
@@ -460,40 +614,9 @@ def main():
         limit = 11 if kind == "state" else 16
         return sym_cycle[ch][j] + limit <= restart_cycle
 
-    with open(f"{OUT}/slots.txt", "w") as f:
-        for r in rows:
-            r.setdefault("cb", 0)
-            f.write("{valid} {ch} {epoch} {ontime} {i} {q} {sym} {rst} {rch} {cv} {cch} {cw} {cd} "
-                    "{cb} {bank} {apply} {nv} {nch}\n".format(**r))
-
-    kinds = {"rel": 0, "cstep": 1, "cmode": 2, "tgear": 3, "state": 4, "apost": 5, "applied": 6}
-    counts = {}
-    modes = {}
-    with open(f"{OUT}/expect.txt", "w") as f:
-        for model in list(models.values()) + [second_model]:
-            for j, kind, kw in model.events:
-                if not keep(model.ch, model.sess, j, kind):
-                    continue
-                counts[kind] = counts.get(kind, 0) + 1
-                if kind == "rel":
-                    vals = [kw["i"], kw["q"], kw["sof"], kw["slip"],
-                            int(np.round(kw["rot"] * 1024)) % 1024,
-                            int(np.round(kw["amp"])), int(np.round(kw["noise"]))]
-                elif kind == "cstep":
-                    vals = [kw["sym"] & 0xFFFF, int(np.round(kw["phase"] * 65536)) % 65536,
-                            int(np.round(kw["freq"] * 2 ** 24)), kw["clear"], 0, 0, 0]
-                elif kind == "cmode":
-                    vals = [kw["sym"] & 0xFFFF, kw["mode"], kw["clear"], 0, 0, 0, 0]
-                    modes[kw["mode"]] = modes.get(kw["mode"], 0) + 1
-                elif kind == "tgear":
-                    vals = [kw["sym"] & 0xFFFF, kw["acq"], 0, 0, 0, 0, 0]
-                elif kind == "apost":
-                    vals = [kw["sym"], kw["bank"], 0, 0, 0, 0, 0]
-                elif kind == "applied":
-                    vals = [0, 0, 0, 0, 0, 0, 0]
-                else:
-                    vals = [kw["value"], 0, 0, 0, 0, 0, 0]
-                f.write(f"{kinds[kind]} {model.ch} {model.sess} " + " ".join(map(str, vals)) + "\n")
+    write_slots(f"{OUT}/slots.txt", rows)
+    counts, modes = write_expect(f"{OUT}/expect.txt", list(models.values()) + [second_model],
+                                 lambda model, j, kind: keep(model.ch, model.sess, j, kind))
 
     # The same channel 0 symbols alone, on every third cycle
     with open(f"{OUT}/alone.txt", "w") as f:
@@ -544,6 +667,8 @@ def main():
                          "planned %s" % (ch, f, pos, ends.get(end), end, (last, k)))
         if flags != len(planned):
             sys.exit("frame_sync gen: ch %d flags %d slips, planned %d" % (ch, flags, len(planned)))
+
+    held_cases(OUT)
 
 
 if __name__ == "__main__":

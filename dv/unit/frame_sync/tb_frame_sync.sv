@@ -15,6 +15,10 @@ module tb_frame_sync;
   localparam int PHASE_TOL = 200;
   localparam int FREQ_TOL = 600;
   localparam int ROT_TOL = 3;
+  localparam int MAIN = 0;
+  localparam int ALONE = 1;
+  localparam int HELD = 2;
+  localparam int INSTANCES = 3;
 
   typedef struct packed {
     logic [31:0] sess;
@@ -25,64 +29,65 @@ module tb_frame_sync;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  // Two instances: all channels interleaved, and channel 0 alone
-  logic [NUM_CH-1:0] epoch_vec[2];
-  logic cfg_valid[2];
-  logic [5:0] cfg_ch[2];
-  logic [4:0] cfg_word[2];
-  logic [31:0] cfg_data[2];
-  logic restart_valid[2];
-  logic [5:0] restart_ch[2];
-  logic sy_valid[2];
-  logic [5:0] sy_ch[2];
-  logic sy_epoch[2];
-  logic sy_ontime[2];
-  logic sy_acq[2];
-  logic [11:0] sy_i[2];
-  logic [11:0] sy_q[2];
-  logic [15:0] sy_symnum[2];
-  logic cfg_bank[2];
-  logic sy_bank[2];
-  logic sy_apply[2];
-  logic commit_valid[2];
-  logic [5:0] commit_ch[2];
-  logic apost_valid[2];
-  logic [5:0] apost_ch[2];
-  logic [15:0] apost_symnum[2];
-  logic apost_bank[2];
-  logic applied_valid[2];
-  logic [5:0] applied_ch[2];
+  // Three instances: all channels interleaved, channel 0 alone, and the held
+  // commits that meet a search hit near their apply symbol
+  logic [NUM_CH-1:0] epoch_vec[INSTANCES];
+  logic cfg_valid[INSTANCES];
+  logic [5:0] cfg_ch[INSTANCES];
+  logic [4:0] cfg_word[INSTANCES];
+  logic [31:0] cfg_data[INSTANCES];
+  logic restart_valid[INSTANCES];
+  logic [5:0] restart_ch[INSTANCES];
+  logic sy_valid[INSTANCES];
+  logic [5:0] sy_ch[INSTANCES];
+  logic sy_epoch[INSTANCES];
+  logic sy_ontime[INSTANCES];
+  logic sy_acq[INSTANCES];
+  logic [11:0] sy_i[INSTANCES];
+  logic [11:0] sy_q[INSTANCES];
+  logic [15:0] sy_symnum[INSTANCES];
+  logic cfg_bank[INSTANCES];
+  logic sy_bank[INSTANCES];
+  logic sy_apply[INSTANCES];
+  logic commit_valid[INSTANCES];
+  logic [5:0] commit_ch[INSTANCES];
+  logic apost_valid[INSTANCES];
+  logic [5:0] apost_ch[INSTANCES];
+  logic [15:0] apost_symnum[INSTANCES];
+  logic apost_bank[INSTANCES];
+  logic applied_valid[INSTANCES];
+  logic [5:0] applied_ch[INSTANCES];
 
-  logic cstep_valid[2];
-  logic [5:0] cstep_ch[2];
-  logic [15:0] cstep_symnum[2];
-  logic [15:0] cstep_phase[2];
-  logic [23:0] cstep_freq[2];
-  logic cstep_clear[2];
-  logic cmode_valid[2];
-  logic [5:0] cmode_ch[2];
-  logic [15:0] cmode_symnum[2];
-  logic [1:0] cmode_mode[2];
-  logic cmode_clear[2];
-  logic tgear_valid[2];
-  logic [5:0] tgear_ch[2];
-  logic [15:0] tgear_symnum[2];
-  logic tgear_acq[2];
-  logic [2*NUM_CH-1:0] state_vec[2];
-  logic fs_valid[2];
-  logic [5:0] fs_ch[2];
-  logic fs_epoch[2];
-  logic [11:0] fs_i[2];
-  logic [11:0] fs_q[2];
-  logic [1:0] fs_mod[2];
-  logic fs_sof[2];
-  logic fs_slip[2];
-  logic [9:0] fs_rot[2];
-  logic [15:0] fs_amp[2];
-  logic [15:0] fs_noise[2];
-  logic [1:0] fs_llr_shift[2];
+  logic cstep_valid[INSTANCES];
+  logic [5:0] cstep_ch[INSTANCES];
+  logic [15:0] cstep_symnum[INSTANCES];
+  logic [15:0] cstep_phase[INSTANCES];
+  logic [23:0] cstep_freq[INSTANCES];
+  logic cstep_clear[INSTANCES];
+  logic cmode_valid[INSTANCES];
+  logic [5:0] cmode_ch[INSTANCES];
+  logic [15:0] cmode_symnum[INSTANCES];
+  logic [1:0] cmode_mode[INSTANCES];
+  logic cmode_clear[INSTANCES];
+  logic tgear_valid[INSTANCES];
+  logic [5:0] tgear_ch[INSTANCES];
+  logic [15:0] tgear_symnum[INSTANCES];
+  logic tgear_acq[INSTANCES];
+  logic [2*NUM_CH-1:0] state_vec[INSTANCES];
+  logic fs_valid[INSTANCES];
+  logic [5:0] fs_ch[INSTANCES];
+  logic fs_epoch[INSTANCES];
+  logic [11:0] fs_i[INSTANCES];
+  logic [11:0] fs_q[INSTANCES];
+  logic [1:0] fs_mod[INSTANCES];
+  logic fs_sof[INSTANCES];
+  logic fs_slip[INSTANCES];
+  logic [9:0] fs_rot[INSTANCES];
+  logic [15:0] fs_amp[INSTANCES];
+  logic [15:0] fs_noise[INSTANCES];
+  logic [1:0] fs_llr_shift[INSTANCES];
 
-  for (genvar d = 0; d < 2; d++) begin : g_dut
+  for (genvar d = 0; d < INSTANCES; d++) begin : g_dut
     ipk_frame_sync #(
         .NUM_CH(NUM_CH)
     ) u_dut (
@@ -145,14 +150,15 @@ module tb_frame_sync;
     );
   end
 
-  rec_t expect_q[NUM_CH][KINDS][$];
+  rec_t expect_q[INSTANCES][NUM_CH][KINDS][$];
   logic [FIELDS-1:0][31:0] trace_q[2][$];
-  int session[NUM_CH];
-  logic [1:0] state_seen[NUM_CH];
-  int checked[KINDS];
-  logic [1:0] mod_cfg[NUM_CH];
+  int session[INSTANCES][NUM_CH];
+  logic [1:0] state_seen[INSTANCES][NUM_CH];
+  int checked[INSTANCES][KINDS];
+  logic [1:0] mod_cfg[INSTANCES][NUM_CH];
   int slips_seen[NUM_CH];
   int errors;
+  int cycle;
   string out_dir;
 
   function automatic int abs_int(int v);
@@ -179,16 +185,16 @@ module tb_frame_sync;
   endtask
 
   // Compare one observed event with the next expected one of its kind
-  task automatic check(int ch, int kind, logic [FIELDS-1:0][31:0] got);
+  task automatic check(int d, int ch, int kind, logic [FIELDS-1:0][31:0] got);
     rec_t want;
     string what;
     bit bad;
-    if (expect_q[ch][kind].size() == 0) begin
-      fail($sformatf("ch %0d kind %0d: unexpected event %p", ch, kind, got));
+    if (expect_q[d][ch][kind].size() == 0) begin
+      fail($sformatf("instance %0d ch %0d kind %0d: unexpected event %p", d, ch, kind, got));
       return;
     end
-    want = expect_q[ch][kind].pop_front();
-    bad  = (want.sess != session[ch]);
+    want = expect_q[d][ch][kind].pop_front();
+    bad  = (want.sess != session[d][ch]);
     case (kind)
       K_REL: begin
         bad |= (got[0] != want.f[0]) || (got[1] != want.f[1]) || (got[2] != want.f[2]) ||
@@ -208,10 +214,11 @@ module tb_frame_sync;
     endcase
     if (bad) begin
       fail($sformatf(
-           "ch %0d kind %0d sess %0d: got %s want %s",
+           "instance %0d ch %0d kind %0d sess %0d: got %s want %s",
+           d,
            ch,
            kind,
-           session[ch],
+           session[d][ch],
            fields(
                got
            ),
@@ -220,7 +227,7 @@ module tb_frame_sync;
            )
            ));
     end
-    checked[kind]++;
+    checked[d][kind]++;
   endtask
 
   // Drive one cycle of a slot file line into instance d
@@ -271,7 +278,7 @@ module tb_frame_sync;
     commit_valid[d]  = v[16][0];
     commit_ch[d]     = v[17][5:0];
     if (v[7][0]) epoch_vec[d][v[8]] = ~epoch_vec[d][v[8]];
-    if (d == 0 && v[9][0] && v[11] == 1) mod_cfg[v[10]] = v[12][1:0];
+    if (v[9][0] && v[11] == 1) mod_cfg[d][v[10]] = v[12][1:0];
   endtask
 
   // Log every output of an instance in order, for the alone comparison
@@ -311,24 +318,16 @@ module tb_frame_sync;
           {32'(K_GEAR), 32'(tgear_symnum[d]), 32'(tgear_acq[d]), 32'd0, 32'd0, 32'd0, 32'd0});
   endtask
 
-  initial begin
+  // Load the expected events of one instance
+  task automatic load_expect(int d, string name);
     int fd;
-    int fd_slots;
-    int fd_alone;
     int kind;
     int ch;
     int sess;
     int vals[FIELDS];
     rec_t rec;
-    bit done_main;
-    bit done_alone;
-    int cycle;
-    int pending;
-    logic [FIELDS-1:0][31:0] got;
-
-    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
-    fd = $fopen({out_dir, "/expect.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open expect.txt");
+    fd = $fopen({out_dir, "/", name}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", name);
     while ($fscanf(
         fd,
         "%d %d %d %d %d %d %d %d %d %d",
@@ -345,16 +344,81 @@ module tb_frame_sync;
     ) == 10) begin
       rec.sess = sess;
       for (int k = 0; k < FIELDS; k++) rec.f[k] = vals[k];
-      expect_q[ch][kind].push_back(rec);
+      expect_q[d][ch][kind].push_back(rec);
     end
     $fclose(fd);
-    $display("frame_sync: loaded expected events");
+    $display("frame_sync: loaded expected events of instance %0d from %s", d, name);
+  endtask
+
+  // Check the outputs of instance d in the cycle that just ended
+  task automatic check_outputs(int d);
+    logic [FIELDS-1:0][31:0] got;
+    if (fs_valid[d]) begin
+      got = {
+        32'(fs_noise[d]),
+        32'(fs_amp[d]),
+        32'(fs_rot[d]),
+        32'(fs_slip[d]),
+        32'(fs_sof[d]),
+        32'($signed(fs_q[d])),
+        32'($signed(fs_i[d]))
+      };
+      if (fs_mod[d] != mod_cfg[d][fs_ch[d]] || fs_llr_shift[d] != 2'd3 ||
+          fs_epoch[d] !== sy_epoch_of(
+              d, fs_ch[d]
+          ))
+        fail("released symbol carries wrong mode, shift or epoch");
+      if (d == MAIN && fs_slip[d]) slips_seen[fs_ch[d]]++;
+      check(d, fs_ch[d], K_REL, got);
+    end
+    if (cstep_valid[d])
+      check(d, cstep_ch[d], K_STEP, {
+            96'd0,
+            32'(cstep_clear[d]),
+            32'($signed(cstep_freq[d])),
+            32'(cstep_phase[d]),
+            32'(cstep_symnum[d])
+            });
+    if (cmode_valid[d])
+      check(d, cmode_ch[d], K_MODE, {
+            128'd0, 32'(cmode_clear[d]), 32'(cmode_mode[d]), 32'(cmode_symnum[d])});
+    if (tgear_valid[d])
+      check(d, tgear_ch[d], K_GEAR, {160'd0, 32'(tgear_acq[d]), 32'(tgear_symnum[d])});
+    if (apost_valid[d])
+      check(d, apost_ch[d], K_POST, {160'd0, 32'(apost_bank[d]), 32'(apost_symnum[d])});
+    if (applied_valid[d]) check(d, applied_ch[d], K_APPLIED, {224'd0});
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (state_vec[d][2*c+:2] != state_seen[d][c]) begin
+        state_seen[d][c] = state_vec[d][2*c+:2];
+        check(d, c, K_STATE, {192'd0, 32'(state_seen[d][c])});
+      end
+    end
+    if (restart_valid[d]) begin
+      session[d][restart_ch[d]]++;
+      state_seen[d][restart_ch[d]] = 2'd0;
+      $display("frame_sync: cycle %0d restart of channel %0d", cycle, restart_ch[d]);
+    end
+  endtask
+
+  initial begin
+    int fd_slots;
+    int fd_alone;
+    int fd_held;
+    bit done_main;
+    bit done_alone;
+    bit done_held;
+    int pending;
+
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    load_expect(MAIN, "expect.txt");
+    load_expect(HELD, "held_expect.txt");
 
     fd_slots = $fopen({out_dir, "/slots.txt"}, "r");
     fd_alone = $fopen({out_dir, "/alone.txt"}, "r");
-    if (fd_slots == 0 || fd_alone == 0) $fatal(1, "cannot open slot files");
+    fd_held  = $fopen({out_dir, "/held_slots.txt"}, "r");
+    if (fd_slots == 0 || fd_alone == 0 || fd_held == 0) $fatal(1, "cannot open slot files");
 
-    for (int d = 0; d < 2; d++) begin
+    for (int d = 0; d < INSTANCES; d++) begin
       epoch_vec[d] = '0;
       drive(d, 0, done_main);
     end
@@ -369,66 +433,26 @@ module tb_frame_sync;
 
     done_main = 1'b0;
     done_alone = 1'b0;
+    done_held = 1'b0;
     cycle = 0;
-    while (!done_main || !done_alone) begin
-      if (!done_main) drive(0, fd_slots, done_main);
-      else drive(0, 0, done_main);
-      if (!done_alone) drive(1, fd_alone, done_alone);
-      else drive(1, 0, done_alone);
+    while (!done_main || !done_alone || !done_held) begin
+      if (!done_main) drive(MAIN, fd_slots, done_main);
+      else drive(MAIN, 0, done_main);
+      if (!done_alone) drive(ALONE, fd_alone, done_alone);
+      else drive(ALONE, 0, done_alone);
+      if (!done_held) drive(HELD, fd_held, done_held);
+      else drive(HELD, 0, done_held);
       @(posedge clk);
 
-      // Check the outputs of the cycle that just ended
-      if (fs_valid[0]) begin
-        got = {
-          32'(fs_noise[0]),
-          32'(fs_amp[0]),
-          32'(fs_rot[0]),
-          32'(fs_slip[0]),
-          32'(fs_sof[0]),
-          32'($signed(fs_q[0])),
-          32'($signed(fs_i[0]))
-        };
-        if (fs_mod[0] != mod_cfg[fs_ch[0]] || fs_llr_shift[0] != 2'd3 ||
-            fs_epoch[0] !== sy_epoch_of(
-                fs_ch[0]
-            ))
-          fail("released symbol carries wrong mode, shift or epoch");
-        if (fs_slip[0]) slips_seen[fs_ch[0]]++;
-        check(fs_ch[0], K_REL, got);
-      end
-      if (cstep_valid[0])
-        check(cstep_ch[0], K_STEP, {
-              96'd0,
-              32'(cstep_clear[0]),
-              32'($signed(cstep_freq[0])),
-              32'(cstep_phase[0]),
-              32'(cstep_symnum[0])
-              });
-      if (cmode_valid[0])
-        check(cmode_ch[0], K_MODE, {
-              128'd0, 32'(cmode_clear[0]), 32'(cmode_mode[0]), 32'(cmode_symnum[0])});
-      if (tgear_valid[0])
-        check(tgear_ch[0], K_GEAR, {160'd0, 32'(tgear_acq[0]), 32'(tgear_symnum[0])});
-      if (apost_valid[0])
-        check(apost_ch[0], K_POST, {160'd0, 32'(apost_bank[0]), 32'(apost_symnum[0])});
-      if (applied_valid[0]) check(applied_ch[0], K_APPLIED, {224'd0});
-      if (apost_valid[1] || applied_valid[1]) fail("channel 0 alone posted an apply point");
-      for (int c = 0; c < NUM_CH; c++) begin
-        if (state_vec[0][2*c+:2] != state_seen[c]) begin
-          state_seen[c] = state_vec[0][2*c+:2];
-          check(c, K_STATE, {192'd0, 32'(state_seen[c])});
-        end
-      end
-      trace(0);
-      trace(1);
-      if (restart_valid[0]) begin
-        session[restart_ch[0]]++;
-        state_seen[restart_ch[0]] = 2'd0;
-        $display("frame_sync: cycle %0d restart of channel %0d", cycle, restart_ch[0]);
-      end
+      check_outputs(MAIN);
+      check_outputs(HELD);
+      if (apost_valid[ALONE] || applied_valid[ALONE]) fail("channel 0 alone posted an apply point");
+      trace(MAIN);
+      trace(ALONE);
       if (cycle % 5000 == 0) begin
         $display("frame_sync: cycle %0d, checked rel %0d step %0d mode %0d gear %0d state %0d",
-                 cycle, checked[0], checked[1], checked[2], checked[3], checked[4]);
+                 cycle, checked[MAIN][0], checked[MAIN][1], checked[MAIN][2], checked[MAIN][3],
+                 checked[MAIN][4]);
       end
       @(negedge clk);
       cycle++;
@@ -436,13 +460,11 @@ module tb_frame_sync;
     repeat (40) @(posedge clk);
 
     pending = 0;
-    for (int c = 0; c < NUM_CH; c++) begin
-      for (int k = 0; k < KINDS; k++) begin
-        if (expect_q[c][k].size() != 0) begin
-          pending += expect_q[c][k].size();
-          $display("ERROR: ch %0d kind %0d: %0d expected events never seen, next %p", c, k,
-                   expect_q[c][k].size(), expect_q[c][k][0]);
-        end
+    foreach (expect_q[d, c, k]) begin
+      if (expect_q[d][c][k].size() != 0) begin
+        pending += expect_q[d][c][k].size();
+        $display("ERROR: instance %0d ch %0d kind %0d: %0d expected events never seen, next %p", d,
+                 c, k, expect_q[d][c][k].size(), expect_q[d][c][k][0]);
       end
     end
     if (pending != 0) errors++;
@@ -462,22 +484,29 @@ module tb_frame_sync;
     end
 
     $display("frame_sync: checked rel %0d step %0d mode %0d gear %0d state %0d, alone events %0d",
-             checked[0], checked[1], checked[2], checked[3], checked[4], trace_q[1].size());
+             checked[MAIN][0], checked[MAIN][1], checked[MAIN][2], checked[MAIN][3],
+             checked[MAIN][4], trace_q[1].size());
     for (int c = 0; c < NUM_CH; c++) begin
       if (slips_seen[c] != 0) $display("frame_sync: channel %0d slip flags %0d", c, slips_seen[c]);
     end
-    $display("frame_sync: checked apply posts %0d, applied %0d", checked[K_POST],
-             checked[K_APPLIED]);
+    $display("frame_sync: checked apply posts %0d, applied %0d", checked[MAIN][K_POST],
+             checked[MAIN][K_APPLIED]);
+    $display("frame_sync: held commits, checked rel %0d state %0d apply posts %0d applied %0d",
+             checked[HELD][K_REL], checked[HELD][K_STATE], checked[HELD][K_POST],
+             checked[HELD][K_APPLIED]);
     if (errors != 0) $fatal(1, "frame_sync: %0d errors", errors);
-    if (checked[K_REL] < 1000 || checked[K_STEP] < 10 || checked[K_MODE] < 15 ||
-        checked[K_STATE] < 10 || checked[K_POST] != 3 || checked[K_APPLIED] != 3)
+    if (checked[MAIN][K_REL] < 1000 || checked[MAIN][K_STEP] < 10 || checked[MAIN][K_MODE] < 15 ||
+        checked[MAIN][K_STATE] < 10 || checked[MAIN][K_POST] != 3 || checked[MAIN][K_APPLIED] != 3)
       $fatal(1, "frame_sync: too few events checked");
+    if (checked[HELD][K_REL] < 1000 || checked[HELD][K_STATE] != 11 ||
+        checked[HELD][K_POST] != 3 || checked[HELD][K_APPLIED] != 3)
+      $fatal(1, "frame_sync: too few held commit events checked");
     $display("PASS frame_sync");
     $finish;
   end
 
-  function automatic logic sy_epoch_of(logic [5:0] ch);
-    return epoch_vec[0][ch[2:0]];
+  function automatic logic sy_epoch_of(int d, logic [5:0] ch);
+    return epoch_vec[d][ch[2:0]];
   endfunction
 
 endmodule
