@@ -89,7 +89,7 @@ module ipk_frame_sync_sva #(
   // the accumulation window copy of the unique word end does not depend on
   // how the channel's slots are spaced
   localparam int NOTE_DELAY = 4;
-  localparam int NOTE_LATENCY = 10;
+  localparam int NOTE_LATENCY = 9;
 
   logic [15:0] note_post_symnum;
 
@@ -173,8 +173,8 @@ bind ipk_frame_sync ipk_frame_sync_sva #(
     .restart_valid    (restart_valid),
     .restart_ch       (restart_ch),
     .note_post        (note_post),
-    .note_post_ch     (ch_reg[10]),
-    .note_post_tag    (note_tag10_reg),
+    .note_post_ch     (ch_reg[9]),
+    .note_post_tag    (note_post_data[1:0]),
     .note_visit       (accum_live),
     .note_visit_ch    (ch_reg[4]),
     .note_visit_symnum(symnum_reg[4]),

@@ -82,8 +82,8 @@ module ipk_frame_sync #(
   localparam integer ACCUM_W = 2 * UW_MAX + SEEN_W + 8 * ACC_W + POWER_W + SYMNUM_W;
   localparam integer TRACK_W = 2 + SYMNUM_W + 4 + 1 + SYMNUM_W + 1;
   localparam integer FRAME_W_EXT = SYMNUM_W - FRAME_W;
-  localparam integer NOTE_W = 2;
-  localparam [SYMNUM_W-1:0] NOTE_DELAY = 16'd4;
+  localparam integer NOTE_TAG_W = 2;
+  localparam integer NOTE_W = SYMNUM_W + NOTE_TAG_W;
   localparam integer ROW_W = 1 + ROT_W + 16 + 16;
   localparam [SYMNUM_W-1:0] STEP_OFFSET = STEP_MARGIN[SYMNUM_W-1:0];
 
@@ -161,7 +161,6 @@ module ipk_frame_sync #(
   reg         [       CH_W-1:0] ch_reg             [ 1:DEPTH-2];
   reg                           epoch_reg          [      1:10];
   reg         [   SYMNUM_W-1:0] symnum_reg         [       1:4];
-  reg         [     NOTE_W-1:0] note_tag10_reg;
   wire        [   SYMNUM_W-1:0] symnum9;
   reg                           acq_reg            [       1:4];
   wire                          acq9;
@@ -235,8 +234,11 @@ module ipk_frame_sync #(
 
   // Hit notes from the state window
   wire                          note_post;
+  wire        [     NOTE_W-1:0] note_post_data;
   wire                          note_full;
-  wire        [     NOTE_W-1:0] note_tag;
+  wire        [     NOTE_W-1:0] note_look;
+  wire        [   SYMNUM_W-1:0] note_end;
+  wire        [ NOTE_TAG_W-1:0] note_tag;
   wire                          note_take;
 
   // Search and evaluation
@@ -356,7 +358,6 @@ module ipk_frame_sync #(
       symnum_reg[stage] <= symnum_reg[stage-1];
       acq_reg[stage]    <= acq_reg[stage-1];
     end
-    note_tag10_reg <= symnum9[NOTE_W-1:0];
     for (stage = 2; stage <= 10; stage = stage + 1) begin
       epoch_reg[stage] <= epoch_reg[stage-1];
     end
@@ -559,7 +560,10 @@ module ipk_frame_sync #(
   // at each end, as the state window's does in VERIFY and LOCK, and a search
   // hit sets it from a note. The note is taken on the fourth symbol after the
   // hit, the first one sure to see it, so no result depends on slot spacing.
-  assign note_take = note_full && (symnum_reg[3][NOTE_W-1:0] == note_tag);
+  // The note carries the end that the state window set at the hit, because a
+  // held commit can switch FRAME_LEN between the hit and the taking symbol.
+  assign {note_end, note_tag} = note_look;
+  assign note_take = note_full && (symnum_reg[3][NOTE_TAG_W-1:0] == note_tag);
 
   // Form the next window state, write it back in this cycle and keep it for
   // the search and the evaluation
@@ -571,7 +575,7 @@ module ipk_frame_sync #(
       acc_kept[stage] = in_uw ? acc_new[stage] : acc_old[stage];
     end
     if (note_take) begin
-      win_end_new = symnum_reg[3] - NOTE_DELAY + {{FRAME_W_EXT{1'b0}}, frame_len3};
+      win_end_new = note_end;
     end else if (apply_reg[3] && armed_reg[ch_reg[3][IDX_W-1:0]]) begin
       win_end_new = symnum_reg[3] - 16'd1 + {{FRAME_W_EXT{1'b0}}, frame_len3};
     end else if (symnum_reg[3] == win_end_old) begin
@@ -614,19 +618,20 @@ module ipk_frame_sync #(
       .clk          (clk),
       .rst_n        (rst_n),
       .post_valid   (note_post),
-      .post_ch      (ch_reg[10]),
-      .post_data    (note_tag10_reg),
+      .post_ch      (ch_reg[9]),
+      .post_data    (note_post_data),
       .look_valid   (valid_reg[2]),
       .look_ch      (ch_reg[2]),
       .look_full    (note_full),
-      .look_data    (note_tag),
+      .look_data    (note_look),
       .take_valid   (accum_live && note_take_reg),
       .take_ch      (ch_reg[4]),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
 
-  assign note_post = live10 && event_reg[10][EV_HIT];
+  assign note_post = live9 && ev_hit;
+  assign note_post_data = {uw_end_new, symnum9[NOTE_TAG_W-1:0]};
 
   // Search the hard decisions and evaluate the soft correlation. The search
   // starts from the window's next state in cycle 3, one cycle ahead of the

@@ -320,11 +320,11 @@ module tb_frame_sync;
 
   // Load the expected events of one instance
   task automatic load_expect(int d, string name);
-    int fd;
-    int kind;
-    int ch;
-    int sess;
-    int vals[FIELDS];
+    int   fd;
+    int   kind;
+    int   ch;
+    int   sess;
+    int   vals [FIELDS];
     rec_t rec;
     fd = $fopen({out_dir, "/", name}, "r");
     if (fd == 0) $fatal(1, "cannot open %s", name);
