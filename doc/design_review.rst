@@ -7,8 +7,7 @@ began. Each finding below was shown on a concrete case and fixed in the
 architecture before the RTL was written. The last column names the test or run
 that covers the fix, or says plainly that none does yet. Later changes to the
 architecture get the same review and add rows here. Rows R5 to R7 come from a
-review of the RTL of the held commit. The fixes of R5 and R7 are made, and the
-fix of R6 is proposed but not yet made.
+review of the RTL of the held commit, and the fixes of all three are made.
 
 .. list-table::
    :header-rows: 1
@@ -212,8 +211,10 @@ fix of R6 is proposed but not yet made.
      - Unit test ``frame_sync``, channel 7. A false hit at 151 expects the end
        at 279, the commit is decided 11 symbols before it (``A`` = 408), VERIFY
        misses, the moved unique word is hit at 319 and VERIFY finds it at 447.
-       The case fails without the fix. The return to SEARCH by a loss of lock
-       is not covered yet.
+       The case fails without the fix. The loss of lock is covered by the LOCK
+       example above on channel 2 of the same test's held-commit instance,
+       which must lock again at 908. That case fails on a copy of the RTL whose
+       armed flag is cleared only by a VERIFY miss.
    * - R6
      - A commit that changes ``FRAME_LEN`` and a search hit in the last four
        symbols before ``A``. The state window expects the next unique word at
@@ -229,11 +230,15 @@ fix of R6 is proposed but not yet made.
        a hit at 611 make VERIFY miss the unique word at 867 with the new
        length 300, and find it with 256 in both banks.
      - Missed lock
-     - Carry the hit's ``FRAME_LEN`` (or its expected end) in the note, and
-       set the window's end from it rather than from the bank of the symbol
-       that takes the note.
-     - Not covered yet. Shown by the same directed frame sync testbench as
-       R5.
+     - The note carries the end that the state window sets at the hit, and
+       the window takes its end from the note rather than from the bank of
+       the symbol that takes the note. The note is 18 bits per channel, so in
+       the large build it is placed in a register-file tile (110 tiles, one
+       more than before, by ``make elab``).
+     - Unit test ``frame_sync``, held-commit instance. Channels 0 and 1 run
+       the two examples above with ``FRAME_LEN`` 256 in the active bank and
+       300 in the committed one, and must lock at 356 and 867. Both cases fail
+       without the fix.
    * - R7
      - Channel 0 is enabled and in LOCK. ``MODE`` is written with
        ``RRC_SET`` 2 and ``COMMIT`` is held (``STATUS`` reads 0x0A). A write

@@ -24,13 +24,6 @@ Features not yet built
        other commit in VERIFY or LOCK is held and applied at symbol ``A``.
    * - The gate-level run from X and layout.
      - Not built yet.
-   * - A search hit in the four symbols before the apply symbol of a held
-       commit that changes ``FRAME_LEN`` (review finding R6). The frame sync's
-       window then takes the new frame length while its state window keeps the
-       old one, and VERIFY misses the next unique word.
-     - The fix, carrying the hit's frame length in its note, is not built.
-       A held commit decided in LOCK whose unique word is then missed is
-       disarmed (R5), but only the VERIFY path of that fix is tested.
 
 Missed targets
 ==============
@@ -226,7 +219,8 @@ Weaknesses
        of 64 bits), the ingress gain row (22 of 64) and gain-update row (24 of
        64), the carrier ring (24-bit entries), the carrier front context's
        second column (26 of 64), the decimator's stage A last column (17 of
-       64) and the symbol gain's contexts (29 and 29 of 64).
+       64), the symbol gain's contexts (29 and 29 of 64) and the frame sync's
+       hit note (18 of 64).
      - Each of these rows has its own writer or is read and written at other
        stages than its neighbours, and a register-file tile has one write
        port, so they cannot share a row without a write queue.

@@ -388,7 +388,7 @@ def blank_row():
 def held_cases(out):
     """Write the slots and events of the held-commit instance."""
     held_rng = np.random.default_rng(HELD_SEED)
-    models, streams = {}, {}
+    models = {}
     cfg = []
     for ch, case in HELD_CASES.items():
         stream = Stream(32, case["frame"], 16, 0.0008 * (ch + 1), 0.1 + 0.2 * ch, 0,
@@ -397,7 +397,7 @@ def held_cases(out):
         model = Model(stream, ch, 0)
         model.new_frame = case["new_frame"]
         model.miss_limit = case["miss_limit"]
-        streams[ch], models[ch] = stream, model
+        models[ch] = model
         mode = (case["miss_limit"] << 12) | 0x301
         for bank, frame in ((0, case["frame"]), (1, case["new_frame"])):
             cfg += [(ch, 1, mode, bank), (ch, 3, frame_word(32, frame), bank),
