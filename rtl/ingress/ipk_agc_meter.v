@@ -224,9 +224,12 @@ module ipk_agc_meter #(
     sum_agc_reg    <= acc_agc_reg;
   end
 
+  // A zero block sum reads as a mean power of 1, so that its log2 is 0 as
+  // specified and not the -8 that the sum's own log2 would give
   ipk_log2 #(
-      .IN_W (ACC_W),
-      .OUT_W(LOG_W)
+      .IN_W    (ACC_W),
+      .OUT_W   (LOG_W),
+      .ZERO_LOG(8 * 64)
   ) u_log2 (
       .clk     (clk),
       .in_value(sum_reg),

@@ -1,8 +1,9 @@
 // Pipelined base-2 logarithm
 
 module ipk_log2 #(
-    parameter integer IN_W  = 32,
-    parameter integer OUT_W = $clog2(IN_W + 1) + 6
+    parameter integer IN_W = 32,
+    parameter integer OUT_W = $clog2(IN_W + 1) + 6,
+    parameter integer ZERO_LOG = 0
 ) (
     input  wire             clk,
     input  wire [ IN_W-1:0] in_value,
@@ -18,6 +19,7 @@ module ipk_log2 #(
   localparam [MANT_W:0] ROUND_HALF = 1 << (DROP_W - 1);
   localparam integer TOP_INDEX = IN_W - 1;
   localparam [EXP_W-1:0] TOP_BIT = TOP_INDEX[EXP_W-1:0];
+  localparam [OUT_W-1:0] ZERO_OUT = ZERO_LOG[OUT_W-1:0];
 
   reg     [  IN_W-1:0] value_reg;
   reg                  zero_reg;
@@ -88,14 +90,14 @@ module ipk_log2 #(
   end
 
   // Round the fraction to 1/64; a carry moves into the integer part, and zero
-  // maps to zero
+  // maps to ZERO_LOG
   assign mant_sum = {1'b0, mant_reg} + {1'b0, correction};
   assign frac_rounded = mant_sum + ROUND_HALF;
   assign log_next = {{(OUT_W - EXP_W - FRAC_W) {1'b0}}, exponent_norm_reg, {FRAC_W{1'b0}}}
       + {{(OUT_W - (MANT_W + 1 - DROP_W)) {1'b0}}, frac_rounded[MANT_W:DROP_W]};
 
   always @(posedge clk) begin
-    log_reg <= zero_norm_reg ? {OUT_W{1'b0}} : log_next;
+    log_reg <= zero_norm_reg ? ZERO_OUT : log_next;
   end
 
   assign out_log = log_reg;

@@ -55,7 +55,9 @@ def agc(i_in, q_in, word):
         q_out.append(q_scaled)
         total += i_scaled * i_scaled + q_scaled * q_scaled
         if position == BLOCK - 1:
-            error = (22 * 64 - 4 * target) - (log2_fixed(total) - 8 * 64)
+            # the log2 of a zero mean power is taken as 0
+            level = log2_fixed(total) - 8 * 64 if total > 0 else 0
+            error = (22 * 64 - 4 * target) - level
             if block == 0:
                 deltas[block] = (error + 1) >> 1
             elif block == 1:
