@@ -73,6 +73,23 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="agc_limit",
+        program="dv.tests.agc_limit",
+        build="small",
+        seed=3,
+        tready="always",
+        ci=True,
+    ),
+    dict(
+        name="agc_zero_power",
+        program="dv.tests.agc_zero_power",
+        build="small",
+        seed=3,
+        tready="always",
+        ci=True,
+        known_issue="the AGC takes the log2 of a zero block power as about -8 where the specification takes it as 0",
+    ),
+    dict(
         name="irq_large",
         scen="scen/irq40.txt",
         build="large",
