@@ -1,8 +1,9 @@
 // APB4 transfer replay and check
 
 module tb_apb_driver #(
-    parameter integer TIMEOUT    = 1000,
-    parameter integer IRQ_SETTLE = 4
+    parameter integer TIMEOUT     = 1000,
+    parameter integer IRQ_SETTLE  = 4,
+    parameter integer IRQ_HISTORY = 256
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -61,6 +62,15 @@ module tb_apb_driver #(
   logic       next_irq;
   int         next_line;
 
+  // Timed irq checks against a cause cycle, and irq seen high since a cycle
+  logic       next_irq_timed;
+  int         next_irq_bound;
+  int         next_irq_cause;
+  logic       next_irq_seen;
+  int         next_seen_from;
+  int         last_done_cycle;
+  logic       irq_history[IRQ_HISTORY];
+
   // Split a line into blank-separated words
   function automatic void split_words(input string line, ref string words[$]);
     string word;
@@ -96,12 +106,35 @@ module tb_apb_driver #(
       if (words.size() == 0 || words[0].substr(0, 0) == "#") continue;
       next_line = line_number;
 
-      // Interrupt level check: cycle IRQ 0|1
-      if (words.size() == 3 && words[1] == "IRQ") begin
+      // Interrupt level check: cycle IRQ 0|1 [BOUND [CAUSE]]. With BOUND, irq must still
+      // hold the other level in the cause cycle and the given level from BOUND cycles
+      // after it. The cause is the last completed transfer unless CAUSE is given.
+      next_irq_timed = 1'b0;
+      next_irq_seen  = 1'b0;
+      if (words.size() >= 3 && words.size() <= 5 && words[1] == "IRQ") begin
         if ($sscanf(words[0], "%d", next_cycle) != 1 || !(words[2] == "0" || words[2] == "1"))
           $fatal(1, "apb: %s line %0d is malformed: %s", path, line_number, line);
+        if (words.size() >= 4 && ($sscanf(words[3], "%d", next_irq_bound) != 1 ||
+                                  next_irq_bound < 0 || next_irq_bound >= IRQ_HISTORY / 2))
+          $fatal(1, "apb: %s line %0d has a bad irq bound: %s", path, line_number, line);
+        next_irq_cause = -1;
+        if (words.size() == 5 && $sscanf(words[4], "%d", next_irq_cause) != 1)
+          $fatal(1, "apb: %s line %0d has a bad irq cause: %s", path, line_number, line);
+        next_irq_timed = words.size() >= 4;
         next_irq_check = 1'b1;
         next_irq       = words[2] == "1";
+        next_write     = 1'b0;
+        have_next      = 1'b1;
+        continue;
+      end
+
+      // Interrupt pulse check: cycle IRQ_SEEN FROM, irq high in some cycle from FROM on
+      if (words.size() == 3 && words[1] == "IRQ_SEEN") begin
+        if ($sscanf(words[0], "%d", next_cycle) != 1 ||
+            $sscanf(words[2], "%d", next_seen_from) != 1)
+          $fatal(1, "apb: %s line %0d is malformed: %s", path, line_number, line);
+        next_irq_seen  = 1'b1;
+        next_irq_check = 1'b1;
         next_write     = 1'b0;
         have_next      = 1'b1;
         continue;
@@ -175,6 +208,7 @@ module tb_apb_driver #(
     idle_cycles   = 0;
     mismatches    = 0;
     keep_going    = $test$plusargs("apb_keep_going");
+    last_done_cycle = -1;
     if (!$value$plusargs("dir=%s", path)) $fatal(1, "apb: +dir= not given");
     reads_path = {path, "/apb_reads.txt"};
     reads_file = $fopen(reads_path, "w");
@@ -233,6 +267,7 @@ module tb_apb_driver #(
           $fwrite(reads_file, "%0d %0d %04h %08h %0d\n", next_line, cycle, next_addr, prdata,
                   pslverr);
         transfers++;
+        last_done_cycle = cycle;
         if (pslverr) refused++;
         state = IDLE;
         load_next();
@@ -245,13 +280,66 @@ module tb_apb_driver #(
     end
   end
 
+  // Check irq over the cycles from its cause, which must still be in the history
+  task automatic check_irq_timed();
+    int cause;
+    int wrong;
+    cause = next_irq_cause >= 0 ? next_irq_cause : last_done_cycle;
+    if (cause < 0 || cycle - cause >= IRQ_HISTORY)
+      $fatal(1, "apb: line %0d cycle %0d: irq cause %0d out of the history", next_line, cycle,
+             cause);
+    if (irq_history[cause%IRQ_HISTORY] === next_irq)
+      mismatch($sformatf("apb: line %0d cycle %0d: irq already %0b in cause cycle %0d", next_line,
+                         cycle, next_irq, cause));
+    wrong = -1;
+    for (int at = cause + next_irq_bound; at <= cycle; at++)
+      if (wrong < 0 && irq_history[at%IRQ_HISTORY] !== next_irq) wrong = at;
+    if (wrong >= 0)
+      mismatch($sformatf(
+               "apb: line %0d cycle %0d: irq not %0b in cycle %0d, %0d cycles after cause %0d",
+               next_line, cycle, next_irq, wrong, wrong - cause, cause));
+    else
+      $display("apb: line %0d cycle %0d: irq %0b from cycle %0d to %0d, cause in cycle %0d",
+               next_line, cycle, next_irq, cause + next_irq_bound, cycle, cause);
+  endtask
+
+  // Check that irq was high in at least one cycle since a given one
+  task automatic check_irq_seen();
+    int first;
+    if (next_seen_from < 0 || next_seen_from > cycle || cycle - next_seen_from >= IRQ_HISTORY)
+      $fatal(1, "apb: line %0d cycle %0d: cycle %0d out of the history", next_line, cycle,
+             next_seen_from);
+    first = -1;
+    for (int at = next_seen_from; at <= cycle; at++)
+      if (first < 0 && irq_history[at%IRQ_HISTORY] === 1'b1) first = at;
+    if (first < 0)
+      mismatch($sformatf("apb: line %0d cycle %0d: irq never high since cycle %0d", next_line,
+                         cycle, next_seen_from));
+    else
+      $display("apb: line %0d cycle %0d: irq first high in cycle %0d, %0d cycles after cycle %0d",
+               next_line, cycle, first, first - next_seen_from, next_seen_from);
+  endtask
+
   // Drive setup and access phases
   always @(negedge clk) begin
+    // Keep irq of every cycle, sampled mid-cycle like every other irq check
+    irq_history[cycle%IRQ_HISTORY] = irq;
     if (rst_n) begin
       idle_cycles = state == IDLE ? idle_cycles + 1 : 0;
       if (state == SETUP) begin
         penable = 1'b1;
         state   = ACCESS;
+      end else if (state == IDLE && have_next && (next_irq_timed || next_irq_seen)) begin
+        psel    = 1'b0;
+        penable = 1'b0;
+        if (next_irq_seen && cycle >= next_cycle) begin
+          check_irq_seen();
+          load_next();
+        end else if (next_irq_timed && cycle >= next_cycle && cycle >= next_irq_bound +
+                     (next_irq_cause >= 0 ? next_irq_cause : last_done_cycle)) begin
+          check_irq_timed();
+          load_next();
+        end
       end else if (state == IDLE && have_next && next_irq_check) begin
         // Sample irq at its cycle, and no sooner than four cycles after the last transfer
         psel    = 1'b0;

@@ -90,6 +90,14 @@ TESTS = [
         known_issue="the AGC takes the log2 of a zero block power as about -8 where the specification takes it as 0",
     ),
     dict(
+        name="irq_timing",
+        program="dv.tests.irq_timing",
+        build="small",
+        seed=1,
+        tready="always",
+        ci=True,
+    ),
+    dict(
         name="irq_large",
         scen="scen/irq40.txt",
         build="large",
