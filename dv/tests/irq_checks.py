@@ -24,6 +24,8 @@ STATUS = 0x40
 CH_IRQ_ENABLE = 0x6C
 
 GAP = 8
+# irq follows a write or a refused transfer within three cycles
+IRQ_BOUND = 3
 # The RTL may lock up to two frames away from the model
 LOCK_MARGIN_FRAMES = 3
 EVENT_MARGIN = 2000
@@ -52,6 +54,12 @@ class Lines:
 
     def irq(self, level):
         self.lines.append(f"{self.now} IRQ {level}")
+        self.now += GAP
+
+    def irq_after(self, level):
+        """irq at the other level in the last transfer's access cycle, and at this one
+        from three cycles after it."""
+        self.lines.append(f"{self.now} IRQ {level} {IRQ_BOUND}")
         self.now += GAP
 
 
@@ -120,17 +128,17 @@ def checks(run):
     out.read(ch_addr(STATUS), 0x202, mask=0x303)
     out.irq(1)
     out.write(ch_addr(CH_IRQ_ENABLE), 0xE)
-    out.irq(0)
+    out.irq_after(0)
     out.read(IRQ_CHANNELS0 + 4 * (number // 32), 0)
     out.read(IRQ_STATUS, discard, mask=0x7)
     out.read(ch_addr(counters.CH_IRQ_STATUS), LOCK, mask=0xF)
     out.write(ch_addr(CH_IRQ_ENABLE), 0xF)
-    out.irq(1)
+    out.irq_after(1)
     out.write(IRQ_ENABLE, REFUSED)
-    out.irq(0)
+    out.irq_after(0)
     out.read(IRQ_STATUS, CHANNEL | discard, mask=0x7)
     out.write(IRQ_ENABLE, CHANNEL)
-    out.irq(1)
+    out.irq_after(1)
     out.write(IRQ_STATUS, CHANNEL)
     out.read(IRQ_STATUS, CHANNEL | discard, mask=0x7)
     out.irq(1)
@@ -139,8 +147,8 @@ def checks(run):
     out.write(ch_addr(counters.CH_IRQ_STATUS), 0xE)
     out.read(ch_addr(counters.CH_IRQ_STATUS), LOCK, mask=0xF)
     out.write(ch_addr(counters.CH_IRQ_STATUS), LOCK)
+    out.irq_after(0)
     out.read(ch_addr(counters.CH_IRQ_STATUS), 0, mask=0xF)
-    out.irq(0)
     out.read(IRQ_CHANNELS0 + 4 * (number // 32), 0)
     out.read(IRQ_STATUS, 0, mask=0x7)
     for offset in (counters.SLIPS, counters.UW_MISSES, counters.LOSSES):
@@ -157,7 +165,7 @@ def checks(run):
     out.read(ch_addr(counters.UW_MISSES), 0)
     out.read(ch_addr(counters.LOSSES), 0)
     out.write(ch_addr(counters.CH_IRQ_STATUS), SLIP)
-    out.irq(0)
+    out.irq_after(0)
     out.read(ch_addr(counters.CH_IRQ_STATUS), 0, mask=0xF)
 
     # LOSS after the one miss that MISS_LIMIT allows
@@ -170,7 +178,7 @@ def checks(run):
     out.read(ch_addr(counters.UW_MISSES), 1)
     out.read(ch_addr(counters.SLIPS), 1)
     out.write(ch_addr(counters.CH_IRQ_STATUS), LOSS)
-    out.irq(0)
+    out.irq_after(0)
 
     # LOCK again
     out.at(int(settle(locks[1])))
@@ -179,7 +187,7 @@ def checks(run):
     out.read(ch_addr(counters.CH_IRQ_STATUS), LOCK, mask=0xF)
     out.irq(1)
     out.write(ch_addr(counters.CH_IRQ_STATUS), 0xF)
-    out.irq(0)
+    out.irq_after(0)
     out.read(ch_addr(counters.CH_IRQ_STATUS), 0, mask=0xF)
 
     # DISCARD from the beats of the disabled channel, set again while they last
@@ -195,17 +203,17 @@ def checks(run):
     out.read(IRQ_STATUS, DISCARD, mask=0x7)
     out.at(run["scen"].cycles + 200)
     out.write(IRQ_STATUS, DISCARD)
+    out.irq_after(0)
     out.read(IRQ_STATUS, 0, mask=0x7)
-    out.irq(0)
 
     # REFUSED from an unmapped read
     out.read(UNMAPPED, 0, ok=False)
     out.read(IRQ_STATUS, REFUSED, mask=0x7)
     out.irq(0)
     out.write(IRQ_ENABLE, REFUSED)
-    out.irq(1)
+    out.irq_after(1)
     out.write(IRQ_STATUS, REFUSED)
-    out.irq(0)
+    out.irq_after(0)
     out.read(IRQ_STATUS, 0, mask=0x7)
 
     # Counters once the output has drained, without the event bits cleared above
@@ -218,7 +226,7 @@ def checks(run):
     # irq high going into reset, and every register cleared after it
     out.at(reset_at - EVENT_MARGIN)
     out.read(UNMAPPED, 0, ok=False)
-    out.irq(1)
+    out.irq_after(1)
     if out.now > reset_at - 100:
         raise ValueError("checks run into the reset")
     out.at(reset_at + RESET_LENGTH)

@@ -16,6 +16,8 @@ GAP = 4
 APPLY_GAP = 24
 RESTART_GUARD = 256
 BEATS_FROM = 200
+# irq follows a write or a refused transfer within three cycles
+IRQ_BOUND = 3
 
 IRQ_CHANNEL = 1
 IRQ_DISCARD = 2
@@ -112,6 +114,12 @@ class Program:
 
     def irq(self, level):
         self.lines.append(f"{self.now} IRQ {int(level)}")
+        self.now += GAP
+
+    def irq_after(self, level):
+        """irq at the other level in the last transfer's access cycle, and at this one
+        from three cycles after it."""
+        self.lines.append(f"{self.now} IRQ {int(level)} {IRQ_BOUND}")
         self.now += GAP
 
     def wait_until(self, cycle):
@@ -339,22 +347,23 @@ def build_program(build, seed):
     prog.check_global("IRQ_STATUS")
     prog.write(0x000C, IRQ_REFUSED)
     prog.irq_enable = IRQ_REFUSED
-    prog.irq(1)
+    prog.irq_after(1)
     prog.write(0x000C, IRQ_DISCARD | IRQ_CHANNEL)
     prog.irq_enable = IRQ_DISCARD | IRQ_CHANNEL
-    prog.irq(0)
+    prog.irq_after(0)
     prog.write(0x000C, IRQ_REFUSED)
     prog.irq_enable = IRQ_REFUSED
+    prog.irq_after(1)
     prog.write(0x0008, FULL)
     prog.irq_status = 0
+    prog.irq_after(0)
     prog.check_global("IRQ_STATUS")
-    prog.irq(0)
     prog.read(0x0024, 0, ok=False)
-    prog.irq(1)
+    prog.irq_after(1)
     prog.check_global("IRQ_STATUS")
     prog.write(0x0008, IRQ_REFUSED)
     prog.irq_status = 0
-    prog.irq(0)
+    prog.irq_after(0)
     prog.check_global("IRQ_STATUS")
     prog.write(0x000C, 0)
     prog.irq_enable = 0

@@ -98,6 +98,14 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="read_carry",
+        program="dv.tests.read_carry",
+        build="small",
+        seed=1,
+        tready="always",
+        ci=True,
+    ),
+    dict(
         name="irq_large",
         scen="scen/irq40.txt",
         build="large",
