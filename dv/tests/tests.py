@@ -106,6 +106,18 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="status_run",
+        scen="scen/status_run.txt",
+        build="small",
+        seed=6,
+        tready="always",
+        # The output stops from the restart until the second lock
+        quiet=40000,
+        gen_args=["--port-counts", "--checks", "dv.tests.status_checks"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
         name="irq_large",
         scen="scen/irq40.txt",
         build="large",
