@@ -172,12 +172,17 @@ XFAIL and do not fail ``make test``.
      - Channel 18 is the missed target 2 point above, which the model shares.
        Channel 8 is an 8PSK channel that locked later than the model in this
        run, made before the acquisition changes. It was not run again.
-   * - ``make coverage`` (reported as XFAIL). The cover point ``c_gain_min``
-       of the ingress checker, the AGC gain at its lower limit of -8, is never
-       hit.
-     - No unit test or small-build test drives a channel's input far enough
-       above the AGC target. The large build's tests, where ``level_high``
-       runs at -3 dBFS, are not instrumented for coverage.
+   * - ``agc_zero_power``. After the input of a channel held at the AGC
+       limit of -8 drops from full scale to 1,448 (every output sample rounds
+       to 0), ``AGC_GAIN`` rises faster than the specified rule allows. In
+       session 2, at cycle 13,361 (block 10), the model gives -509, -460 and
+       -411 steps of 1/64 for blocks 9 to 11 and the read is -395, 8 steps
+       above the bound (``make sim BUILD=small TEST=agc_zero_power SEED=3``).
+     - The specification takes the log2 of a zero block power as 0. The model
+       with that log2 taken as -8 instead follows every read of the run to
+       within 3 steps (a reference-model probe outside the make targets), so
+       the RTL most likely clamps the log2 of a zero power to -8. The test
+       stays in the list until the RTL or the specification changes.
 
 Weaknesses
 ==========
@@ -340,15 +345,40 @@ Weaknesses
    * - No test reaches the wrap of a 32-bit counter.
      - It takes 2^32 events of one channel.
    * - The register tests leave some rules of the specification unchecked:
-       counter wrap, a read whose 32
-       bits come from one cycle, an event in the cycle of a write of 1 to its
-       bit, ``irq`` within one to three cycles of its cause (it is sampled
-       three and a half cycles after a write), ``RESTART_BUSY``, and the status
-       registers ``FREQ``, ``NOISE`` and ``AGC_GAIN`` of a running channel.
+       counter wrap, reads across a carry of any counter other than
+       ``IN_DISCARDED``, an event of ``CH_IRQ_STATUS`` in the cycle of a write
+       of 1 to its bit, and ``irq`` within three cycles of a channel event.
      - The counter reads of ``counters8`` and ``irq`` run with the output never
        backing up. ``DROP_SYMBOLS`` is not checked on a restarted channel,
        because the number of symbols that a restart flushes depends on the
-       RTL's timing.
+       RTL's timing. The cycle of a channel event cannot be seen at the ports,
+       so only ``DISCARD`` and ``REFUSED``, whose cause is a port cycle, are
+       timed and raced against a clearing write.
+   * - ``RESTART_BUSY`` is not checked.
+     - The specification names the bit but gives no rule for it. A probe of
+       the small build outside the make targets read it as 1 from an enable or
+       restart until 255 cycles after its access phase and 0 from 256 cycles,
+       which is the window in which a further restart of the channel is
+       refused. This also disagrees with the rule that a restart returns
+       ``STATUS`` to 0.
+   * - ``FREQ`` and ``NOISE`` of a locked channel are read in ``status_run``
+       but not compared with the model.
+     - The specification gives no bound for either. In that run ``NOISE`` is
+       within 8.1 units (2.7%) of the model's ``sigma2`` of the same unique
+       word at 22 reads. ``FREQ`` is within 0.00009 cycles per symbol of the
+       model in the second session, but 0.00139 to 0.00145 above it in the
+       first. ``FREQ`` holds only the integrator, so a different frequency
+       step from VERIFY is likely the cause, but this was not shown. The
+       model's value was taken from its front frequency less its offset,
+       averaged over 64 symbols, because the model does not trace its
+       integrator.
+   * - The delivery check of ``dv.model.check`` takes the RTL's first frame
+       within two frames of the model's only for the first session. A second
+       session that locks one frame after the model fails it with a missing
+       frame.
+     - ``status_run_seed5`` (reported as XFAIL). The RTL's second session
+       releases its first frame one frame after the model's, and every status
+       read of the run passes. ``status_run`` runs the same scenario at seed 6.
    * - The first table of ``make ber`` prints each channel's Es/N0 of its
        ``ch`` line and the model's SER and loss over every released symbol.
        For the stepped target 2 channels these figures mix both Es/N0 values.

@@ -293,7 +293,10 @@ Top-level tests
        selects. Beats of disabled channels and of channels beyond ``NUM_CH``
        are discarded. Every register is read again at the end.
      - Read data under each register's defined bits, ``PSLVERR``, ``irq`` and
-       the ``DISCARD`` and ``REFUSED`` events as specified
+       the ``DISCARD`` and ``REFUSED`` events as specified, and ``irq``
+       changed within three cycles of each ``IRQ_ENABLE`` or ``IRQ_STATUS``
+       write and refused transfer that changes it, and not in the write's own
+       access cycle
    * - ``irq``, ``irq_large``
      - One QPSK channel (channel 0 on the small build, 40 on the large one)
        that locks, meets a 90-degree phase step on a unique word (a slip),
@@ -303,7 +306,51 @@ Top-level tests
      - ``CH_IRQ_STATUS``, ``IRQ_CHANNELS0`` or ``IRQ_CHANNELS1`` and
        ``IRQ_STATUS`` after each of the model's events, gating by both
        enables, write-one-to-clear, the counters, ``irq`` low during reset and
-       every register cleared after it, and the comparison with the model
+       every register cleared after it, and the comparison with the model.
+       Every enable write, clearing write and refused transfer that changes
+       ``irq`` must change it within three cycles.
+   * - ``irq_timing``
+     - Discarded beats of disabled channels and refused transfers, with
+       ``IRQ_ENABLE`` and ``IRQ_STATUS`` written around them, then a clearing
+       write of ``DISCARD`` with a discarded beat at every offset from 8 cycles
+       before its access cycle to 3 cycles after it
+     - ``irq`` keeps its level in the cycle of the cause and has the new one
+       from three cycles after it, for a discarded beat, a refused transfer
+       and enable and clearing writes. In the sweep, ``irq`` is high in at
+       least one cycle after every beat, so an event that meets the write is
+       never lost, ``DISCARD`` reads 1 for every beat in or after the access
+       cycle and 0 for every beat 4 or more cycles before it
+   * - ``read_carry``
+     - A discarded beat in every cycle for 196,908 cycles, with
+       ``IN_DISCARDED`` read back to back across the counts 0x100, 0x1000,
+       0x10000, 0x20000 and 0x30000, every 2 cycles and every 3 cycles
+     - Every read lies between the beats up to 8 cycles before its setup
+       phase and the beats up to its access phase, so a read whose halves come
+       from different cycles of a carry fails. ``IN_ACCEPTED`` stays 0
+   * - ``agc_limit``
+     - One channel on every second slot with ``AGC_TARGET`` 0xFF and random
+       signs at full scale on I and Q, restarted at cycle 8,200 and lowered to
+       8,192 at cycle 12,000, so that the gain leaves the limit
+     - ``AGC_GAIN`` reads 0 after the enable and after the restart, exactly
+       -512 (the limit of -8) wherever the model is at the limit, and
+       otherwise within 8 steps of the model's gain as for the input level
+       tests. The test hits the cover point ``c_gain_min``, and no output
+       beat leaves
+   * - ``agc_zero_power``
+     - ``agc_limit`` with the level lowered to 1,448, so that every output
+       sample at the limit rounds to 0 and the block power is 0
+     - As ``agc_limit``. It fails (see the known issues)
+   * - ``status_run``
+     - One QPSK channel at -30 dBFS, Es/N0 10 dB, carrier offset 0.031 and
+       200 ppm on every second slot, restarted at cycle 70,000 after lock
+     - ``AGC_GAIN`` every 3,000 cycles within 8 steps of the model,
+       ``STATUS`` in LOCK with phase tracking in mid-frame from the third
+       unique word after each lock, ``STATUS`` (all but ``RESTART_BUSY``),
+       ``FREQ``, ``NOISE`` and ``AGC_GAIN`` at 0 in four reads over the 300
+       cycles after the restart's hold, and the comparison with the model with full delivery. ``FREQ``
+       and ``NOISE`` in LOCK are logged beside the model's values, which
+       the generator prints, and not compared. ``status_run_seed5`` runs the
+       same at seed 5 and fails (see the known issues)
    * - ``drop_irq``
      - ``stall_restart`` with ``DROP`` enabled on the channels that do not
        restart
@@ -352,7 +399,18 @@ reference model. ``dv/tests/regs_map.py`` writes the ``regs_map`` program for
 the build and seed. The scenario tests add their reads through ``dv.model.gen
 --checks`` with the modules ``dv.tests.irq_checks``, ``dv.tests.drop_checks``,
 ``dv.tests.commit_checks`` and ``dv.tests.counters``, which place each read
-from the cycles of the model's events, three frames after a lock. The
+from the cycles of the model's events, three frames after a lock.
+``dv.tests.status_checks`` adds the reads of ``status_run``, and
+``dv/tests/irq_timing.py``, ``dv/tests/read_carry.py`` and
+``dv/tests/agc_limit.py`` write their own programs.
+
+An ``irq`` line of ``apb.txt`` takes one of three forms. ``C IRQ L`` samples
+``irq`` at cycle ``C`` or later, at least four cycles after the last transfer.
+``C IRQ L 3`` requires ``irq`` at the other level in the access cycle of the
+last transfer and at level ``L`` in every cycle from three cycles after it, and
+``C IRQ L 3 D`` does the same with cycle ``D`` (a discarded beat) as the cause.
+``C IRQ_SEEN D`` requires ``irq`` high in at least one cycle from cycle ``D``
+on. The testbench keeps ``irq`` of the last 256 cycles for these checks. The
 testbench stops at the first mismatch, and
 ``python3 dv/run.py sim --build small --test irq --seed 12 --keep-going``
 lists every mismatch of a run and fails at the end.
@@ -412,7 +470,8 @@ a cover point of the checkers is never hit. The cover points of this plan are
 those ``cover property`` statements: handshake stalls and back-to-back
 transfers at every port, refused transfers, forwarding at distance one and two,
 a restart meeting a write-back, the mailbox and hit-note hand-overs and the
-limits of the AGC gain. Exclusions are listed with their reasons in
+limits of the AGC gain. The lower limit of the gain (``c_gain_min``) is reached
+only by ``agc_limit``. Exclusions are listed with their reasons in
 ``dv/coverage/exclusions.txt``. Only the simulation models of the two
 register-file macros are excluded, because the macros are placed as hard
 blocks.

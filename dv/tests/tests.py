@@ -118,6 +118,18 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="status_run_seed5",
+        scen="scen/status_run.txt",
+        build="small",
+        seed=5,
+        tready="always",
+        quiet=40000,
+        gen_args=["--port-counts", "--checks", "dv.tests.status_checks"],
+        check_args=["--delivery"],
+        ci=True,
+        known_issue="the second session locks one frame after the model, which the delivery check allows for the first session only",
+    ),
+    dict(
         name="irq_large",
         scen="scen/irq40.txt",
         build="large",
@@ -637,6 +649,3 @@ TESTS = [
 # The run from all-zero state must still pass, and the unit then reports XFAIL.
 UNIT_KNOWN_ISSUES = {}
 
-# make coverage reports XFAIL instead of failing while this reason stands
-COVERAGE_KNOWN_ISSUE = ("the cover point c_gain_min of the ingress checker (AGC gain at its lower "
-                        "limit) is not reached by the unit tests or the small build's tests")
