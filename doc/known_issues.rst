@@ -180,9 +180,11 @@ XFAIL and do not fail ``make test``.
        above the bound (``make sim BUILD=small TEST=agc_zero_power SEED=3``).
      - The specification takes the log2 of a zero block power as 0. The model
        with that log2 taken as -8 instead follows every read of the run to
-       within 3 steps (a reference-model probe outside the make targets), so
-       the RTL most likely clamps the log2 of a zero power to -8. The test
-       stays in the list until the RTL or the specification changes.
+       within 3 steps (a reference-model probe outside the make targets). A
+       probe of the small build with an all-zero input and the reset value of
+       ``AGC`` read 736 after the first update, where the specification gives
+       480 (+7.5) and a log2 of -8 gives 736, and then 920 and 1,024. The
+       test stays in the list until the RTL or the specification changes.
 
 Weaknesses
 ==========

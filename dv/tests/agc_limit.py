@@ -119,12 +119,12 @@ def build(seed, low_amplitude, name):
     bus.at(ENABLE_AT)
     enable_access = bus.write(ctrl, registers.CTRL_ENABLE, gap=APPLY_GAP)
 
-    # No update yet, so the gain reads 0
+    # Expect 0 before the first update
     bus.read(gain, "00000000")
     start, gains = session_gains(beats, samples_i, samples_q, enable_access)
     print(f"{name}: session 1 from beat {start}, model gains {gains[:6] * 64}", flush=True)
 
-    # Clipped input drives the gain to -8 at the acquisition step
+    # Drive the gain to -8 at the acquisition step with clipped input
     cycle = FIRST_READ
     while cycle < RESTART_AT - 2 * GAP:
         bus.at(cycle)
@@ -135,14 +135,14 @@ def build(seed, low_amplitude, name):
         limit_reads += 1
         cycle += READ_EVERY
 
-    # A restart returns the gain to 0 until the first update of the new session
+    # Restart, which returns the gain to 0 until the new session's first update
     bus.at(RESTART_AT)
     restart_access = bus.write(ctrl, registers.CTRL_ENABLE | registers.CTRL_RESTART, gap=APPLY_GAP)
     bus.read(gain, "00000000")
     start, gains = session_gains(beats, samples_i, samples_q, restart_access)
     print(f"{name}: session 2 from beat {start}, model gains {gains[:6] * 64}", flush=True)
 
-    # The limit again, then the gain leaves it after the level drops
+    # Read the limit again, and the gain leaving it after the level drops
     cycle = RESTART_AT + 2600
     while cycle < CYCLES - 4 * AGC_BLOCK:
         bus.at(cycle)
@@ -160,7 +160,7 @@ def build(seed, low_amplitude, name):
     print(f"{name}: {limit_reads} reads at the limit, {range_reads} against the model "
           f"within {TOLERANCE} steps, final model gain {gains[-1] * 64:.0f} steps", flush=True)
 
-    # Slots of channel 0 only
+    # Fill the slots of channel 0 only
     slots = ["0 0 0 0"] * CYCLES
     for cycle, value_i, value_q in zip(beats, samples_i, samples_q):
         slots[cycle] = f"1 {CHANNEL} {value_i} {value_q}"

@@ -19,8 +19,8 @@ REFUSED = 4
 # irq follows its cause within one to three cycles
 IRQ_BOUND = 3
 GAP = 8
-# The discard event of a beat more than this many cycles before the clearing write
-# has reached the status bit, because irq already shows it three cycles after the beat
+# A beat this many cycles or more before the clearing write has set its bit before
+# the write, because irq shows the event within three cycles of the beat
 CLEARED_BEFORE = -IRQ_BOUND - 1
 SWEEP = range(-8, 4)
 SWEEP_PERIOD = 200
@@ -81,26 +81,26 @@ def build(build_name):
     outside = num_ch + 1
     bus = Bus()
 
-    # Nothing pending after reset
+    # Check that nothing is pending after reset
     bus.at(20)
     bus.irq(0)
     bus.read(IRQ_STATUS, 0, mask=0x7)
     bus.write(IRQ_ENABLE, DISCARD)
     bus.irq(0)
 
-    # A discarded beat raises irq within three cycles
+    # Raise irq with a discarded beat
     bus.at(200)
     bus.discard_beat(200, channel)
     bus.irq_after(1, cause=200)
     bus.read(IRQ_STATUS, DISCARD, mask=0x7)
 
-    # The clearing write drops irq within three cycles
+    # Drop irq with the clearing write
     bus.at(300)
     bus.write(IRQ_STATUS, DISCARD)
     bus.irq_after(0)
     bus.read(IRQ_STATUS, 0, mask=0x7)
 
-    # Enable writes gate a pending event within three cycles
+    # Gate a pending event with enable writes
     bus.at(400)
     bus.write(IRQ_ENABLE, 0)
     bus.irq(0)
@@ -118,7 +118,7 @@ def build(build_name):
     bus.write(IRQ_STATUS, DISCARD)
     bus.irq_after(0)
 
-    # A refused transfer raises irq within three cycles, and its clear drops it
+    # Raise irq with a refused transfer and drop it with its clear
     bus.at(700)
     bus.read(UNMAPPED, 0, ok=False)
     bus.irq_after(1)
@@ -128,9 +128,9 @@ def build(build_name):
     bus.write(IRQ_ENABLE, DISCARD)
     bus.irq(0)
 
-    # A discard meeting the write of 1 to its bit. Each event must show on irq for at
-    # least one cycle whatever the offset, and leaves the bit set from the write's
-    # access cycle on.
+    # Race a discard against the write of 1 to its bit. Each event must show on irq
+    # for at least one cycle whatever the offset, and leaves the bit set from the
+    # write's access cycle on.
     start = 1000
     for index, offset in enumerate(SWEEP):
         base = start + SWEEP_PERIOD * index
@@ -157,7 +157,7 @@ def build(build_name):
         bus.read(IRQ_STATUS, 0, mask=0x7)
     cycles = bus.now + 100
 
-    # Only discarded beats, never two of one channel in consecutive cycles
+    # Place the discarded beats, never two of one channel in consecutive cycles
     slots = ["0 0 0 0"] * cycles
     for cycle, number in sorted(bus.beats):
         if slots[cycle] != "0 0 0 0":

@@ -31,7 +31,7 @@ def main(argv=None):
     args = parser.parse_args(argv)
     channels = (2, 3)
 
-    # Beats in every cycle on two channels that are never enabled, all discarded
+    # Send a beat in every cycle on two channels that are never enabled
     last_carry = CARRIES[-1][0]
     cycles = FIRST_BEAT + last_carry + 400
     beat_cycles = np.arange(FIRST_BEAT, cycles - 100)
@@ -39,7 +39,7 @@ def main(argv=None):
     def beats_up_to(cycle):
         return int(np.searchsorted(beat_cycles, cycle, side="right"))
 
-    # Back-to-back reads of IN_DISCARDED around each carry
+    # Read IN_DISCARDED back to back around each carry
     lines = [f"20 R {registers.ADDR_IN_DISCARDED:04x} 00000000 ok"]
     reads = 0
     for carry, spacing in CARRIES:

@@ -13,7 +13,7 @@ AGC_GAIN = 0x4C
 
 GAP = 8
 AGC_EVERY = 3000
-# First cycle of the AGC reads in each session, and the quiet time around each apply
+# AGC reads start this long after a session start and end this long before its end
 AGC_FIRST = 2000
 # Reads that must see every status register at 0, from the end of the restart's hold
 ZERO_FROM = 24
@@ -101,7 +101,7 @@ def checks(run):
     def cycle_of(session, beat):
         return int(beats[session.start + beat])
 
-    # AGC_GAIN through both sessions, against the model's gain
+    # Read AGC_GAIN through both sessions against the model's gain
     agc_reads = 0
     for index, session in enumerate(sessions):
         first = cycle_of(session, 0) + AGC_FIRST
@@ -112,7 +112,7 @@ def checks(run):
                                                             max(steps) + AGC_READ_TOLERANCE))
             agc_reads += 1
 
-    # NOISE and FREQ in mid-frame, in LOCK with phase tracking, logged beside the model
+    # Log NOISE and FREQ in mid-frame, in LOCK with phase tracking, beside the model
     probes = 0
     for index, session in enumerate(sessions):
         front_beat = session.trace["front_beat"]
@@ -135,7 +135,7 @@ def checks(run):
                   flush=True)
             probes += 1
 
-    # Every status register reads 0 from the restart on, until the new session's first update
+    # Read every status register as 0 from the restart to the new session's first update
     for step in range(ZERO_READS):
         cycle = restart + ZERO_FROM + step * ZERO_EVERY
         out.read(cycle, ch_addr(STATUS), f"{SEARCH_FREQUENCY:08x}", mask=STATE_MASK | 0x8)
