@@ -358,14 +358,17 @@ Weaknesses
        timed and raced against a clearing write.
    * - ``RESTART_BUSY`` is not checked.
      - The specification names the bit but gives no rule for it. A probe of
-       the small build outside the make targets read it as 1 from an enable or
-       restart until 255 cycles after its access phase and 0 from 256 cycles,
+       the small build outside the make targets read it as 1 in every read
+       from the end of an enable's or restart's hold up to an access phase 255
+       cycles after the apply's access phase, and as 0 from 256 cycles on,
        which is the window in which a further restart of the channel is
        refused. This also disagrees with the rule that a restart returns
        ``STATUS`` to 0.
    * - ``FREQ`` and ``NOISE`` of a locked channel are read in ``status_run``
        but not compared with the model.
-     - The specification gives no bound for either. In that run ``NOISE`` is
+     - The specification gives no bound for either. In ``make sim
+       BUILD=small TEST=status_run SEED=6``, compared with the values that the
+       generator prints by a probe outside the make targets, ``NOISE`` is
        within 8.1 units (2.7%) of the model's ``sigma2`` of the same unique
        word at 22 reads. ``FREQ`` is within 0.00009 cycles per symbol of the
        model in the second session, but 0.00139 to 0.00145 above it in the
