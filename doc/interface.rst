@@ -1012,11 +1012,21 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
 Shadow registers read back what was written. Reserved bits read as written.
 
 The status registers ``STATUS``, ``FREQ``, ``NOISE`` and ``AGC_GAIN`` follow the
-channel's state with a delay of a few cycles, and a restart returns them to 0.
-The carrier mode and ``FREQ`` change at every on-time symbol (the mode that
-symbol was processed in and the integrator after its update), ``NOISE`` at every
-unique word found, and ``AGC_GAIN`` at every block update of the AGC. Until the
-first such update of a session they read 0.
+channel's state with a delay of a few cycles, and a restart returns every field
+of them to 0 except ``RESTART_BUSY``. The carrier mode and ``FREQ`` change at
+every on-time symbol (the mode that symbol was processed in and the integrator
+after its update), ``NOISE`` at every unique word found, and ``AGC_GAIN`` at
+every block update of the AGC. Until the first such update of a session they
+read 0.
+
+``RESTART_BUSY`` reads 1 exactly while a restart, a commit in SEARCH or an
+enable rise of the channel would be refused by the 256-cycle rule (see Apply by
+restart). A read whose access phase starts less than 256 cycles after the
+access phase of the channel's last apply by restart (a restart, a commit in
+SEARCH or an enable rise), or after the cycle of beat ``s_A`` of a commit that
+changed ``SPS``, returns 1. A read whose access phase starts 256 cycles or more
+after it returns 0, and so does every read before the channel's first apply
+after reset.
 
 Counters and interrupts
 -----------------------
@@ -1133,10 +1143,43 @@ for each channel:
 * the frames released by both agree in at least 99.5% of their payload bits
   (sign of the LLR, 0 for bit 0), at Es/N0 of 10 dB or more;
 * the mean absolute LLR difference over those frames is at most 3 steps;
-* the first released frame of the RTL is within two frames of the model's;
+* in every session of the channel, the first released frame of the RTL is
+  within two frames of the model's first released frame of that session, a
+  frame belonging to the session in which its first symbol arrives;
 * the symbol error count ``e`` of the RTL over ``n`` released symbols is at most
   ``lambda + 3 sqrt(lambda) + 3``, with ``lambda = n * SER(Es/N0 - 0.5 dB)`` from
   the theoretical curve.
+
+A test may also read ``NOISE`` and ``FREQ`` of a channel in LOCK with phase
+tracking, three unique words or more after the lock. Such reads must meet these
+bounds:
+
+* ``NOISE`` lies from ``2^(-6/64) s - 2`` to ``2^(6/64) s + 2``, where ``s`` is
+  the model's ``sigma2`` of the same unique word in units of ``A_ref^2 /
+  2^12``;
+* ``FREQ`` lies within ``1.3 / UW_LEN`` cycles per symbol of the model's
+  integrator ``I`` after one of the 32 symbols whose on-time outputs the timing
+  front emitted up to the read.
+
+The ``NOISE`` bound allows for the symbol gain. ``sigma2`` scales with the
+square of the symbol gain, and the RTL and the model each round ``Gs`` to 1/64
+on their own. A rounding that differs by one step at an update passes through
+the gain loop, whose response to it sums to 10/3 steps, so the two gains can
+differ by up to 3 steps, which is a factor of ``2^(6/64)`` (6.7%) in power.
+The 2 units cover the truncation of ``NOISE`` and the floating point of the
+model.
+
+The ``FREQ`` bound allows for the split of the frequency between ``f_off`` and
+``I``. In LOCK the phase loop holds ``f_off + I`` at the carrier frequency in
+both, so their integrators differ by the difference of the frequency steps
+``df`` taken in VERIFY, which the RTL and the model may take at different
+unique words. At the reset value of ``VERIFY_TH`` a unique word is found only
+while the residual frequency over it is below about ``0.6 / UW_LEN`` cycles
+per symbol, where ``|C|^2`` falls to a quarter of ``W N``. Each ``df`` is
+therefore below ``0.65 / UW_LEN`` with a margin for noise, and the two differ
+by at most twice that, 0.0203 cycles per symbol for ``UW_LEN`` 64. The
+truncation of ``FREQ`` and the change of ``I`` over 32 symbols in phase
+tracking are far smaller.
 
 Input level
 -----------

@@ -64,16 +64,13 @@ RAM. Both runs must pass, print the same results and write the same files.
      - SEARCH, VERIFY and LOCK on framed noisy QPSK and 8PSK, posted steps,
        released frames, loss of lock, no search hit before the acquired mark,
        every search-hit note taken on the fourth symbol after the hit
-       (assertion), and 8PSK and QPSK cycle slips before, inside (at a quarter
+       (assertion), 8PSK and QPSK cycle slips before, inside (at a quarter
        boundary, inside a quarter and in the last quarter) and after the unique
-       word, each flagged on exactly one frame
-     - SEARCH, VERIFY and LOCK on framed noisy QPSK, posted steps, released
-       frames, loss of lock, every search-hit note taken on the fourth symbol
-       after the hit (assertion), two held commits decided 23 and 24 symbols
-       before a unique word end (the apply point posted to the timing front,
-       the apply reported, and the committed frame length used from the apply
-       symbol on), and a held commit armed before a VERIFY miss, after which
-       the unique word hit before the apply symbol must lock
+       word, each flagged on exactly one frame, two held commits decided 23 and
+       24 symbols before a unique word end (the apply point posted to the
+       timing front, the apply reported, and the committed frame length used
+       from the apply symbol on), and a held commit armed before a VERIFY
+       miss, after which the unique word hit before the apply symbol must lock
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``
@@ -82,18 +79,17 @@ RAM. Both runs must pass, print the same results and write the same files.
        dropped in every cycle with the drop totals checked
    * - ``control``
      - Register reset values, access types, PSLVERR cases, apply sequencing,
-       restart refusal, coefficient-set refusal, and the per-channel counters,
-       status registers and interrupts against a model, with events of every
-       source in one cycle, events of one channel in every cycle while its
-       counters are read, a W1C write that meets an event of its bit, and a
-       reset in mid-traffic
        restart refusal, coefficient-set refusal, held commits in VERIFY and
        LOCK (words to the new bank, no restart, frame sync notice in the
        completing cycle), shadow writes, commits and coefficient writes
        refused while a commit is pending, ``COMMIT_PENDING``, cancel by
        restart, commits after an ``SPS`` or ``AGC`` write applied by
-       restart, and coefficient writes refused for the active and committed
-       sets of a disabled channel whose commit is still pending
+       restart, coefficient writes refused for the active and committed
+       sets of a disabled channel whose commit is still pending, and the
+       per-channel counters, status registers and interrupts against a model,
+       with events of every source in one cycle, events of one channel in
+       every cycle while its counters are read, a W1C write that meets an
+       event of its bit, and a reset in mid-traffic
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output
@@ -272,8 +268,6 @@ Top-level tests
      - The session that the commit starts is bit-identical to the clean start,
        ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, and the comparison with
        the model and full delivery pass
-     - Comparison with the reference model, and the statistical bound on the
-       loss described below
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset

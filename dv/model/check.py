@@ -289,6 +289,30 @@ def output_latency(cycles, m_cycle_frames, stalls):
     return latency
 
 
+def session_firsts(truth, meta, model_by_frame, m_session, released):
+    """Per session of the channel: (model's first frame, RTL's first frame), either None.
+    A transmitted frame belongs to the session in which its first symbol arrives."""
+    starts = [session["start_beat"] for session in meta["sessions"]]
+    if not starts:
+        return [], {}
+
+    def session_of(frame):
+        centre = truth.centres[min(int(truth.frame_start[frame]), len(truth.centres) - 1)]
+        return max(int(np.searchsorted(starts, centre, side="right")) - 1, 0)
+
+    firsts = [[None, None] for _ in starts]
+    for frame, (start, _) in sorted(model_by_frame.items()):
+        index = int(m_session[start])
+        if firsts[index][0] is None:
+            firsts[index][0] = frame
+    for frame in sorted(released):
+        index = session_of(frame)
+        if firsts[index][1] is None:
+            firsts[index][1] = frame
+    owner = {frame: session_of(frame) for frame in set(model_by_frame) | set(released)}
+    return [tuple(pair) for pair in firsts], owner
+
+
 def lock_delay(truth, meta, frame):
     """Symbols from the start of the first session to the end of the unique word of frame."""
     start_beat = meta["sessions"][0]["start_beat"]
@@ -336,10 +360,19 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         if item["stop"] - item["start"] > payload:
             reasons.append(f"frame {frame}: {item['stop'] - item['start']} symbols, payload is {payload}")
 
-    # frames the model released inside the RTL's span must all be there
+    # first frames of every session, where the RTL may start up to two frames after the model
     released = {f["frame"] for f in rframes if f["frame"] >= 0}
+    firsts, owner = session_firsts(truth, meta, model_by_frame, model["session"][select], released)
+
+    def before_first(frame):
+        """A model frame ahead of the RTL's first frame of its session."""
+        rtl_session_first = firsts[owner[frame]][1] if frame in owner else None
+        return rtl_session_first is not None and frame < rtl_session_first
+
+    # frames the model released inside the RTL's span must all be there
     if released and not allow_drops:
-        missing = [f for f in model_by_frame if min(released) < f < max(released) and f not in released]
+        missing = [f for f in model_by_frame if min(released) < f < max(released) and f not in released
+                   and not before_first(f)]
         if missing:
             reasons.append(f"{len(missing)} frames released by the model missing, first {missing[0]}")
 
@@ -380,12 +413,17 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
     model_first = min(model_by_frame) if model_by_frame else None
     rtl_first = next((f["frame"] for f in rframes if f["frame"] >= 0), None)
     info.update(model_first=model_first, rtl_first=rtl_first)
-    if model_first is not None and rtl_first is None:
-        reasons.append(f"model released frames from {model_first}, RTL none")
-    elif model_first is None and rtl_first is not None:
-        reasons.append(f"RTL released frame {rtl_first}, model none")
-    elif model_first is not None and abs(rtl_first - model_first) > FIRST_FRAME_SLACK:
-        reasons.append(f"first frame {rtl_first}, model {model_first}")
+    info["session_firsts"] = firsts
+    if not firsts:
+        firsts = [(model_first, rtl_first)]
+    for index, (model_session_first, rtl_session_first) in enumerate(firsts):
+        if model_session_first is not None and rtl_session_first is None:
+            reasons.append(f"session {index}: model released frames from {model_session_first}, RTL none")
+        elif model_session_first is None and rtl_session_first is not None:
+            reasons.append(f"session {index}: RTL released frame {rtl_session_first}, model none")
+        elif model_session_first is not None \
+                and abs(rtl_session_first - model_session_first) > FIRST_FRAME_SLACK:
+            reasons.append(f"session {index}: first frame {rtl_session_first}, model {model_session_first}")
 
     # lock within the bound, for the RTL from the unique word before its first frame
     if lock_by is not None:
@@ -442,7 +480,7 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         expected = delivered = flushed = 0
         short = []
         for frame, (start, stop) in sorted(model_by_frame.items()):
-            if rtl_first is None or frame < rtl_first:
+            if rtl_first is None or frame < rtl_first or before_first(frame):
                 continue
             got = rtl_count.get(frame, 0)
             if frame in flushed_frames and got <= stop - start:
@@ -685,6 +723,9 @@ def main(argv=None):
         if not info.get("frames") and not info.get("model_frames") and number not in silent:
             reasons.append("neither the RTL nor the model released a frame")
         failures += [f"ch {number}: {reason}" for reason in reasons]
+        if len(info.get("session_firsts", [])) > 1:
+            print(f"    sessions: ch {number} first frames of the model and the RTL "
+                  f"{', '.join(f'{m}/{r}' for m, r in info['session_firsts'])}", flush=True)
         if args.slips:
             print(f"    slips: ch {number} flagged frames {info.get('slip_frames', [])}, "
                   f"transmitted jumps at symbols {info.get('jumps', [])}", flush=True)

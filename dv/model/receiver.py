@@ -246,6 +246,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     err_c = np.zeros(nmax)
     acquired_trace = np.zeros(nmax, dtype=np.int8)
     err_t = np.full(nmax, np.nan)
+    carrier_trace = np.zeros(nmax)
+    noise_trace = np.full(nmax, np.nan)
 
     # front state
     tau = 0.0
@@ -465,6 +467,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         if j >= 0:
             ring_f[j] = f_value
         err_c[q] = e_c
+        carrier_trace[q] = carrier_int
         acquired_trace[q] = acquired
         prev_on = yg
 
@@ -581,6 +584,9 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 expected = None
                 release_start = release_end = None
 
+        if sigma2 is not None:
+            noise_trace[q] = sigma2
+
         # demapper
         if release_start is not None and release_start <= j <= release_end:
             ys = yg * rot if rot_until is not None and j <= rot_until else yg
@@ -604,6 +610,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         "err_c": err_c[:used],
         "acquired": acquired_trace[:used],
         "err_t": err_t[:used],
+        "carrier_int": carrier_trace[:used],
+        "sigma2": noise_trace[:used],
     })
     return result
 

@@ -1,9 +1,11 @@
 # Status registers of a running channel
 
+import math
+
 import numpy as np
 
 from dv.model import registers
-from dv.model.gen import AGC_READ_TOLERANCE, agc_steps
+from dv.model.gen import AGC_READ_TOLERANCE, APPLY_CYCLES, TRANSFER_CYCLES, agc_steps
 from dv.model.receiver import A_REF, AGC_BLOCK
 
 STATUS = 0x40
@@ -12,41 +14,53 @@ NOISE = 0x48
 AGC_GAIN = 0x4C
 
 GAP = 8
+RESTART_GUARD = 256
+RESTART_BUSY = 0x10
 AGC_EVERY = 3000
 # AGC reads start this long after a session start and end this long before its end
 AGC_FIRST = 2000
-# Reads that must see every status register at 0, from the end of the restart's hold
+# Reads that must see every status register at 0, from the end of the restart's hold,
+# spaced to leave the read at the end of the restart guard in place
 ZERO_FROM = 24
 ZERO_READS = 4
-ZERO_EVERY = 100
-# Symbol of the on-time output at the front, after the unique word end, where the
-# NOISE and FREQ reads are placed, and the cycles that a symbol takes to reach the back
+ZERO_EVERY = 96
+# On-time output at the front, after the unique word end, where the NOISE and FREQ
+# reads are placed
 MID_FRAME = 256
-BACK_LAG = 100
-FREQ_AVERAGE = 32
+FREQ_WINDOW = 32
 FREQ_UNIT = 2.0 ** -24
+NOISE_UNIT = A_REF ** 2 / 4096
+NOISE_MAX = 0xFFFF
+# Bounds of the comparison with the model: NOISE within 6/64 in log2 plus 2 units,
+# FREQ within 1.3 / UW_LEN cycles per symbol
+NOISE_LOG2 = 6 / 64
+NOISE_UNITS = 2
+FREQ_UW = 1.3
 MF_DELAY = 8
 # The RTL may lock up to two frames after the model, so the LOCK reads skip as many words
 SETTLE_WORDS = 3
-LOOP_DELAY = 16
 STATE_MASK = 0x303
 LOCK_TRACKING = 0x202
 SEARCH_FREQUENCY = 0x000
 
 
 class Lines:
-    def __init__(self):
+    def __init__(self, busy=()):
         self.items = []
+        self.busy = set(busy)
 
-    def read(self, cycle, addr, expected, mask=None):
-        self.items.append((cycle, f"R {addr:04x} {expected} ok" + (f" {mask:08x}" if mask else "")))
+    def read(self, cycle, addr, expected, mask=None, exact=False):
+        self.items.append((cycle, f"R {addr:04x} {expected} ok" + (f" {mask:08x}" if mask else ""),
+                           exact))
 
     def lines(self):
         """Lines in cycle order, spread so that no two share a cycle."""
         out = []
         now = 0
-        for cycle, text in sorted(self.items, key=lambda item: item[0]):
+        for cycle, text, exact in sorted(self.items, key=lambda item: item[0]):
             now = max(now, cycle)
+            if exact and (now != cycle or cycle in self.busy):
+                raise ValueError(f"the read {text} due at cycle {cycle} is pushed to a later cycle")
             out.append(f"{now} {text}")
             now += GAP
         return out
@@ -57,26 +71,26 @@ def signed_range(low, high):
 
 
 def found_words(session, cfg):
-    """Unique-word ends found in LOCK, as (symbol, NOISE of the model)."""
+    """Unique-word ends found in LOCK, as (symbol, the model's sigma2 in NOISE units)."""
     locks = [event[1] for event in session.events if event[0] == "lock"]
     misses = {event[1] for event in session.events if event[0] in ("miss", "unlock")}
     if not locks:
         return []
-    y = session.trace["y"]
-    uw = cfg.uw_symbols()
-    nuw = cfg.uw_len
+    sigma2 = session.trace["sigma2"]
     words = []
     end = locks[0]
-    while end + MF_DELAY < len(y):
+    while end + MF_DELAY < len(sigma2):
         if end not in misses:
-            window = y[end + MF_DELAY - nuw + 1:end + MF_DELAY + 1]
-            total = np.sum(window * uw)
-            energy = float(np.sum(np.abs(window) ** 2))
-            amplitude = abs(total) / nuw
-            sigma2 = max(energy / nuw - amplitude ** 2, amplitude ** 2 / 1024)
-            words.append((end, sigma2 / (A_REF ** 2 / 4096)))
+            words.append((end, float(sigma2[end + MF_DELAY]) / NOISE_UNIT))
         end += cfg.frame_len
     return words
+
+
+def noise_range(noise):
+    """NOISE reads that the comparison allows for the model's sigma2 in NOISE units."""
+    low = math.floor(noise * 2.0 ** -NOISE_LOG2) - NOISE_UNITS
+    high = math.ceil(noise * 2.0 ** NOISE_LOG2) + NOISE_UNITS
+    return f"{max(low, 0):08x}:{min(high, NOISE_MAX):08x}"
 
 
 def checks(run):
@@ -93,7 +107,15 @@ def checks(run):
     restart = restarts[0].access
     cfg = registers.decode_words(restarts[0].words, run["program"].coef_sets,
                                  registers.BUILDS[run["build"]]["stages"])
-    out = Lines()
+
+    # Bus cycles that the program's own transfers take, which an exactly placed read must avoid
+    program = run["program"]
+    applies = {id(c.transfer) for c in program.controls}
+    busy = set()
+    for transfer in program.transfers:
+        span = APPLY_CYCLES if id(transfer) in applies else TRANSFER_CYCLES
+        busy.update(range(transfer.cycle, transfer.cycle + span))
+    out = Lines(busy)
 
     def ch_addr(offset):
         return registers.CHANNEL_BASE + registers.CHANNEL_STRIDE * number + offset
@@ -112,39 +134,54 @@ def checks(run):
                                                             max(steps) + AGC_READ_TOLERANCE))
             agc_reads += 1
 
-    # Log NOISE and FREQ in mid-frame, in LOCK with phase tracking, beside the model
+    # Compare NOISE and FREQ in mid-frame, in LOCK with phase tracking, with the model
     probes = 0
+    freq_bound = FREQ_UW / cfg.uw_len
     for index, session in enumerate(sessions):
         front_beat = session.trace["front_beat"]
-        freq = session.trace["front_freq"] - session.trace["front_offset"]
+        integrator = session.trace["carrier_int"]
         ending = restart if index == 0 else run["scen"].cycles
         for end, noise in found_words(session, cfg)[SETTLE_WORDS:]:
             front = end + MF_DELAY + MID_FRAME
-            if front + LOOP_DELAY + FREQ_AVERAGE >= len(front_beat):
+            if front + 1 >= len(front_beat):
                 break
             cycle = cycle_of(session, int(front_beat[front]))
             if cycle > ending - 1000:
                 break
-            symbol = front - MF_DELAY - BACK_LAG // 8
-            near = freq[symbol + LOOP_DELAY - FREQ_AVERAGE:symbol + LOOP_DELAY + FREQ_AVERAGE]
+            near = integrator[front - FREQ_WINDOW:front + 2]
+            low = math.floor((float(near.min()) - freq_bound) / FREQ_UNIT)
+            high = math.floor((float(near.max()) + freq_bound) / FREQ_UNIT)
             out.read(cycle, ch_addr(STATUS), f"{LOCK_TRACKING:08x}", mask=STATE_MASK)
-            out.read(cycle, ch_addr(NOISE), "-")
-            out.read(cycle, ch_addr(FREQ), "-")
+            out.read(cycle, ch_addr(NOISE), noise_range(noise))
+            out.read(cycle, ch_addr(FREQ), signed_range(low, high))
             print(f"status_checks: session {index} cycle {cycle}: model NOISE {noise:.1f} from the "
-                  f"word ending at symbol {end}, model FREQ about {np.mean(near) / FREQ_UNIT:.0f}",
+                  f"word ending at symbol {end}, model FREQ {float(near.mean()) / FREQ_UNIT:.0f}",
                   flush=True)
             probes += 1
+
+    # Read RESTART_BUSY on both sides of the end of the restart guard
+    enables = [c for c in run["program"].controls if c.channel == number and c.kind == "enable"]
+    if len(enables) != 1:
+        raise ValueError("the scenario must enable channel 0 once")
+    enable = enables[0].access
+    busy_mask = STATE_MASK | 0x8 | RESTART_BUSY
+    for access in (enable + 18, enable + RESTART_GUARD - 1, enable + RESTART_GUARD + 40):
+        busy = RESTART_BUSY if access - enable < RESTART_GUARD else 0
+        out.read(access - 1, ch_addr(STATUS), f"{busy:08x}", mask=busy_mask, exact=True)
+    out.read(restart + RESTART_GUARD - 1, ch_addr(STATUS), "00000000", mask=busy_mask, exact=True)
 
     # Read every status register as 0 from the restart to the new session's first update
     for step in range(ZERO_READS):
         cycle = restart + ZERO_FROM + step * ZERO_EVERY
-        out.read(cycle, ch_addr(STATUS), f"{SEARCH_FREQUENCY:08x}", mask=STATE_MASK | 0x8)
+        busy = RESTART_BUSY if cycle + 1 - restart < RESTART_GUARD else 0
+        out.read(cycle, ch_addr(STATUS), f"{SEARCH_FREQUENCY | busy:08x}", mask=busy_mask)
         out.read(cycle, ch_addr(FREQ), "00000000")
         out.read(cycle, ch_addr(NOISE), "00000000")
         out.read(cycle, ch_addr(AGC_GAIN), "00000000")
     if restart + ZERO_FROM + ZERO_READS * ZERO_EVERY >= cycle_of(sessions[1], AGC_BLOCK):
         raise ValueError("the zero reads run into the new session's first AGC update")
 
-    print(f"status_checks: {agc_reads} AGC_GAIN reads, {probes} NOISE and FREQ probes, "
-          f"{ZERO_READS} zero reads after the restart at cycle {restart}", flush=True)
+    print(f"status_checks: {agc_reads} AGC_GAIN reads, {probes} NOISE and FREQ reads, "
+          f"{ZERO_READS} zero reads after the restart at cycle {restart}, RESTART_BUSY read "
+          f"255 cycles after the enable and 256 after the restart", flush=True)
     return out.lines()

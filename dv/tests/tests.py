@@ -127,7 +127,6 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.status_checks"],
         check_args=["--delivery"],
         ci=True,
-        known_issue="the second session locks one frame after the model, which the delivery check allows for the first session only",
     ),
     dict(
         name="irq_large",
