@@ -356,34 +356,36 @@ Weaknesses
        RTL's timing. The cycle of a channel event cannot be seen at the ports,
        so only ``DISCARD`` and ``REFUSED``, whose cause is a port cycle, are
        timed and raced against a clearing write.
-   * - ``RESTART_BUSY`` is not checked.
-     - The specification names the bit but gives no rule for it. A probe of
-       the small build outside the make targets read it as 1 in every read
-       from the end of an enable's or restart's hold up to an access phase 255
-       cycles after the apply's access phase, and as 0 from 256 cycles on,
-       which is the window in which a further restart of the channel is
-       refused. This also disagrees with the rule that a restart returns
-       ``STATUS`` to 0.
-   * - ``FREQ`` and ``NOISE`` of a locked channel are read in ``status_run``
-       but not compared with the model.
-     - The specification gives no bound for either. In ``make sim
-       BUILD=small TEST=status_run SEED=6``, compared with the values that the
-       generator prints by a probe outside the make targets, ``NOISE`` is
-       within 8.1 units (2.7%) of the model's ``sigma2`` of the same unique
-       word at 22 reads. ``FREQ`` is within 0.00009 cycles per symbol of the
-       model in the second session, but 0.00139 to 0.00145 above it in the
-       first. ``FREQ`` holds only the integrator, so a different frequency
-       step from VERIFY is likely the cause, but this was not shown. The
-       model's value was taken from its front frequency less its offset,
-       averaged over 64 symbols, because the model does not trace its
-       integrator.
-   * - The delivery check of ``dv.model.check`` takes the RTL's first frame
-       within two frames of the model's only for the first session. A second
-       session that locks one frame after the model fails it with a missing
-       frame.
-     - ``status_run_seed5`` (reported as XFAIL). The RTL's second session
-       releases its first frame one frame after the model's, and every status
-       read of the run passes. ``status_run`` runs the same scenario at seed 6.
+   * - The ``FREQ`` bound of the comparison with the model, 1.3 / ``UW_LEN``
+       cycles per symbol (0.0203 with a 64-symbol unique word), is about eight
+       times the largest difference seen. It catches a wrong sign or scale or
+       a value stuck at 0, but a register that held ``f_off + I`` instead of
+       ``I`` would pass, because ``f_off`` stays below the bound.
+     - The specification leaves the split of the frequency between ``f_off``
+       and ``I`` to the step taken in VERIFY, so no tighter bound holds. In
+       ``make sim BUILD=small TEST=status_run SEED=6``, ``make sim
+       BUILD=small TEST=status_run_seed5 SEED=5`` and ``make sim BUILD=small
+       TEST=status_run SEED=7`` the difference from the model is constant
+       within each session, from 0.00004 to 0.00244 cycles per symbol, and
+       moves by less than 0.000002 between the reads of a session (compared
+       by a probe outside the make targets). A check of that change would be
+       much tighter, but it needs the first read of the RTL as its reference,
+       which the testbench's read expectations cannot take.
+   * - ``RESTART_BUSY`` is read after an enable rise and a restart only.
+     - No test reads it after a commit in SEARCH or after the beat ``s_A`` of
+       a commit that changes ``SPS``, which is not built yet.
+   * - The table of requests that meet in the interface specification still
+       says that a restart that meets a status update leaves the register at
+       0. For ``STATUS`` that now holds for every field except
+       ``RESTART_BUSY``, which the restart sets.
+     - The row was left as it is. The rule of the channel registers section
+       states the exception.
+   * - The ``--stall`` and ``--drop-counts`` checks of ``dv.model.check``
+       still count the model's frames from the RTL's first frame of the run,
+       not of each session.
+     - A later session whose first frame comes after the model's would be
+       counted as a drop there and fail the test, so no loss is hidden. No
+       listed test has shown it.
    * - The first table of ``make ber`` prints each channel's Es/N0 of its
        ``ch`` line and the model's SER and loss over every released symbol.
        For the stepped target 2 channels these figures mix both Es/N0 values.

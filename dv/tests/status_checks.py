@@ -148,7 +148,12 @@ def checks(run):
             cycle = cycle_of(session, int(front_beat[front]))
             if cycle > ending - 1000:
                 break
-            near = integrator[front - FREQ_WINDOW:front + 2]
+            # Take the symbols emitted up to the FREQ read, which may follow one other read
+            latest = cycle + 3 * GAP + 1
+            last = front
+            while last + 1 < len(front_beat) and cycle_of(session, int(front_beat[last + 1])) <= latest:
+                last += 1
+            near = integrator[last + 1 - FREQ_WINDOW:last + 1]
             low = math.floor((float(near.min()) - freq_bound) / FREQ_UNIT)
             high = math.floor((float(near.max()) + freq_bound) / FREQ_UNIT)
             out.read(cycle, ch_addr(STATUS), f"{LOCK_TRACKING:08x}", mask=STATE_MASK)
