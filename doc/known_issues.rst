@@ -165,12 +165,19 @@ XFAIL and do not fail ``make test``.
      - Channel 18 is the missed target 2 point above, which the model shares.
        Channel 8 is an 8PSK channel that locked later than the model in this
        run, made before the acquisition changes. It was not run again.
-   * - ``make coverage`` (reported as XFAIL). The cover point ``c_gain_min``
-       of the ingress checker, the AGC gain at its lower limit of -8, is never
-       hit.
-     - No unit test or small-build test drives a channel's input far enough
-       above the AGC target. The large build's tests, where ``level_high``
-       runs at -3 dBFS, are not instrumented for coverage.
+   * - ``agc_zero_power``. After the input of a channel held at the AGC
+       limit of -8 drops from full scale to 1,448 (every output sample rounds
+       to 0), ``AGC_GAIN`` rises faster than the specified rule allows. In
+       session 2, at cycle 13,361 (block 10), the model gives -509, -460 and
+       -411 steps of 1/64 for blocks 9 to 11 and the read is -395, 8 steps
+       above the bound (``make sim BUILD=small TEST=agc_zero_power SEED=3``).
+     - The specification takes the log2 of a zero block power as 0. The model
+       with that log2 taken as -8 instead follows every read of the run to
+       within 3 steps (a reference-model probe outside the make targets). A
+       probe of the small build with an all-zero input and the reset value of
+       ``AGC`` read 736 after the first update, where the specification gives
+       480 (+7.5) and a log2 of -8 gives 736, and then 920 and 1,024. The
+       test stays in the list until the RTL or the specification changes.
 
 Weaknesses
 ==========
@@ -334,15 +341,45 @@ Weaknesses
    * - No test reaches the wrap of a 32-bit counter.
      - It takes 2^32 events of one channel.
    * - The register tests leave some rules of the specification unchecked:
-       counter wrap, a read whose 32
-       bits come from one cycle, an event in the cycle of a write of 1 to its
-       bit, ``irq`` within one to three cycles of its cause (it is sampled
-       three and a half cycles after a write), ``RESTART_BUSY``, and the status
-       registers ``FREQ``, ``NOISE`` and ``AGC_GAIN`` of a running channel.
+       counter wrap, reads across a carry of any counter other than
+       ``IN_DISCARDED``, an event of ``CH_IRQ_STATUS`` in the cycle of a write
+       of 1 to its bit, and ``irq`` within three cycles of a channel event.
      - The counter reads of ``counters8`` and ``irq`` run with the output never
        backing up. ``DROP_SYMBOLS`` is not checked on a restarted channel,
        because the number of symbols that a restart flushes depends on the
-       RTL's timing.
+       RTL's timing. The cycle of a channel event cannot be seen at the ports,
+       so only ``DISCARD`` and ``REFUSED``, whose cause is a port cycle, are
+       timed and raced against a clearing write.
+   * - The ``FREQ`` bound of the comparison with the model, 1.3 / ``UW_LEN``
+       cycles per symbol (0.0203 with a 64-symbol unique word), is about eight
+       times the largest difference seen. It catches a wrong sign or scale or
+       a value stuck at 0, but a register that held ``f_off + I`` instead of
+       ``I`` would pass, because ``f_off`` stays below the bound.
+     - The specification leaves the split of the frequency between ``f_off``
+       and ``I`` to the step taken in VERIFY, so no tighter bound holds. In
+       ``make sim BUILD=small TEST=status_run SEED=6``, ``make sim
+       BUILD=small TEST=status_run_seed5 SEED=5`` and ``make sim BUILD=small
+       TEST=status_run SEED=7`` the difference from the model is constant
+       within each session, from 0.00004 to 0.00244 cycles per symbol, and
+       moves by less than 0.000002 between the reads of a session (compared
+       by a probe outside the make targets). A check of that change would be
+       much tighter, but it needs the first read of the RTL as its reference,
+       which the testbench's read expectations cannot take.
+   * - ``RESTART_BUSY`` is read after an enable rise and a restart only.
+     - No test reads it after a commit in SEARCH or after the beat ``s_A`` of
+       a commit that changes ``SPS``, which is not built yet.
+   * - The table of requests that meet in the interface specification still
+       says that a restart that meets a status update leaves the register at
+       0. For ``STATUS`` that now holds for every field except
+       ``RESTART_BUSY``, which the restart sets.
+     - The row was left as it is. The rule of the channel registers section
+       states the exception.
+   * - The ``--stall`` and ``--drop-counts`` checks of ``dv.model.check``
+       still count the model's frames from the RTL's first frame of the run,
+       not of each session.
+     - A later session whose first frame comes after the model's would be
+       counted as a drop there and fail the test, so no loss is hidden. No
+       listed test has shown it.
    * - The first table of ``make ber`` prints each channel's Es/N0 of its
        ``ch`` line and the model's SER and loss over every released symbol.
        For the stepped target 2 channels these figures mix both Es/N0 values.

@@ -64,16 +64,13 @@ RAM. Both runs must pass, print the same results and write the same files.
      - SEARCH, VERIFY and LOCK on framed noisy QPSK and 8PSK, posted steps,
        released frames, loss of lock, no search hit before the acquired mark,
        every search-hit note taken on the fourth symbol after the hit
-       (assertion), and 8PSK and QPSK cycle slips before, inside (at a quarter
+       (assertion), 8PSK and QPSK cycle slips before, inside (at a quarter
        boundary, inside a quarter and in the last quarter) and after the unique
-       word, each flagged on exactly one frame
-     - SEARCH, VERIFY and LOCK on framed noisy QPSK, posted steps, released
-       frames, loss of lock, every search-hit note taken on the fourth symbol
-       after the hit (assertion), two held commits decided 23 and 24 symbols
-       before a unique word end (the apply point posted to the timing front,
-       the apply reported, and the committed frame length used from the apply
-       symbol on), and a held commit armed before a VERIFY miss, after which
-       the unique word hit before the apply symbol must lock
+       word, each flagged on exactly one frame, two held commits decided 23 and
+       24 symbols before a unique word end (the apply point posted to the
+       timing front, the apply reported, and the committed frame length used
+       from the apply symbol on), and a held commit armed before a VERIFY
+       miss, after which the unique word hit before the apply symbol must lock
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``
@@ -82,18 +79,17 @@ RAM. Both runs must pass, print the same results and write the same files.
        dropped in every cycle with the drop totals checked
    * - ``control``
      - Register reset values, access types, PSLVERR cases, apply sequencing,
-       restart refusal, coefficient-set refusal, and the per-channel counters,
-       status registers and interrupts against a model, with events of every
-       source in one cycle, events of one channel in every cycle while its
-       counters are read, a W1C write that meets an event of its bit, and a
-       reset in mid-traffic
        restart refusal, coefficient-set refusal, held commits in VERIFY and
        LOCK (words to the new bank, no restart, frame sync notice in the
        completing cycle), shadow writes, commits and coefficient writes
        refused while a commit is pending, ``COMMIT_PENDING``, cancel by
        restart, commits after an ``SPS`` or ``AGC`` write applied by
-       restart, and coefficient writes refused for the active and committed
-       sets of a disabled channel whose commit is still pending
+       restart, coefficient writes refused for the active and committed
+       sets of a disabled channel whose commit is still pending, and the
+       per-channel counters, status registers and interrupts against a model,
+       with events of every source in one cycle, events of one channel in
+       every cycle while its counters are read, a W1C write that meets an
+       event of its bit, and a reset in mid-traffic
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output
@@ -272,8 +268,6 @@ Top-level tests
      - The session that the commit starts is bit-identical to the clean start,
        ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, and the comparison with
        the model and full delivery pass
-     - Comparison with the reference model, and the statistical bound on the
-       loss described below
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset
@@ -293,7 +287,10 @@ Top-level tests
        selects. Beats of disabled channels and of channels beyond ``NUM_CH``
        are discarded. Every register is read again at the end.
      - Read data under each register's defined bits, ``PSLVERR``, ``irq`` and
-       the ``DISCARD`` and ``REFUSED`` events as specified
+       the ``DISCARD`` and ``REFUSED`` events as specified, and ``irq``
+       changed within three cycles of each ``IRQ_ENABLE`` or ``IRQ_STATUS``
+       write and refused transfer that changes it, and not in the write's own
+       access cycle
    * - ``irq``, ``irq_large``
      - One QPSK channel (channel 0 on the small build, 40 on the large one)
        that locks, meets a 90-degree phase step on a unique word (a slip),
@@ -303,7 +300,59 @@ Top-level tests
      - ``CH_IRQ_STATUS``, ``IRQ_CHANNELS0`` or ``IRQ_CHANNELS1`` and
        ``IRQ_STATUS`` after each of the model's events, gating by both
        enables, write-one-to-clear, the counters, ``irq`` low during reset and
-       every register cleared after it, and the comparison with the model
+       every register cleared after it, and the comparison with the model.
+       Every enable write, clearing write and refused transfer that changes
+       ``irq`` must change it within three cycles.
+   * - ``irq_timing``
+     - Discarded beats of disabled channels and refused transfers, with
+       ``IRQ_ENABLE`` and ``IRQ_STATUS`` written around them, then a clearing
+       write of ``DISCARD`` with a discarded beat at every offset from 8 cycles
+       before its access cycle to 3 cycles after it
+     - ``irq`` keeps its level in the cycle of the cause and has the new one
+       from three cycles after it, for a discarded beat, a refused transfer
+       and enable and clearing writes. In the sweep, ``irq`` is high in at
+       least one cycle after every beat, so an event that meets the write is
+       never lost, ``DISCARD`` reads 1 for every beat in or after the access
+       cycle and 0 for every beat 4 or more cycles before it
+   * - ``read_carry``
+     - A discarded beat in every cycle for 196,908 cycles, with
+       ``IN_DISCARDED`` read back to back across the counts 0x100, 0x1000,
+       0x10000, 0x20000 and 0x30000, every 2 cycles and every 3 cycles
+     - Every read lies between the beats up to 8 cycles before its setup
+       phase and the beats up to its access phase, so a read whose halves come
+       from different cycles of a carry fails. ``IN_ACCEPTED`` stays 0
+   * - ``agc_limit``
+     - One channel on every second slot with ``AGC_TARGET`` 0xFF and random
+       signs at full scale on I and Q, restarted at cycle 8,200 and lowered to
+       8,192 at cycle 12,000, so that the gain leaves the limit
+     - ``AGC_GAIN`` reads 0 after the enable and after the restart, exactly
+       -512 (the limit of -8) wherever the model is at the limit, and
+       otherwise within 8 steps of the model's gain as for the input level
+       tests. The test hits the cover point ``c_gain_min``, and no output
+       beat leaves
+   * - ``agc_zero_power``
+     - ``agc_limit`` with the level lowered to 1,448, so that every output
+       sample at the limit rounds to 0 and the block power is 0
+     - As ``agc_limit``. It fails (see the known issues)
+   * - ``status_run``, ``status_run_seed5``
+     - One QPSK channel at -30 dBFS, Es/N0 10 dB, carrier offset 0.031 and
+       200 ppm on every second slot, restarted at cycle 70,000 after lock, at
+       seeds 6 and 5. At seed 5 the RTL's second session releases its first
+       frame one frame after the model's.
+     - ``AGC_GAIN`` every 3,000 cycles within 8 steps of the model.
+       ``STATUS``, ``NOISE`` and ``FREQ`` in mid-frame from the third unique
+       word after each lock, with ``STATUS`` in LOCK with phase tracking and
+       ``NOISE`` and ``FREQ`` within the bounds of the specification's
+       comparison with the model. ``RESTART_BUSY`` at 1 in reads 18 and 255
+       cycles after the enable's access phase and at 0 in a read 296 cycles
+       after it, the read at 255 placed in exactly that cycle. From
+       the restart on, ``STATUS``, ``FREQ``, ``NOISE`` and ``AGC_GAIN`` at 0
+       in four reads over the 300 cycles after the restart's hold, except
+       ``RESTART_BUSY``, which reads 1 in the first three and 0 in the last,
+       and ``RESTART_BUSY`` at 0 in a read exactly 256 cycles after the
+       restart's access phase. The comparison with the model with full
+       delivery, with the first frame of each session within two frames of
+       the model's.
    * - ``drop_irq``
      - ``stall_restart`` with ``DROP`` enabled on the channels that do not
        restart
@@ -352,7 +401,18 @@ reference model. ``dv/tests/regs_map.py`` writes the ``regs_map`` program for
 the build and seed. The scenario tests add their reads through ``dv.model.gen
 --checks`` with the modules ``dv.tests.irq_checks``, ``dv.tests.drop_checks``,
 ``dv.tests.commit_checks`` and ``dv.tests.counters``, which place each read
-from the cycles of the model's events, three frames after a lock. The
+from the cycles of the model's events, three frames after a lock.
+``dv.tests.status_checks`` adds the reads of ``status_run``, and
+``dv/tests/irq_timing.py``, ``dv/tests/read_carry.py`` and
+``dv/tests/agc_limit.py`` write their own programs.
+
+An ``irq`` line of ``apb.txt`` takes one of three forms. ``C IRQ L`` samples
+``irq`` at cycle ``C`` or later, at least four cycles after the last transfer.
+``C IRQ L 3`` requires ``irq`` at the other level in the access cycle of the
+last transfer and at level ``L`` in every cycle from three cycles after it, and
+``C IRQ L 3 D`` does the same with cycle ``D`` (a discarded beat) as the cause.
+``C IRQ_SEEN D`` requires ``irq`` high in at least one cycle from cycle ``D``
+on. The testbench keeps ``irq`` of the last 256 cycles for these checks. The
 testbench stops at the first mismatch, and
 ``python3 dv/run.py sim --build small --test irq --seed 12 --keep-going``
 lists every mismatch of a run and fails at the end.
@@ -412,7 +472,8 @@ a cover point of the checkers is never hit. The cover points of this plan are
 those ``cover property`` statements: handshake stalls and back-to-back
 transfers at every port, refused transfers, forwarding at distance one and two,
 a restart meeting a write-back, the mailbox and hit-note hand-overs and the
-limits of the AGC gain. Exclusions are listed with their reasons in
+limits of the AGC gain. The lower limit of the gain (``c_gain_min``) is reached
+only by ``agc_limit``. Exclusions are listed with their reasons in
 ``dv/coverage/exclusions.txt``. Only the simulation models of the two
 register-file macros are excluded, because the macros are placed as hard
 blocks.
@@ -457,6 +518,16 @@ inside a whole frame, a drop of 20 symbols that resumes before the next frame
 start, a lost frame start flag, a frame missing its first 8 symbols, a frame
 delivered twice, and each drop counter off by one) and fails unless the check
 rejects every one.
+
+The checks added for ``status_run`` were each run once on a copy of the seed 6
+or seed 5 run with a deliberately wrong expectation, outside the make targets,
+and each copy failed: ``RESTART_BUSY`` expected at 0 in the read 255 cycles
+after the enable and at 1 in the read 256 cycles after the restart (one
+mismatch each), ``NOISE`` expected from the previous unique word's ``sigma2``
+(10 of the 21 changed reads fail), ``FREQ`` expected around the negated
+integrator (22 of 22 fail), and the output with the first two frames of the second session
+removed (the first-frame rule fails) or one frame inside it removed (the
+missing-frame and delivery checks fail).
 
 ``python3 scripts/bypass.py run`` removes one unit's function or opens one loop
 in a copy of the RTL and runs ``qpsk_sps4`` and ``qpsk_sps37`` on it. Each

@@ -73,6 +73,62 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="agc_limit",
+        program="dv.tests.agc_limit",
+        build="small",
+        seed=3,
+        tready="always",
+        ci=True,
+    ),
+    dict(
+        name="agc_zero_power",
+        program="dv.tests.agc_zero_power",
+        build="small",
+        seed=3,
+        tready="always",
+        ci=True,
+        known_issue="the AGC takes the log2 of a zero block power as about -8 where the specification takes it as 0",
+    ),
+    dict(
+        name="irq_timing",
+        program="dv.tests.irq_timing",
+        build="small",
+        seed=1,
+        tready="always",
+        ci=True,
+    ),
+    dict(
+        name="read_carry",
+        program="dv.tests.read_carry",
+        build="small",
+        seed=1,
+        tready="always",
+        ci=True,
+    ),
+    dict(
+        name="status_run",
+        scen="scen/status_run.txt",
+        build="small",
+        seed=6,
+        tready="always",
+        # The output stops from the restart until the second lock
+        quiet=40000,
+        gen_args=["--port-counts", "--checks", "dv.tests.status_checks"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="status_run_seed5",
+        scen="scen/status_run.txt",
+        build="small",
+        seed=5,
+        tready="always",
+        quiet=40000,
+        gen_args=["--port-counts", "--checks", "dv.tests.status_checks"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
         name="irq_large",
         scen="scen/irq40.txt",
         build="large",
@@ -592,6 +648,3 @@ TESTS = [
 # The run from all-zero state must still pass, and the unit then reports XFAIL.
 UNIT_KNOWN_ISSUES = {}
 
-# make coverage reports XFAIL instead of failing while this reason stands
-COVERAGE_KNOWN_ISSUE = ("the cover point c_gain_min of the ingress checker (AGC gain at its lower "
-                        "limit) is not reached by the unit tests or the small build's tests")
