@@ -1120,8 +1120,8 @@ Requests that meet
        the same cycle
      - The bit stays set
    * - A status update and a restart of the same channel in the same cycle
-     - The restart wins and the register reads 0. A unit never reports a status update of the
-       old session after the restart
+     - The restart wins and the register reads 0 (``RESTART_BUSY`` reads 1, as its rule
+       states). A unit never reports a status update of the old session after the restart
    * - A write to ``CH_IRQ_ENABLE`` and an event of the channel in the same cycle
      - The event sets its bit, the enable takes the written value, and ``irq`` follows both
 

@@ -368,12 +368,6 @@ Weaknesses
    * - ``RESTART_BUSY`` is read after an enable rise and a restart only.
      - No test reads it after a commit in SEARCH or after the beat ``s_A`` of
        a commit that changes ``SPS``, which is not built yet.
-   * - The table of requests that meet in the interface specification still
-       says that a restart that meets a status update leaves the register at
-       0. For ``STATUS`` that now holds for every field except
-       ``RESTART_BUSY``, which the restart sets.
-     - The row was left as it is. The rule of the channel registers section
-       states the exception.
    * - The ``--stall`` and ``--drop-counts`` checks of ``dv.model.check``
        still count the model's frames from the RTL's first frame of the run,
        not of each session.
