@@ -275,8 +275,10 @@ sample rate. A channel uses ``k`` stages, the last ``k`` of the chain, with
      - 3
      - A, B, C
 
-After decimation the ratio is ``r = SPS / 2^k``, from 2.0 to 4.0. When ``r`` is
-2.8 or more, a 19-tap non-decimating anti-alias filter follows. A decimating
+After decimation the ratio is ``r = SPS / 2^k``, from 2.0 to 4.0. A 19-tap
+non-decimating anti-alias filter follows when ``SPS`` is 187,904,819 * 2^k or
+more. This code is 2.8 in Q6.26 rounded to nearest, so a ratio that software
+writes as 2.80 (187,904,819, just below 2.8) takes the filter. A decimating
 stage outputs the filtered sample for every second input sample of the channel,
 the first output coming with the second input sample of the session. Delay
 lines start at zero. The coefficients, in Q1.15 and symmetric (``h[n-1-i] =

@@ -39,6 +39,9 @@ HALFBAND_HALVES = {
     "C": [72, 0, -334, 0, 1020, 0, -2711, 0, 10145, 16384],
 }
 ANTI_ALIAS_HALF = [447, 0, -785, 0, 1527, 0, -3117, 0, 10306, 16012]
+# Lowest ratio that takes the anti-alias filter, as a Q6.26 code (2.8 rounded)
+ANTI_ALIAS_CODE = 187904819
+SPS_FRAC = 26
 STAGES = {"large": ("A", "B", "C"), "small": ("B", "C")}
 
 
@@ -109,12 +112,18 @@ def ingress(samples, cfg, agc_switch=None):
 
 
 # decimator
+def anti_alias_on(ratio):
+    """Ratio after the halfbands against the code of 2.8, exact because the ratio
+    is a register code divided by a power of two."""
+    return ratio * 2 ** SPS_FRAC >= ANTI_ALIAS_CODE
+
+
 def decimate(x, sps, most=3):
     k = decimation_stages(sps, most)
     for name in ("A", "B", "C")[3 - k:]:
         x = round12(lfilter(symmetric(HALFBAND_HALVES[name]), 1.0, x))[1::2]
     ratio = sps / 2 ** k
-    if ratio >= 2.8:
+    if anti_alias_on(ratio):
         x = round12(lfilter(symmetric(ANTI_ALIAS_HALF), 1.0, x))
     return x, k, ratio
 
@@ -122,7 +131,7 @@ def decimate(x, sps, most=3):
 def decimated_time(n, k, ratio):
     """Input-sample time of decimated sample n, filter delays removed."""
     t = np.asarray(n, dtype=float)
-    if ratio >= 2.8:
+    if anti_alias_on(ratio):
         t = t - 9
     for name in ("A", "B", "C")[3 - k:][::-1]:
         delay = (len(HALFBAND_HALVES[name]) * 2 - 2) / 2

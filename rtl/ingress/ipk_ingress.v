@@ -54,8 +54,7 @@ module ipk_ingress #(
   localparam integer AGC_W = TARGET_W + ASHIFT_W;
   localparam integer SPS_W = 32;
   localparam integer SPS_FRAC = 26;
-  localparam integer WIDE_W = SPS_W + 4;
-  localparam [WIDE_W-1:0] AA_LIMIT = 14;
+  localparam [SPS_W-1:0] AA_LIMIT = 32'd187904819;
   localparam integer K_W = 2;
   localparam integer TAG_W = K_W + 1;
 
@@ -93,14 +92,13 @@ module ipk_ingress #(
     end
   endfunction
 
-  // Test r = SPS / 2^k >= 2.8 exactly as 5 SPS >= 14 * 2^k
+  // Compare SPS with the code of 2.8 shifted by k, so that a ratio written as
+  // 2.80 (just below 2.8 after rounding) still takes the anti-alias filter
   function sps_anti_alias;
     input [SPS_W-1:0] sps;
     input [K_W-1:0] stages;
-    reg [WIDE_W-1:0] sps_times5;
     begin
-      sps_times5 = {4'd0, sps} + {2'd0, sps, 2'd0};
-      sps_anti_alias = (sps_times5 >= ((AA_LIMIT << SPS_FRAC) << stages));
+      sps_anti_alias = (sps >= (AA_LIMIT << stages));
     end
   endfunction
 

@@ -9,6 +9,8 @@ SEED = 21
 NUM_CH = {"large": 64, "small": 8}
 NUM_HB = {"large": 3, "small": 2}
 SPS_FRAC = 26
+# Lowest SPS code that takes the anti-alias filter without halfbands (2.8 rounded)
+AA_CODE = 187904819
 APPLY_CYCLES = 17
 
 # Coefficients from h[0] to the centre tap, Q1.15
@@ -33,7 +35,7 @@ def stages_and_aa(word, build):
             stages = k
             break
     stages = min(stages, NUM_HB[build])
-    return stages, 5 * word >= 14 << (SPS_FRAC + stages)
+    return stages, word >= AA_CODE << stages
 
 
 def tag(word, build):
@@ -171,7 +173,7 @@ def main():
     rng = np.random.default_rng(SEED)
 
     # Channel plans: every stage count, anti-alias on and off, exact 2.8 boundary
-    aa_edge = (14 << (SPS_FRAC + 1)) // 5 + 1
+    aa_edge = AA_CODE << 1
     words = {
         0: sps_word(2.0),
         1: sps_word(3.7),
