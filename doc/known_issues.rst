@@ -65,16 +65,22 @@ Missed targets
        runs of the same scenarios pass the comparison with the model.
    * - Target 2, SER within 0.5 dB of theory at SER 1e-2 over the ratios of
        the requirements.
-     - 22 of 24 points pass. At 2.8 samples per symbol BPSK loses 0.68 dB and
-       8PSK 0.52 dB, and QPSK passes with 0.50 dB
-       (``make ber BUILD=large SCEN=scen/ser_narrow.txt``).
-     - The reference model loses the same over the same frames, so the loss
-       comes from the algorithm and not from the RTL's arithmetic. A ratio of
-       2.80 is written to ``SPS`` as 187,904,819 / 2^26, which is below 2.8,
-       so the channel runs without the anti-alias filter. Most BPSK points lose
-       0.43 to 0.46 dB, close to the limit. In a reference-model probe outside
-       the make targets, both forcing the filter on at 2.80 and narrowing the
-       timing loop below its default BLT of 0.005 lowered the loss.
+     - 23 of 24 points pass. At 2.8 samples per symbol BPSK loses 0.51 dB
+       with seed 1 and 0.45 dB with seed 2, QPSK 0.28 and 0.31 dB, and 8PSK
+       0.32 and 0.33 dB (``make ber BUILD=large SCEN=scen/ser_sps28.txt`` and
+       ``python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed
+       2``). The other 21 points come from ``ser_wide`` and ``ser_narrow``.
+     - The reference model loses the same over the same frames within 0.01 dB,
+       so the loss comes from the algorithm and not from the RTL's arithmetic.
+       BPSK loses 0.39 to 0.46 dB at the other ratios, so it has little margin
+       at every ratio, and a count of 220,864 symbols spreads by a few
+       hundredths of a dB. The model gives 0.50, 0.45 and 0.45 dB for BPSK at
+       2.8 with seeds 1, 2 and 3. In reference-model probes outside the make
+       targets, a timing loop BLT of 0.002 instead of the default 0.005 lowered
+       the BPSK loss at 2.8 to 0.29 and 0.28 dB (seeds 1 and 2). That is a
+       register setting and not a change of the design. A Gardner detector
+       that uses only the in-phase part for BPSK in phase tracking gave 0.44
+       and 0.45 dB, which is not a clear gain, so it was not taken further.
    * - Flip-flop budget of 20,000 for the large build.
      - 23,742 flip-flops after synthesis with the units kept as modules
        (``make synth``, run before the fixes of the timing integrator limit
@@ -164,14 +170,20 @@ XFAIL and do not fail ``make test``.
        roll-off 0.20. The late first frames of ``mix64`` channel 43 and
        ``mixmod64`` channel 2, seen before the acquisition changes, no longer
        occur.
+   * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``. Channel 0 (BPSK at
+       2.8 samples per symbol) loses 0.51 dB, above the limit of 0.5 dB. The
+       run with seed 2 passes.
+     - This is the missed target 2 point above, which the model shares.
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 (8PSK at
        7.98 samples per symbol, 16 dB, offset 0.010) releases its first frame
        three frames after the model, and channel 18 (BPSK at 2.8 samples per
        symbol) has 4,663 symbol errors in 306,263 symbols against the
        specification's bound of 4,353.6.
-     - Channel 18 is the missed target 2 point above, which the model shares.
-       Channel 8 is an 8PSK channel that locked later than the model in this
-       run, made before the acquisition changes. It was not run again.
+     - The run was made before the acquisition changes and before the
+       anti-alias filter was switched in from the code of 2.80, so its 2.8
+       channels ran without the filter. It was not run again, and the 2.8
+       points are now measured by ``ser_sps28``. Channel 8 is an 8PSK channel
+       that locked later than the model in this run.
    * - ``make coverage`` (reported as XFAIL). The cover point ``c_gain_min``
        of the ingress checker, the AGC gain at its lower limit of -8, is never
        hit.

@@ -375,12 +375,17 @@ collects 206,080 to 294,616 payload symbols in 31.6 million cycles.
      - BPSK, QPSK and 8PSK at 31.9, BPSK and QPSK at 15.9, every slot filled
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``
      - 8PSK at 15.9, BPSK, QPSK and 8PSK at 7.98, 4.0, 3.7, 3.0, 2.8 and 2.0
+   * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``
+     - BPSK, QPSK and 8PSK at 2.8, each on every fourth slot
 
 The report lists, per point, the symbols counted, the errors, the frames
 missing, the loss of the RTL and the loss of the reference model over the same
 frames. On a shared machine the runs took 71 and 79 minutes, of which 62 and 55
-minutes were simulation. The ``ser_narrow`` run fails at present (see the known
-issues).
+minutes were simulation. The ``ser_sps28`` scenario repeats the three 2.8 points
+of ``ser_narrow`` in 3 million cycles, with the Es/N0 step at cycle 160,000 and
+220,864 payload symbols per point. It takes about 10 minutes, of which about 6
+are simulation. The ``ser_narrow`` and ``ser_sps28`` runs fail at present (see
+the known issues).
 
 The ``ser_short`` test of the continuous integration list counts 20,000
 symbols per point, which is too few to measure a loss of 0.5 dB to a few

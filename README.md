@@ -86,7 +86,7 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 ## Results
 
 Results are listed only where they were measured, with the command that
-measured them. Target 2 is missed at two of its 24 points, and target 4 is
+measured them. Target 2 is missed at one of its 24 points, and target 4 is
 measured in the reference model only (see the known issues).
 
 | Result | Figure | Measured by |
@@ -112,7 +112,7 @@ measured in the reference model only (see the known issues).
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
-| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | 22 of 24 points within 0.5 dB of theory. BPSK and 8PSK at 2.8 samples per symbol miss with 0.68 and 0.52 dB (table below) | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
+| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | 23 of 24 points within 0.5 dB of theory (table below). BPSK at 2.8 samples per symbol misses with 0.51 dB, and passes with 0.45 dB on seed 2 of the same scenario | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `make ber BUILD=large SCEN=scen/ser_sps28.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` |
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
 | Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model: 96 to 100 of 100 lock within 3,000 symbols on three seed sets at five levels from -45 to -3 dBFS. RTL: 98 of 100 (run before the counter, status and held-commit logic was merged) | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
 | Target 4 in the reference model, Es/N0 20 dB, BLT 0.002 | rms phase error 0.25, 0.26 and 0.36 degrees and rms timing error 1.15%, 1.08% and 1.09% of a symbol for BPSK, QPSK and 8PSK | `make ber BUILD=large SCEN=scen/track_qpsk.txt` (and `track_bpsk`, `track_8psk`) |
@@ -141,14 +141,14 @@ The per-unit figures of the same run (`make synth`, `build/orfs_large/units.rpt`
 
 The loss against theory of every target 2 point, in dB, from the same runs
 (`make ber BUILD=large SCEN=scen/ser_wide.txt` for 31.9 and for BPSK and QPSK
-at 15.9, `make ber BUILD=large SCEN=scen/ser_narrow.txt` for the others). The
-reference model's loss over the same frames differs from the RTL's by at most
-0.03 dB.
+at 15.9, `make ber BUILD=large SCEN=scen/ser_sps28.txt` for 2.8, `make ber
+BUILD=large SCEN=scen/ser_narrow.txt` for the others). The reference model's
+loss over the same frames differs from the RTL's by at most 0.03 dB.
 
 | Samples per symbol | BPSK | QPSK | 8PSK |
 | ---: | ---: | ---: | ---: |
 | 2.0 | 0.43 | 0.30 | 0.37 |
-| 2.8 | 0.68 | 0.50 | 0.52 |
+| 2.8 | 0.51 | 0.28 | 0.32 |
 | 3.0 | 0.45 | 0.32 | 0.29 |
 | 3.7 | 0.46 | 0.31 | 0.34 |
 | 4.0 | 0.45 | 0.29 | 0.39 |
