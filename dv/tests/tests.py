@@ -87,7 +87,6 @@ TESTS = [
         seed=3,
         tready="always",
         ci=True,
-        known_issue="the AGC takes the log2 of a zero block power as about -8 where the specification takes it as 0",
     ),
     dict(
         name="irq_timing",
