@@ -53,10 +53,13 @@ review of the RTL of the held commit, and the fixes of all three are made.
        filter's band at 2 samples per symbol and costs about 1.1 dB.
      - Misses target 2
      - A non-decimating anti-alias filter after the halfbands, switched in when
-       the ratio is 2.8 or more.
+       the ratio is 2.8 or more, decided on the register value so that a
+       ratio written as 2.80 gets the filter.
      - ``qpsk_sps37`` top-level test (anti-alias filter in use, SER bound at
-       3.7 samples per symbol). The SER sweep over the listed ratios is not run
-       yet.
+       3.7 samples per symbol). The SER sweep over the listed ratios
+       (``make ber BUILD=large SCEN=scen/ser_narrow.txt`` and ``ser_wide``,
+       and ``ser_sps28`` for the 2.8 points) meets 0.5 dB at 23 of 24 points.
+       BPSK at 2.8 loses 0.51 dB at seed 1 (see the known issues).
    * - DR4
      - 8PSK locked at a 45-degree ambiguity that is corrected only in the
        demapper. A change to QPSK leaves the phase detector on decision
