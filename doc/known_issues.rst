@@ -158,11 +158,14 @@ XFAIL and do not fail ``make test``.
        counter as expected and failed on the same channels as ``mix64``.
      - The reference model makes 32, 39 and 25 errors on the ``mix64``
        channels and 33, 17, 7 and 33 on the ``mixmod64`` channels, so the loss
-       at roll-off 0.05 is the algorithm's (see the Gardner weakness). The
-       bound carries the 0.5 dB margin of target 2, which is stated at
-       roll-off 0.20. The late first frames of ``mix64`` channel 43 and
-       ``mixmod64`` channel 2, seen before the acquisition changes, no longer
-       occur.
+       at roll-off 0.05 is the algorithm's at the register values of the
+       scenario. The bound carries the 0.5 dB margin of target 2, which is
+       stated at roll-off 0.20. The loss comes from the timing loop at its
+       default ``BLT`` of 0.005 (see the weakness on roll-off 0.05). The same
+       scenario with the timing loop of the roll-off 0.05 channels at ``BLT``
+       0.002 passes on the RTL with every channel compared (``make sim
+       BUILD=large TEST=mix64_blt SEED=64``). ``mix64`` itself keeps the
+       default loop setting and stays in the list.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``. Channel 0 (BPSK at
        2.8 samples per symbol) loses 0.51 dB, above the limit of 0.5 dB. The
        run with seed 2 passes.
@@ -326,10 +329,18 @@ Weaknesses
        (``frame_sync`` unit test).
      - The found test uses the whole correlation, as before, so that no
        threshold of VERIFY or LOCK changes.
-   * - At roll-off 0.05 the Gardner detector often drives its rate into the
-       +-1/32 limit.
-     - Seen in a probe of an earlier ``mix64`` schedule, where a 14 dB channel
-       had 7 model and 9 RTL symbol errors in 1,736 symbols.
+   * - At roll-off 0.05 the timing loop at its default ``BLT`` of 0.005
+       costs 0.36 to 0.51 dB of Es/N0 on QPSK at 3.62 and 2.00 samples per
+       symbol and 8.2 to 10 dB, against 0.09 to 0.11 dB at roll-off 0.20.
+       The 33-tap matched filter's own floor at roll-off 0.05 is 0.05 to 0.16
+       dB at the SER 1e-2 points (``python3 scripts/isi_floor.py``).
+     - The Gardner detector's slope at roll-off 0.05 is 0.136 against 0.622 at
+       0.20 (``python3 scripts/gardner_rolloff.py``), and ``TLOOP`` is computed
+       from one slope for every roll-off, so the loop runs with 32 degrees of
+       phase margin and much self-noise. The rate limit is not the cause. In
+       reference-model probes outside the make targets, 200,000 symbols per
+       point, a timing ``BLT`` of 0.002 brings the loss to 0.25 to 0.39 dB.
+       Software should set a narrower timing loop for roll-off 0.05.
    * - Every per-channel counter RAM has a second copy that only register reads
        use, and the copies keep fresh bits of their own beside those of the
        context pipes (256 flip-flops in the large build). The counters add 10

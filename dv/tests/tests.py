@@ -417,6 +417,16 @@ TESTS = [
         known_issue="the roll-off 0.05 channels 30, 42 and 62 exceed the SER bound, as the model's errors do",
     ),
     dict(
+        name="mix64_blt",
+        scen="scen/mix64_blt.txt",
+        build="large",
+        seed=64,
+        tready="always",
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=False,
+    ),
+    dict(
         name="mixmod64",
         scen="scen/mixmod64.txt",
         build="large",
