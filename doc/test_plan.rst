@@ -203,6 +203,10 @@ Top-level tests
    * - ``mix8``, ``mix64``
      - 8 and 64 QPSK channels of mixed ratios and roll-offs, every slot filled
      - Comparison with the model for every channel
+   * - ``mix64_blt``
+     - ``mix64`` with the timing loop of its roll-off 0.05 channels at ``BLT``
+       0.002 instead of the default 0.005
+     - As ``mix64``
    * - ``stall_restart``
      - ``m_axis_tready`` low for 1,500 cycles while two channels restart
      - Per-channel order, frames after a drop start at a frame start, full
@@ -391,7 +395,7 @@ reason.
 
 ``make test`` runs the unit tests and the top-level tests marked for
 continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
-``counters64``, ``full64`` and ``iso64`` take several minutes each and run on
+``mix64_blt``, ``counters64``, ``full64`` and ``iso64`` take several minutes each and run on
 request with ``make sim``.
 
 The tracking scenarios ``track_bpsk``, ``track_qpsk`` and ``track_8psk``
