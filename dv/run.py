@@ -40,6 +40,8 @@ SIM_TIMEOUT = 1800
 # The target 2 scenarios run about 31 million cycles
 BER_SIM_TIMEOUT = 4 * 3600
 CASES = os.path.join("dv", "tests", "cases")
+# Bound only into the testbench of make ber, where it writes track.txt
+TRACK_PROBE = "dv/tb/probe/tb_track_probe.sv"
 
 # Initial state of the main run, and of the X check reruns. All zeros against
 # all ones catches every single-bit dependence that two random states can miss.
@@ -149,10 +151,10 @@ def expand_file_list(args):
     return files
 
 
-def tb_sources():
+def tb_sources(track=False):
     sva = sorted(glob.glob("dv/sva/*.sv", root_dir=ROOT))
     tb = sorted(glob.glob("dv/tb/*.sv", root_dir=ROOT))
-    return RTL_ARGS + sva + tb
+    return RTL_ARGS + sva + tb + ([TRACK_PROBE] if track else [])
 
 
 # Testbench build
@@ -160,31 +162,33 @@ def tb_sources():
 BUILT = {}
 
 
-def build_tb(build):
+def build_tb(build, track=False):
     """Verilate tb_top for one build unless its sources and options are unchanged.
     A failed build is not retried within one run."""
-    if build not in BUILT:
+    key = (build, track)
+    if key not in BUILT:
         try:
-            BUILT[build] = (verilate(build), None)
+            BUILT[key] = (verilate(build, track), None)
         except StepFailed as error:
-            BUILT[build] = (None, str(error))
-    binary, error = BUILT[build]
+            BUILT[key] = (None, str(error))
+    binary, error = BUILT[key]
     if error:
         raise StepFailed(error)
     return binary
 
 
-def verilate(build):
+def verilate(build, track=False):
     params = BUILDS[build]
-    out_dir = os.path.join(build_root(build), f"tb_{build}")
+    out_dir = os.path.join(build_root(build), f"tb_{build}_track" if track else f"tb_{build}")
+    label = f"{build} with the tracking probe" if track else build
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
     command = (["verilator"] + VERILATOR_ARGS + (COVERAGE_ARGS if covered(build) else [])
                + [f"-G{name}={value}" for name, value in params.items()]
-               + tb_sources()
+               + tb_sources(track)
                + ["-Mdir", os.path.join(out_dir, "obj"), "-o", "tb_top"])
 
     digest = hashlib.sha256(" ".join(command).encode())
-    for path in expand_file_list(tb_sources()):
+    for path in expand_file_list(tb_sources(track)):
         try:
             with open(path, "rb") as handle:
                 digest.update(path.encode() + b"\0" + handle.read())
@@ -195,10 +199,10 @@ def verilate(build):
     if os.path.exists(binary) and os.path.exists(stamp_path):
         with open(stamp_path) as handle:
             if handle.read().strip() == digest.hexdigest():
-                say(f"build {build}: up to date")
+                say(f"build {label}: up to date")
                 return binary
 
-    say(f"build {build}: verilating tb_top")
+    say(f"build {label}: verilating tb_top")
     if os.path.exists(stamp_path):
         os.remove(stamp_path)
     start = time.time()
@@ -207,10 +211,10 @@ def verilate(build):
     if code != 0 or not os.path.exists(binary):
         for line in tail(log_path):
             say("    " + line.rstrip())
-        raise StepFailed(f"build {build} failed, see {os.path.relpath(log_path, ROOT)}")
+        raise StepFailed(f"build {label} failed, see {os.path.relpath(log_path, ROOT)}")
     with open(stamp_path, "w") as handle:
         handle.write(digest.hexdigest() + "\n")
-    say(f"build {build}: done in {time.time() - start:.0f} s")
+    say(f"build {label}: done in {time.time() - start:.0f} s")
     return binary
 
 
@@ -285,7 +289,7 @@ def output_watchdog(test_dir, slots_path):
     return first_output, quiet
 
 
-def simulate(binary, test, test_dir, init, log_name):
+def simulate(binary, test, test_dir, init, log_name, track=False):
     """Run tb_top on a test directory and require a clean finish."""
     slots = os.path.join(ROOT, test_dir, "slots.txt")
     apb = os.path.join(ROOT, test_dir, "apb.txt")
@@ -304,6 +308,8 @@ def simulate(binary, test, test_dir, init, log_name):
         command.append("+apb_keep_going")
     if "stall" in test:
         command.append("+stalls=" + ",".join(f"{first}-{end}" for first, end in test["stall"]))
+    if track:
+        command.append("+track=" + os.path.join(ROOT, test_dir, "track.txt"))
     if covered(test["build"]):
         command.append("+verilator+coverage+file+" + os.path.join(ROOT, test_dir, f"coverage_{init[0]}.dat"))
     log_path = os.path.join(ROOT, test_dir, log_name)
@@ -356,8 +362,8 @@ def run_test(test, build, seed, ber=False):
                 shutil.copy(source, os.path.join(ROOT, test_dir, name))
 
         # Simulation, repeated from all-zero and all-one initial state for an X check
-        binary = build_tb(build)
-        signature = simulate(binary, test, test_dir, MAIN_INIT, "tb.log")
+        binary = build_tb(build, track=ber)
+        signature = simulate(binary, test, test_dir, MAIN_INIT, "tb.log", track=ber)
         out_path = os.path.join(ROOT, test_dir, "out.txt")
         if test.get("xcheck"):
             main_out = os.path.join(ROOT, test_dir, "out_random.txt")

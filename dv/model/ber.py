@@ -8,8 +8,8 @@ import sys
 import numpy as np
 from scipy.stats import binom
 
-from . import check, frames, theory
-from .receiver import LOCK, MF_DELAY
+from . import check, frames, registers, scenario, theory
+from .receiver import LOCK, MF_DELAY, decimated_time, decimation_stages
 from .scenario import MOD_NAMES, MOD_ORDER
 
 SETTLE_FRAMES = 2
@@ -21,6 +21,18 @@ LOSS_LIMIT_DB = 0.5
 POINT_SYMBOLS = 200000
 SHORT_CONFIDENCE = 1e-3
 
+# Target 4 conditions and limits
+TRACK_ESN0 = 20.0
+TRACK_BLT = 0.002
+PHASE_LIMIT_DEG = 3.0
+TIMING_LIMIT = 0.02
+TRACK_MINIMUM = 100
+
+# Units of the tracking probe: mu in 2^-16 samples, theta in 2^-25 cycles
+MU_ONE = 2 ** 16
+THETA_ONE = 2 ** 25
+SYMNUM_WRAP = 2 ** 16
+
 
 def circular_rms(values, period):
     """rms deviation of values about their circular mean, in units of the period."""
@@ -30,27 +42,151 @@ def circular_rms(values, period):
     return float(np.sqrt(np.mean(deviation ** 2)) * period / (2 * np.pi))
 
 
+def rms_errors(times, theta, truth, carrier, order):
+    """rms phase error in degrees and timing error in symbols of sampling instants in
+    beats of the channel and carrier phases in cycles."""
+    true_phase = np.interp(times, np.arange(len(carrier)), carrier)
+    phase = circular_rms((true_phase - theta) * order, 1.0) / order * 360
+    position = np.interp(times, truth.centres, np.arange(len(truth.centres)))
+    return phase, circular_rms(position, 1.0)
+
+
+def mean_offsets(times, theta, truth, carrier, order):
+    """Circular means that the rms figures remove: the phase error in degrees, modulo
+    the symbol spacing, and the timing error in symbols."""
+    true_phase = np.interp(times, np.arange(len(carrier)), carrier)
+    turn = np.exp(2j * np.pi * (true_phase - theta) * order)
+    position = np.interp(times, truth.centres, np.arange(len(truth.centres)))
+    timing = np.angle(np.mean(np.exp(2j * np.pi * position))) / (2 * np.pi)
+    return float(np.angle(np.mean(turn)) / (2 * np.pi) / order * 360), float(timing)
+
+
+def tracking_window(symbols, state, lock_symbol, frame_len):
+    """Symbols met in LOCK from the second frame after the lock on."""
+    if lock_symbol is None:
+        return np.zeros(len(symbols), dtype=bool)
+    return (state == LOCK) & (symbols >= lock_symbol + SETTLE_FRAMES * frame_len)
+
+
+def model_track(traces, number, session):
+    """Symbol, instant and phase of the model's front for the symbols in its window,
+    or None."""
+    key = f"{number}_{session}"
+    if f"y_{key}" not in traces:
+        return None
+    return traces[f"state_{key}"], traces[f"time_{key}"], traces[f"theta_{key}"]
+
+
 def tracking_errors(traces, number, session, truth, meta_session, frame_len, order):
     """rms phase error in degrees and timing error in symbols over the tracking part."""
-    key = f"{number}_{session}"
-    if f"y_{key}" not in traces or meta_session["lock_symbol"] is None:
+    track = model_track(traces, number, session)
+    if track is None or meta_session["lock_symbol"] is None:
         return None, None
-    state = traces[f"state_{key}"]
-    theta = traces[f"theta_{key}"]
-    times = traces[f"time_{key}"]
-    carrier = traces[f"carrier_{number}"]
+    state, times, theta = track
     symbols = np.arange(len(state)) - MF_DELAY
-    start = meta_session["lock_symbol"] + SETTLE_FRAMES * frame_len
-    use = (state == LOCK) & (symbols >= start) & (symbols < len(theta))
+    use = tracking_window(symbols, state, meta_session["lock_symbol"], frame_len) & (symbols < len(theta))
     j = symbols[use]
-    if len(j) < 100:
+    if len(j) < TRACK_MINIMUM:
         return None, None
-    t = times[j]
-    true_phase = np.interp(t, np.arange(len(carrier)), carrier)
-    phase = circular_rms((true_phase - theta[j]) * order, 1.0) / order * 360
-    position = np.interp(t, truth.centres, np.arange(len(truth.centres)))
-    timing = circular_rms(position, 1.0)
-    return phase, timing
+    return rms_errors(times[j], theta[j], truth, traces[f"carrier_{number}"], order)
+
+
+def read_track(directory):
+    """Lines of the tracking probe, or None when the run has no trace."""
+    path = os.path.join(directory, "track.txt")
+    if not os.path.exists(path):
+        return None
+    table = np.loadtxt(path, dtype=np.int64, comments="#", ndmin=2)
+    if table.size == 0:
+        return np.zeros((0, 8), dtype=np.int64)
+    if table.shape[1] != 8:
+        raise ValueError(f"{path}: {table.shape[1]} columns, 8 expected")
+    return table
+
+
+def rtl_track(table, number, session, meta, info):
+    """Symbols of one RTL session from the tracking probe: symbol number, frame sync
+    state, sampling instant in beats of the channel and carrier phase in cycles.
+    Raises ValueError when a symbol of the session lacks its front values."""
+    rows = table[(table[:, 0] == number) & (table[:, 1] == session)]
+    if len(rows) == 0:
+        return None
+    raw = rows[:, 2]
+
+    # Unwrap the 16-bit symbol numbers, which start at -MF_DELAY
+    steps = np.diff(raw) % SYMNUM_WRAP
+    first = raw[0] - SYMNUM_WRAP if raw[0] >= SYMNUM_WRAP // 2 else raw[0]
+    symbols = first + np.concatenate(([0], np.cumsum(steps)))
+    keep = symbols >= 0
+    rows, symbols = rows[keep], symbols[keep]
+    if not np.all(rows[:, 7] == 1):
+        missing = symbols[rows[:, 7] != 1]
+        raise ValueError(f"ch {number}: {len(missing)} symbols without front values, first {missing[0]}")
+
+    # Sampling instant: decimated sample n - 2 plus mu, then in input beats
+    sps = registers.sps_word(info["sps"]) / 2.0 ** 26
+    stages = decimation_stages(sps, registers.BUILDS[meta["build"]]["stages"])
+    ratio = sps / 2 ** stages
+    start = meta["channels"][str(number)]["sessions"][session]["start_beat"]
+    decimated = rows[:, 4] - 2 + rows[:, 5] / MU_ONE
+    times = start + decimated_time(decimated, stages, ratio)
+    return symbols, rows[:, 3], times, rows[:, 6] / THETA_ONE
+
+
+def rtl_tracking_errors(table, number, truth, carrier, meta, info, order):
+    """rms phase error in degrees, timing error in symbols, lock symbol, symbols and
+    mean offsets of the RTL's first session, in the window of tracking_errors taken
+    from the RTL's own frame sync state."""
+    track = rtl_track(table, number, 0, meta, info)
+    if track is None:
+        return None, None, None, None, (None, None)
+    symbols, state, times, theta = track
+    locked = np.flatnonzero(state == LOCK)
+
+    # Take the symbol before the first one met in LOCK as the lock symbol. The state
+    # is read as a symbol enters the frame sync and is written some cycles after the
+    # locking symbol entered, so this can be one symbol later than the model's.
+    lock = int(symbols[locked[0]]) - 1 if len(locked) else None
+    use = tracking_window(symbols, state, lock, info["frame"])
+    if np.count_nonzero(use) < TRACK_MINIMUM:
+        return None, None, lock, track, (None, None)
+    phase, timing = rms_errors(times[use], theta[use], truth, carrier, order)
+    return phase, timing, lock, track, mean_offsets(times[use], theta[use], truth, carrier, order)
+
+
+def track_difference(track, lock, traces, number, model_lock, frame_len, sps):
+    """rms difference of the RTL's sampling instant in symbols and carrier phase in
+    degrees from the model's over the symbols in both tracking windows. Before the
+    lock the two frequency loops drift apart by up to some hundred degrees, so only
+    the windows are compared."""
+    model = model_track(traces, number, 0)
+    if track is None or model is None:
+        return None, None, 0
+    symbols, state, times, theta = track
+    model_state, model_times, model_theta = model
+    model_symbols = np.arange(len(model_state)) - MF_DELAY
+    model_use = tracking_window(model_symbols, model_state, model_lock, frame_len) & (model_symbols >= 0)
+    use = (tracking_window(symbols, state, lock, frame_len) & np.isin(symbols, model_symbols[model_use])
+           & (symbols < len(model_times)))
+    j = symbols[use]
+    if not len(j):
+        return None, None, 0
+    timing = (times[use] - model_times[j]) / sps
+    turn = theta[use] - model_theta[j]
+    phase = (turn - np.round(turn)) * 360
+    return float(np.sqrt(np.mean(timing ** 2))), float(np.sqrt(np.mean(phase ** 2))), len(j)
+
+
+def target4_channels(meta):
+    """Channels of the scenario at the conditions of target 4."""
+    build = registers.BUILDS[meta["build"]]
+    try:
+        scen = scenario.load(meta["scenario"], build["num_ch"], build["max_sps"])
+    except (OSError, scenario.ScenarioError):
+        return None
+    return {number for number, ch in scen.channels.items()
+            if ch.esn0 == TRACK_ESN0 and ch.blt_c == TRACK_BLT and ch.blt_t == TRACK_BLT
+            and not any(event.channel == number and "esn0" in event.fields for event in scen.events)}
 
 
 RTL_OUTPUT = {}
@@ -227,11 +363,25 @@ def main(argv=None):
     except OSError as error:
         print(f"FAIL: {error}")
         return 1
+    failures = []
+    try:
+        track_table = read_track(args.dir)
+    except ValueError as error:
+        track_table = None
+        failures.append(f"tracking probe trace unreadable: {error}")
+    tracked = target4_channels(meta)
+    if tracked is None:
+        tracked = set()
+        failures.append(f"scenario {meta['scenario']} unreadable, so target 4 channels are unknown")
 
     print(f"ber {args.dir}: scenario {meta['scenario']}, seed {meta['seed']}", flush=True)
+    if track_table is None:
+        print("no tracking probe trace (track.txt), so the RTL's phase and timing errors are not measured")
+    print(f"{'':71}{'model':^19}{'RTL':^19}".rstrip())
     print(f"{'ch':>3} {'mod':>4} {'EsN0':>5} {'theory':>9} {'model SER':>10} {'loss dB':>7} "
-          f"{'RTL SER':>9} {'lock sym':>8} {'RTL lock':>8} {'phase deg':>9} {'timing %':>8}")
-    failures = []
+          f"{'RTL SER':>9} {'lock sym':>8} {'RTL lock':>8} {'phase deg':>9} {'timing %':>8} "
+          f"{'phase deg':>9} {'timing %':>8}")
+    target4 = []
     for key in sorted(meta["channels"], key=int):
         number = int(key)
         info = meta["channels"][key]
@@ -253,12 +403,60 @@ def main(argv=None):
         lock = sessions[0]["lock_symbol"] if sessions else None
         phase, timing = (tracking_errors(traces, number, 0, truth, sessions[0], info["frame"], order)
                          if sessions else (None, None))
+        rtl_phase = rtl_timing = track = track_lock = None
+        offsets = (None, None)
+        if track_table is not None and sessions:
+            try:
+                rtl_phase, rtl_timing, track_lock, track, offsets = rtl_tracking_errors(
+                    track_table, number, truth, traces[f"carrier_{number}"], meta, info, order)
+            except ValueError as error:
+                failures.append(f"tracking probe: {error}")
         print(f"{number:>3} {MOD_NAMES[info['mod']]:>4} {info['esn0']:>5.1f} {expected:>9.2e} "
               f"{ser:>10.2e} {loss:>7} {rtl_text:>9} {str(lock):>8} {rtl_lock:>8} "
               f"{'-' if phase is None else f'{phase:.2f}':>9} "
-              f"{'-' if timing is None else f'{100 * timing:.2f}':>8}", flush=True)
+              f"{'-' if timing is None else f'{100 * timing:.2f}':>8} "
+              f"{'-' if rtl_phase is None else f'{rtl_phase:.2f}':>9} "
+              f"{'-' if rtl_timing is None else f'{100 * rtl_timing:.2f}':>8}", flush=True)
         if lock is None:
             failures.append(f"ch {number}: model never locked")
+
+        # Target 4 is judged on the RTL's figures
+        if number in tracked:
+            timing_difference, phase_difference, common = track_difference(
+                track, track_lock, traces, number, lock, info["frame"],
+                registers.sps_word(info["sps"]) / 2.0 ** 26)
+            reasons = []
+            if rtl_phase is None or rtl_timing is None:
+                reasons.append("no RTL tracking figure (no trace, no lock or fewer than "
+                               f"{TRACK_MINIMUM} symbols in the window)")
+            else:
+                if not rtl_phase < PHASE_LIMIT_DEG:
+                    reasons.append(f"rms phase error {rtl_phase:.2f} degrees, limit {PHASE_LIMIT_DEG}")
+                if not rtl_timing < TIMING_LIMIT:
+                    reasons.append(f"rms timing error {100 * rtl_timing:.2f}%, limit {100 * TIMING_LIMIT:g}%")
+            failures += [f"ch {number}: target 4: {reason}" for reason in reasons]
+            target4.append((number, MOD_NAMES[info["mod"]], phase, rtl_phase, timing, rtl_timing,
+                            offsets, common, phase_difference, timing_difference,
+                            "FAIL" if reasons else "pass"))
+
+    if target4:
+        print(f"target 4: Es/N0 {TRACK_ESN0:g} dB, BLT {TRACK_BLT:g}, RTL rms phase error below "
+              f"{PHASE_LIMIT_DEG:g} degrees and rms timing error below {100 * TIMING_LIMIT:g}% of a symbol")
+        print("rms errors of the model and the RTL, the RTL's mean errors that the rms removes, and "
+              "the rms difference of the RTL from the model over the symbols of both windows")
+        print(f"{'ch':>3} {'mod':>4} {'model deg':>9} {'RTL deg':>8} {'model %':>8} {'RTL %':>7} "
+              f"{'mean deg':>8} {'mean %':>7} {'common':>7} {'diff deg':>8} {'diff %':>7}  result")
+
+        def figure(value, scale=1.0, width=8, digits=2):
+            return f"{'-' if value is None else f'{scale * value:.{digits}f}':>{width}}"
+
+        for (number, mod, phase, rtl_phase, timing, rtl_timing, offsets, common, phase_difference,
+             timing_difference, result) in target4:
+            print(f"{number:>3} {mod:>4} {figure(phase, width=9)} {figure(rtl_phase)} "
+                  f"{figure(timing, 100)} {figure(rtl_timing, 100, 7)} {figure(offsets[0], digits=3)} "
+                  f"{figure(offsets[1], 100, 7, 3)} {common:>7} "
+                  f"{figure(phase_difference, digits=3)} {figure(timing_difference, 100, 7, 3)}  {result}",
+                  flush=True)
 
     # target 2 points
     try:
