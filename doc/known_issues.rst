@@ -56,13 +56,6 @@ Missed targets
        runs on 34 and 31 channels. Seed 2 channels 5 and 6 lose lock in the
        RTL where the model keeps it, and seed 1 channel 34 loses lock in the
        model and not in the RTL.
-   * - Target 4, tracking at Es/N0 20 dB and BLT 0.002.
-     - Met in the reference model only: rms phase error 0.25, 0.26 and 0.36
-       degrees and rms timing error 1.15%, 1.08% and 1.09% of a symbol for
-       BPSK, QPSK and 8PSK (``make ber BUILD=large SCEN=scen/track_qpsk.txt``
-       and the same for ``track_bpsk`` and ``track_8psk``).
-     - The RTL's phase and timing errors cannot be seen at the ports. The RTL
-       runs of the same scenarios pass the comparison with the model.
    * - Target 2, SER within 0.5 dB of theory at SER 1e-2 over the ratios of
        the requirements.
      - 22 of 24 points pass. At 2.8 samples per symbol BPSK loses 0.68 dB and
@@ -353,6 +346,24 @@ Weaknesses
        ``ch`` line and the model's SER and loss over every released symbol.
        For the stepped target 2 channels these figures mix both Es/N0 values.
      - The target 2 table below it counts only the frames at the point.
+   * - The rms phase and timing errors of target 4 are deviations about their
+       circular mean, so a constant bias of the sampling instant or of the
+       carrier phase does not count against the target.
+     - The target 4 table of ``make ber`` prints the RTL's mean errors beside
+       the rms figures (0.04% to 0.13% of a symbol and below 0.04 degrees in
+       the three tracking runs), but no limit is set on them.
+   * - The tracking probe takes ``mu`` from the interpolator's inputs and the
+       carrier phase from the derotators' angle inputs, and lines them up with
+       the slot outputs of the two fronts by fixed delays of 3 and 5 cycles.
+     - A change of either pipeline depth pairs each symbol with the values of
+       another slot. The probe checks only the symbol numbers of the slot
+       buses. Such a change shows as a large rms difference from the model in
+       the target 4 table, which is printed but not judged.
+   * - The probe measures only the first session of each channel, as the
+       model's figures do, and writes one line per on-time symbol of every
+       channel for every ``make ber`` run.
+     - The target 2 scenarios have not been run with the probe, so the size
+       of their traces and the time taken to read them are not known.
    * - The short target 2 test (``ser_short``) cannot tell a loss of 0.5 dB
        from one somewhat above it (see the test plan, Error rate against
        theory).

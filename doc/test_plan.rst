@@ -344,9 +344,6 @@ continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
 ``counters64``, ``full64`` and ``iso64`` take several minutes each and run on
 request with ``make sim``.
 
-The tracking scenarios ``track_bpsk``, ``track_qpsk`` and ``track_8psk``
-(Es/N0 20 dB, BLT 0.002) run with ``make ber``.
-
 The register tests take their expected values from the specification and the
 reference model. ``dv/tests/regs_map.py`` writes the ``regs_map`` program for
 the build and seed. The scenario tests add their reads through ``dv.model.gen
@@ -393,6 +390,102 @@ distribution). At 20,000 symbols such a point fails from 335 errors (BPSK) or
 fails with a probability below 0.1%. The bound assumes independent symbol
 errors. Bursts, such as those of a cycle slip, widen the spread of the count,
 so a point with bursts can fail at a loss below 0.5 dB.
+
+Tracking
+========
+
+Target 4 is measured on the RTL by ``make ber`` on three scenarios,
+``track_bpsk``, ``track_qpsk`` and ``track_8psk``. Each has one channel at 4.0
+samples per symbol, roll-off 0.20, carrier offset 0.031, 200 ppm, Es/N0 20 dB
+and both loops at BLT 0.002, on every second slot for 200,000 cycles.
+
+``make ber`` builds its own testbench (``build/tb_large_track``), in which the
+tracking probe ``dv/tb/probe/tb_track_probe.sv`` is bound into ``ipk_demod``.
+No other test compiles the probe, so ``make test`` and ``make sim`` run the
+same testbench as before. The probe reads the slot buses between the units
+and the ``mu`` and angle inputs of the interpolator and the derotators. It
+never drives a signal. The ``track_qpsk`` output with the probe is identical
+to the output of ``make sim BUILD=large TEST=track_qpsk SEED=1`` without it.
+
+The probe writes ``track.txt`` in the run folder, with one line for every
+on-time symbol as it enters the frame sync:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Content
+   * - ``ch``
+     - Channel
+   * - ``session``
+     - Session of the channel, counted from 0 at each change of the epoch at
+       the timing front's output
+   * - ``symbol``
+     - Symbol number ``j`` of the matched filter output (16 bits, starting at
+       -8)
+   * - ``state``
+     - Frame sync state of the channel when the symbol enters the frame sync
+   * - ``sample``
+     - Index ``n`` in the session of the decimated sample whose arrival made
+       the timing front emit on-time output ``j``
+   * - ``mu``
+     - ``mu`` of that output in units of 2^-16 sample
+   * - ``theta``
+     - Carrier phase that the carrier front applied to that output, step
+       included, in units of 2^-25 cycle
+   * - ``joined``
+     - 1 when both fronts' values carry the symbol number and epoch of the
+       symbol
+
+``dv/model/ber.py`` takes the sampling instant as the decimated time ``n - 2
++ mu``, converted to input beats of the channel with the filter delays
+removed and the session's first beat added, exactly as the model's trace is
+converted. The true carrier phase and symbol centres come from the
+transmitter. The window and the error measure are those of the model's
+figures: the symbols met in LOCK from two frames after the lock, and the rms
+deviation of the phase error (modulo the symbol spacing) and of the timing
+error (modulo one symbol) about their circular means. The RTL's window is
+taken from the RTL's own frame sync state, which the probe reads some cycles
+after the locking symbol entered, so it starts one symbol later than the
+model's in these runs. A symbol of a measured session without ``joined`` fails
+the report.
+
+Every channel whose ``ch`` line has Es/N0 20 dB and both BLT at 0.002, and
+no later Es/N0 change, is judged for target 4 on the RTL's figures: the rms
+phase error must be below 3 degrees and the rms timing error below 2% of a
+symbol. A channel without an RTL figure fails. The target 4 table also lists
+the model's figures, the RTL's mean errors, and the rms difference of the
+RTL's instant and phase from the model's over the symbols of both windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Model phase, timing
+     - RTL phase, timing
+     - RTL mean errors
+     - RTL against model
+   * - ``make ber BUILD=large SCEN=scen/track_bpsk.txt``
+     - 0.27 degrees, 1.16%
+     - 0.28 degrees, 1.16%
+     - 0.007 degrees, 0.040%
+     - 0.013 degrees, 0.083%
+   * - ``make ber BUILD=large SCEN=scen/track_qpsk.txt``
+     - 0.29 degrees, 1.11%
+     - 0.29 degrees, 1.11%
+     - -0.038 degrees, 0.133%
+     - 0.009 degrees, 0.061%
+   * - ``make ber BUILD=large SCEN=scen/track_8psk.txt``
+     - 0.38 degrees, 1.15%
+     - 0.38 degrees, 1.16%
+     - -0.037 degrees, 0.083%
+     - 0.022 degrees, 0.151%
+
+The RTL's window holds 22,871 symbols and the model's 22,872 in each run.
+Between the start of the frequency loop and the lock, the carrier
+phases of the RTL and the model drift apart, by up to 180 degrees in these
+runs. The phase step posted at the lock brings them together again, so the
+comparison is made over the tracking windows only.
 
 Coverage
 ========
