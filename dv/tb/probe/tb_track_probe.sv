@@ -37,26 +37,25 @@ module tb_track_probe #(
   int                 file;
   longint             lines;
 
-  logic        [15:0] mu0_history   [   0:MU_LATENCY];
-  logic        [15:0] mu1_history   [   0:MU_LATENCY];
-  logic        [24:0] angle0_history[0:ANGLE_LATENCY];
-  logic        [24:0] angle1_history[0:ANGLE_LATENCY];
+  logic        [15:0] mu0_history    [   0:MU_LATENCY];
+  logic        [15:0] mu1_history    [   0:MU_LATENCY];
+  logic        [24:0] angle0_history [0:ANGLE_LATENCY];
+  logic        [24:0] angle1_history [0:ANGLE_LATENCY];
 
   // Sessions of each channel, counted at the timing front's output
-  logic               seen          [         NUM_CH];
-  logic               epoch         [         NUM_CH];
-  int                 session       [         NUM_CH];
-  int unsigned        samples       [         NUM_CH];
+  logic               seen           [         NUM_CH];
+  logic               epoch          [         NUM_CH];
+  int                 session        [         NUM_CH];
+  int unsigned        samples        [         NUM_CH];
 
   // Front values of the last on-time outputs, by channel and symbol number
-  logic               timing_epoch  [         NUM_CH] [RING];
-  logic        [15:0] timing_symnum [         NUM_CH] [RING];
-  int                 timing_session[         NUM_CH] [RING];
-  int unsigned        timing_sample [         NUM_CH] [RING];
-  logic        [15:0] timing_mu     [         NUM_CH] [RING];
-  logic               carrier_epoch [         NUM_CH] [RING];
-  logic        [15:0] carrier_symnum[         NUM_CH] [RING];
-  logic        [24:0] carrier_theta [         NUM_CH] [RING];
+  logic        [15:0] timing_symnum  [         NUM_CH] [RING];
+  int                 timing_session [         NUM_CH] [RING];
+  int unsigned        timing_sample  [         NUM_CH] [RING];
+  logic        [15:0] timing_mu      [         NUM_CH] [RING];
+  int                 carrier_session[         NUM_CH] [RING];
+  logic        [15:0] carrier_symnum [         NUM_CH] [RING];
+  logic        [24:0] carrier_theta  [         NUM_CH] [RING];
 
   initial begin
     file  = 0;
@@ -82,9 +81,17 @@ module tb_track_probe #(
     end
   end
 
+  // Session of a slot further down the pipeline, from its epoch. A slot of the
+  // old epoch can still be in flight when the new session reaches the timing
+  // front's output.
+  function automatic int session_of(input int slot, input logic slot_epoch);
+    return (seen[slot] && epoch[slot] != slot_epoch) ? session[slot] - 1 : session[slot];
+  endfunction
+
   always @(posedge clk) begin
     int   slot;
     int   index;
+    int   symbol_session;
     logic joined;
     logic use_second;
 
@@ -120,7 +127,6 @@ module tb_track_probe #(
         epoch[slot] = ip0_epoch;
         if (ip0_ontime != 2'd0) begin
           index = int'(ip0_symnum) % RING;
-          timing_epoch[slot][index] = ip0_epoch;
           timing_symnum[slot][index] = ip0_symnum;
           timing_session[slot][index] = session[slot];
           timing_sample[slot][index] = samples[slot];
@@ -134,7 +140,7 @@ module tb_track_probe #(
         slot = int'(ip1_ch) % NUM_CH;
         index = int'(ip1_symnum) % RING;
         use_second = !ip1_ontime[0];
-        carrier_epoch[slot][index] = ip1_epoch;
+        carrier_session[slot][index] = session_of(slot, ip1_epoch);
         carrier_symnum[slot][index] = ip1_symnum;
         carrier_theta[slot][index]  = use_second ? angle1_history[ANGLE_LATENCY] : angle0_history[ANGLE_LATENCY];
       end
@@ -143,11 +149,13 @@ module tb_track_probe #(
       if (sy_valid && sy_ontime) begin
         slot = int'(sy_ch) % NUM_CH;
         index = int'(sy_symnum) % RING;
+        symbol_session = session_of(slot, sy_epoch);
         joined = timing_symnum[slot][index] == sy_symnum && carrier_symnum[slot][index] == sy_symnum
-            && timing_epoch[slot][index] == sy_epoch && carrier_epoch[slot][index] == sy_epoch;
-        $fdisplay(file, "%0d %0d %0d %0d %0d %0d %0d %0d", slot, timing_session[slot][index],
-                  sy_symnum, fs_state_vec[2*slot+:2], timing_sample[slot][index],
-                  timing_mu[slot][index], carrier_theta[slot][index], joined);
+            && timing_session[slot][index] == symbol_session
+            && carrier_session[slot][index] == symbol_session;
+        $fdisplay(file, "%0d %0d %0d %0d %0d %0d %0d %0d", slot, symbol_session, sy_symnum,
+                  fs_state_vec[2*slot+:2], timing_sample[slot][index], timing_mu[slot][index],
+                  carrier_theta[slot][index], joined);
         lines = lines + 1;
       end
     end
