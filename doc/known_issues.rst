@@ -356,9 +356,9 @@ Weaknesses
        carrier phase from the derotators' angle inputs, and lines them up with
        the slot outputs of the two fronts by fixed delays of 3 and 5 cycles.
      - A change of either pipeline depth pairs each symbol with the values of
-       another slot. The probe checks only the symbol numbers of the slot
-       buses. Such a change shows as a large rms difference from the model in
-       the target 4 table, which is printed but not judged.
+       another slot. The probe checks only the symbol numbers and epochs on the
+       slot buses. Such a change shows as a large rms difference from the model
+       in the target 4 table, which is printed but not judged.
    * - The probe measures only the first session of each channel, as the
        model's figures do, and writes one line per on-time symbol of every
        channel for every ``make ber`` run.
