@@ -487,6 +487,15 @@ phases of the RTL and the model drift apart, by up to 180 degrees in these
 runs. The phase step posted at the lock brings them together again, so the
 comparison is made over the tracking windows only.
 
+``make ber BUILD=large SCEN=scen/mix64.txt`` prints the RTL's figures for all
+64 channels, which use zero to three halfband stages, with and without the
+anti-alias filter, and two of which start a second session. They are within
+0.03 degrees and 0.22% of a symbol of the model's, except on channel 18 (2.0
+samples per symbol, roll-off 0.05), where the model gives 0.89 degrees and
+6.74% and the RTL 0.98 degrees and 5.17%. That run fails the comparison on
+channel 46 (roll-off 0.05, see the known issues on ``mix64``). The trace of
+its 2 million cycles holds 601,188 lines (20 MB).
+
 Coverage
 ========
 
