@@ -69,8 +69,8 @@ def tracking_window(symbols, state, lock_symbol, frame_len):
 
 
 def model_track(traces, number, session):
-    """Symbol, instant and phase of the model's front for the symbols in its window,
-    or None."""
+    """Frame sync state, instant and carrier phase of every on-time output of a model
+    session, or None."""
     key = f"{number}_{session}"
     if f"y_{key}" not in traces:
         return None
