@@ -418,8 +418,9 @@ on-time symbol as it enters the frame sync:
    * - ``ch``
      - Channel
    * - ``session``
-     - Session of the channel, counted from 0 at each change of the epoch at
-       the timing front's output
+     - Session of the channel, counted up from 0 at each change of the epoch
+       at the timing front's output and found for each symbol from its own
+       epoch
    * - ``symbol``
      - Symbol number ``j`` of the matched filter output (16 bits, starting at
        -8)
@@ -434,8 +435,8 @@ on-time symbol as it enters the frame sync:
      - Carrier phase that the carrier front applied to that output, step
        included, in units of 2^-25 cycle
    * - ``joined``
-     - 1 when both fronts' values carry the symbol number and epoch of the
-       symbol
+     - 1 when both fronts' values carry the symbol number and session of
+       the symbol
 
 ``dv/model/ber.py`` takes the sampling instant as the decimated time ``n - 2
 + mu``, converted to input beats of the channel with the filter delays
@@ -446,9 +447,8 @@ figures: the symbols met in LOCK from two frames after the lock, and the rms
 deviation of the phase error (modulo the symbol spacing) and of the timing
 error (modulo one symbol) about their circular means. The RTL's window is
 taken from the RTL's own frame sync state, which the probe reads some cycles
-after the locking symbol entered, so it starts one symbol later than the
-model's in these runs. A symbol of a measured session without ``joined`` fails
-the report.
+after the locking symbol entered, so it can start one symbol later than the
+model's. A symbol of a measured session without ``joined`` fails the report.
 
 Every channel whose ``ch`` line has Es/N0 20 dB and both BLT at 0.002, and
 no later Es/N0 change, is judged for target 4 on the RTL's figures: the rms
@@ -481,11 +481,11 @@ RTL's instant and phase from the model's over the symbols of both windows.
      - -0.037 degrees, 0.083%
      - 0.022 degrees, 0.151%
 
-The RTL's window holds 22,871 symbols and the model's 22,872 in each run.
-Between the start of the frequency loop and the lock, the carrier
-phases of the RTL and the model drift apart, by up to 180 degrees in these
-runs. The phase step posted at the lock brings them together again, so the
-comparison is made over the tracking windows only.
+Each comparison covers the 22,871 symbols that both windows hold. The traces
+of these runs, read outside the make targets, show the carrier phases of the
+RTL and the model drifting apart between the start of the frequency loop and
+the lock, by up to 180 degrees. The phase step posted at the lock brings them
+together again, so the comparison is made over the tracking windows only.
 
 ``make ber BUILD=large SCEN=scen/mix64.txt`` prints the RTL's figures for all
 64 channels, which use zero to three halfband stages, with and without the
