@@ -149,6 +149,8 @@ XFAIL and do not fail ``make test``.
        and ``make sim BUILD=large TEST=mixmod64 SEED=65``). ``counters64``,
        run once on the RTL before the held commits were merged, read every
        counter as expected and failed on the same channels as ``mix64``.
+       ``make ber BUILD=large SCEN=scen/mix64.txt``, at seed 1, fails on
+       channel 46 (roll-off 0.05, 31 errors against a bound of 16).
      - The reference model makes 32, 39 and 25 errors on the ``mix64``
        channels and 33, 17, 7 and 33 on the ``mixmod64`` channels, so the loss
        at roll-off 0.05 is the algorithm's at the register values of the
