@@ -25,6 +25,10 @@ GAIN_BLOCK = 32
 SYMBOL_GAIN_LIMIT = 8.0
 GAIN_HOLD_BLOCKS = 9
 ACQUIRED_OUTPUT = (GAIN_HOLD_BLOCKS + 2) * GAIN_BLOCK
+# The loops hold through a block whose gain came from a block power off by more
+# than 6 dB, and skip updates from outputs beyond twice A_ref in a component
+LEVEL_HOLD_STEP = 0.5
+LARGE_LIMIT = 1024
 TIMING_STEP_LIMIT = 1.0 / 32
 TIMING_INTEGRATOR_LIMIT = 1.0 / 16
 
@@ -60,6 +64,10 @@ def round12(x):
     real = np.clip(np.floor(x.real + 0.5), -2048, 2047)
     imag = np.clip(np.floor(x.imag + 0.5), -2048, 2047)
     return real + 1j * imag
+
+
+def large(y):
+    return not (-LARGE_LIMIT <= y.real < LARGE_LIMIT and -LARGE_LIMIT <= y.imag < LARGE_LIMIT)
 
 
 def quantize_log(value):
@@ -245,6 +253,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     state_trace = np.zeros(nmax, dtype=np.int8)
     err_c = np.zeros(nmax)
     acquired_trace = np.zeros(nmax, dtype=np.int8)
+    held_trace = np.zeros(nmax, dtype=np.int8)
     err_t = np.full(nmax, np.nan)
 
     # front state
@@ -261,6 +270,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
 
     # back state
     gs = [0.0, 0.0]
+    level_hold = {}
     gain = 1.0
     power_acc = 0.0
     count = 0
@@ -272,6 +282,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     prev_on = None
     mid_label = None
     mid_value = 0j
+    mid_large = False
     a_ref2 = A_REF * A_REF
 
     # frame sync state
@@ -380,11 +391,13 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         if not is_on:
             mid_label = j
             mid_value = yg
+            mid_large = large(yg)
             continue
 
         # symbol gain in blocks of on-time outputs
         q = count
         count += 1
+        level_off = level_hold.get(q // GAIN_BLOCK, False)
         power_acc += yg.real * yg.real + yg.imag * yg.imag
         if count % GAIN_BLOCK == 0:
             block = q // GAIN_BLOCK
@@ -397,6 +410,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
             elif block == GAIN_HOLD_BLOCKS:
                 correction *= 2
             gs.append(limit(quantize_log(gs[block + 1] + correction), SYMBOL_GAIN_LIMIT))
+            level_hold[block + 2] = block >= GAIN_HOLD_BLOCKS + 2 and abs(quantize_log(correction)) > LEVEL_HOLD_STEP
             power_acc = 0.0
             gain = 2.0 ** gs[block + 1]
         if q >= nmax:
@@ -439,8 +453,12 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 pending = None
             kp_t, ki_t, kp_c, ki_c = gains_now()
 
+        # loop holds of this output
+        carrier_held = level_off or large(yg)
+        timing_held = carrier_held or mid_large
+
         # timing back
-        if prev_on is not None and mid_label == j - 1 and acquired:
+        if prev_on is not None and mid_label == j - 1 and acquired and not timing_held:
             e_t = gardner_error(mid_value, prev_on, yg)
             v = limit(kp_t * e_t + timing_int, TIMING_STEP_LIMIT)
             timing_int = limit(timing_int + ki_t * e_t, TIMING_INTEGRATOR_LIMIT)
@@ -452,10 +470,10 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
 
         # carrier back
         if carrier_mode == FREQUENCY:
-            e_c = fll_error(yg, prev_on, order) if prev_on is not None and acquired else 0.0
+            e_c = fll_error(yg, prev_on, order) if prev_on is not None and acquired and not carrier_held else 0.0
             f_value = carrier_int
             carrier_int += k_fll * e_c
-        elif carrier_mode == HOLD:
+        elif carrier_mode == HOLD or carrier_held:
             e_c = 0.0
             f_value = carrier_int
         else:
@@ -466,6 +484,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
             ring_f[j] = f_value
         err_c[q] = e_c
         acquired_trace[q] = acquired
+        held_trace[q] = carrier_held + 2 * timing_held
         prev_on = yg
 
         y_on[q] = yg
@@ -603,6 +622,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         "state": state_trace[:used],
         "err_c": err_c[:used],
         "acquired": acquired_trace[:used],
+        "held": held_trace[:used],
         "err_t": err_t[:used],
     })
     return result
