@@ -128,6 +128,7 @@ module ipk_demod #(
   wire [     SYM_W-1:0] sy_q;
   wire [  SYMNUM_W-1:0] sy_symnum;
   wire                  sy_acq;
+  wire                  sy_hold;
   wire                  sy_bank;
   wire                  sy_apply;
 
@@ -437,6 +438,7 @@ module ipk_demod #(
       .m_sy_q       (sy_q),
       .m_sy_symnum  (sy_symnum),
       .m_sy_acq     (sy_acq),
+      .m_sy_hold    (sy_hold),
       .m_sy_bank    (sy_bank),
       .m_sy_apply   (sy_apply)
   );
@@ -463,6 +465,7 @@ module ipk_demod #(
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
       .s_sy_acq      (sy_acq),
+      .s_sy_hold     (sy_hold),
       .s_sy_bank     (sy_bank),
       .tgear_valid   (tgear_valid),
       .tgear_ch      (tgear_ch),
@@ -495,6 +498,7 @@ module ipk_demod #(
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
       .s_sy_acq      (sy_acq),
+      .s_sy_hold     (sy_hold),
       .s_sy_bank     (sy_bank),
       .cmode_valid   (cmode_valid),
       .cmode_ch      (cmode_ch),

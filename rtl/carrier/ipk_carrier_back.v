@@ -21,6 +21,7 @@ module ipk_carrier_back #(
     input  wire [      11:0] s_sy_q,
     input  wire [      15:0] s_sy_symnum,
     input  wire              s_sy_acq,
+    input  wire              s_sy_hold,
     input  wire              s_sy_bank,
     input  wire              cmode_valid,
     input  wire [       5:0] cmode_ch,
@@ -98,6 +99,7 @@ module ipk_carrier_back #(
   reg         [      2*GAIN_W-1:0] cloop_reg          [                 2:5];
   reg         [        GAIN_W+2:0] acq_reg            [                 2:5];
   reg                              mark_reg           [                 1:5];
+  reg                              held_reg           [                 1:5];
   reg signed  [         SYM_W-1:0] sym_i_reg;
   reg signed  [         SYM_W-1:0] sym_q_reg;
 
@@ -219,8 +221,11 @@ module ipk_carrier_back #(
     ch_reg[1]    <= s_sy_ch;
     epoch_reg[1] <= s_sy_epoch;
     mark_reg[1]  <= s_sy_acq;
+    // Hold the loop for a level hold or an output beyond twice A_ref
+    held_reg[1]  <= s_sy_hold || (s_sy_i[SYM_W-1] ^ s_sy_i[SYM_W-2]) || (s_sy_q[SYM_W-1] ^ s_sy_q[SYM_W-2]);
     for (stage = 2; stage <= 5; stage = stage + 1) begin
       mark_reg[stage] <= mark_reg[stage-1];
+      held_reg[stage] <= held_reg[stage-1];
     end
     symnum_reg[1] <= s_sy_symnum;
     for (stage = 2; stage <= WIDE_DEPTH; stage = stage + 1) begin
@@ -528,6 +533,10 @@ module ipk_carrier_back #(
         int_boost     = 4'd0;
       end
     endcase
+    if (held_reg[5]) begin
+      prop_mantissa = 8'd0;
+      int_mantissa  = 8'd0;
+    end
   end
 
   // Register the gains and shift amounts up to the error stage

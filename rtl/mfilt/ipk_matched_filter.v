@@ -37,6 +37,7 @@ module ipk_matched_filter #(
     m_sy_q,
     m_sy_symnum,
     m_sy_acq,
+    m_sy_hold,
     m_sy_bank,
     m_sy_apply
 );
@@ -83,6 +84,7 @@ module ipk_matched_filter #(
   output wire [SYM_W-1:0] m_sy_q;
   output wire [SYMNUM_W-1:0] m_sy_symnum;
   output wire m_sy_acq;
+  output wire m_sy_hold;
   output wire m_sy_bank;
   output wire m_sy_apply;
 
@@ -405,6 +407,7 @@ module ipk_matched_filter #(
       .m_sy_q       (m_sy_q),
       .m_sy_symnum  (m_sy_symnum),
       .m_sy_acq     (m_sy_acq),
+      .m_sy_hold    (m_sy_hold),
       .m_sy_bank    (m_sy_bank),
       .m_sy_apply   (m_sy_apply)
   );

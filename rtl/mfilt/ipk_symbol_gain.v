@@ -29,6 +29,7 @@ module ipk_symbol_gain #(
     m_sy_q,
     m_sy_symnum,
     m_sy_acq,
+    m_sy_hold,
     m_sy_bank,
     m_sy_apply
 );
@@ -63,6 +64,7 @@ module ipk_symbol_gain #(
   output wire [SYM_W-1:0] m_sy_q;
   output wire [SYMNUM_W-1:0] m_sy_symnum;
   output wire m_sy_acq;
+  output wire m_sy_hold;
   output wire m_sy_bank;
   output wire m_sy_apply;
 
@@ -110,7 +112,13 @@ module ipk_symbol_gain #(
   localparam integer CTX_PENDING = CTX_ACTIVE + GAIN_W;
   localparam integer CTX_INDEX = CTX_PENDING + GAIN_W;
   localparam integer CTX_COUNT = CTX_INDEX + BLOCK_W;
-  localparam integer CTX_W = CTX_COUNT + COUNT_W;
+  localparam integer CTX_HOLD_ACTIVE = CTX_COUNT + COUNT_W;
+  localparam integer CTX_HOLD_PENDING = CTX_HOLD_ACTIVE + 1;
+  localparam integer CTX_W = CTX_HOLD_PENDING + 1;
+
+  // An update of more than half a log2 step, a block power more than 6 dB
+  // from A_ref^2, holds the loops through the block that the update gains
+  localparam signed [GAIN_W-1:0] HOLD_DELTA = 10'sd32;
 
   // Block power: 32 outputs of up to 2 * 2048^2
   localparam integer POWER_W = 2 * SYM_W;
@@ -229,6 +237,8 @@ module ipk_symbol_gain #(
   wire signed [GAIN_W-1:0] gain_pending = ctx_rd_data[CTX_PENDING+:GAIN_W];
   wire [BLOCK_W-1:0] block_index = ctx_rd_data[CTX_INDEX+:BLOCK_W];
   wire [COUNT_W-1:0] block_count = ctx_rd_data[CTX_COUNT+:COUNT_W];
+  wire hold_active = ctx_rd_data[CTX_HOLD_ACTIVE];
+  wire hold_pending = ctx_rd_data[CTX_HOLD_PENDING];
 
   wire block_first = g1_ontime_reg && (block_index == {BLOCK_W{1'b0}});
   wire block_last = g1_ontime_reg && (block_index == BLOCK_LAST);
@@ -243,9 +253,16 @@ module ipk_symbol_gain #(
       (gain_sum < GAIN_MIN) ? GAIN_MIN[GAIN_W-1:0] : gain_sum[GAIN_W-1:0];
   wire signed [GAIN_W-1:0] pending_next = !block_last ? gain_pending : (delta_full ? gain_sum_clamped : gain_active);
 
+  // Only updates taken from block 12 on come from blocks after the acquisition step
+  wire signed [GAIN_W-1:0] delta_signed = delta_data;
+  wire delta_far = (delta_signed > HOLD_DELTA) || (delta_signed < -HOLD_DELTA);
+  wire hold_take = delta_full && (block_count == COUNT_HOLD) && delta_far;
+  wire hold_pending_next = block_last ? hold_take : hold_pending;
+  wire hold_use = block_first ? hold_pending : hold_active;
+
   assign delta_take   = g1_current && block_last && delta_full;
   assign ctx_wr_valid = g1_current && g1_ontime_reg;
-  assign ctx_wr_data  = {count_next, block_index + 1'b1, pending_next, gain_use};
+  assign ctx_wr_data  = {hold_pending_next, hold_use, count_next, block_index + 1'b1, pending_next, gain_use};
 
   // Split the gain into shift and mantissa
   wire [SHIFT_W-1:0] gain_shift;
@@ -297,6 +314,7 @@ module ipk_symbol_gain #(
   reg g2_post_reg;
   reg g2_step_reg;
   reg g2_acq_reg;
+  reg g2_hold_reg;
   reg [SYMNUM_W-1:0] g2_symnum_reg;
   reg g2_bank_reg;
   reg g2_apply_reg;
@@ -317,6 +335,7 @@ module ipk_symbol_gain #(
     g2_post_reg   <= block_post;
     g2_step_reg   <= block_step;
     g2_acq_reg    <= g1_ontime_reg && block_track;
+    g2_hold_reg   <= g1_ontime_reg && hold_use;
     g2_bank_reg   <= g1_bank_reg;
     g2_apply_reg  <= g1_apply_reg;
     g2_symnum_reg <= g1_symnum_reg;
@@ -347,6 +366,7 @@ module ipk_symbol_gain #(
   reg g3_post_reg;
   reg g3_step_reg;
   reg g3_acq_reg;
+  reg g3_hold_reg;
   reg [SYMNUM_W-1:0] g3_symnum_reg;
   reg g3_bank_reg;
   reg g3_apply_reg;
@@ -367,6 +387,7 @@ module ipk_symbol_gain #(
     g3_post_reg   <= g2_post_reg;
     g3_step_reg   <= g2_step_reg;
     g3_acq_reg    <= g2_acq_reg;
+    g3_hold_reg   <= g2_hold_reg;
     g3_symnum_reg <= g2_symnum_reg;
     g3_bank_reg   <= g2_bank_reg;
     g3_apply_reg  <= g2_apply_reg;
@@ -389,6 +410,7 @@ module ipk_symbol_gain #(
   reg sy_post_reg;
   reg sy_step_reg;
   reg sy_acq_reg;
+  reg sy_hold_reg;
   reg [SYMNUM_W-1:0] sy_symnum_reg;
   reg sy_bank_reg;
   reg sy_apply_reg;
@@ -411,6 +433,7 @@ module ipk_symbol_gain #(
     sy_post_reg <= g3_post_reg;
     sy_step_reg <= g3_step_reg;
     sy_acq_reg <= g3_acq_reg;
+    sy_hold_reg <= g3_hold_reg;
     sy_symnum_reg <= g3_symnum_reg;
     sy_bank_reg <= g3_bank_reg;
     sy_apply_reg <= g3_apply_reg;
@@ -426,6 +449,7 @@ module ipk_symbol_gain #(
   assign m_sy_q      = sy_q_reg;
   assign m_sy_symnum = sy_symnum_reg;
   assign m_sy_acq    = sy_acq_reg;
+  assign m_sy_hold   = sy_hold_reg;
   assign m_sy_bank   = sy_bank_reg;
   assign m_sy_apply  = sy_apply_reg;
 

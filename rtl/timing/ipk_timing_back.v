@@ -22,6 +22,7 @@ module ipk_timing_back #(
     s_sy_q,
     s_sy_symnum,
     s_sy_acq,
+    s_sy_hold,
     s_sy_bank,
     tgear_valid,
     tgear_ch,
@@ -96,6 +97,7 @@ module ipk_timing_back #(
   input wire [SYM_W-1:0] s_sy_q;
   input wire [SYMNUM_W-1:0] s_sy_symnum;
   input wire s_sy_acq;
+  input wire s_sy_hold;
   input wire s_sy_bank;
   input wire tgear_valid;
   input wire [CH_W-1:0] tgear_ch;
@@ -127,6 +129,7 @@ module ipk_timing_back #(
   reg b1_ontime_reg;
   reg [SYMNUM_W-1:0] b1_symnum_reg;
   reg b1_acq_reg;
+  reg b1_hold_reg;
   reg b1_bank_reg;
   reg signed [SYM_W-1:0] b1_i_reg;
   reg signed [SYM_W-1:0] b1_q_reg;
@@ -159,6 +162,7 @@ module ipk_timing_back #(
       b1_ontime_reg <= 1'b0;
       b1_symnum_reg <= {SYMNUM_W{1'b0}};
       b1_acq_reg    <= 1'b0;
+      b1_hold_reg   <= 1'b0;
     end else begin
       b1_valid_reg  <= s_sy_valid;
       b1_ch_reg     <= s_sy_ch;
@@ -166,6 +170,7 @@ module ipk_timing_back #(
       b1_ontime_reg <= s_sy_ontime;
       b1_symnum_reg <= s_sy_symnum;
       b1_acq_reg    <= s_sy_acq;
+      b1_hold_reg   <= s_sy_hold;
     end
   end
 
@@ -194,6 +199,12 @@ module ipk_timing_back #(
   wire [SYMNUM_W-1:0] post_age = b1_symnum_reg - post_symnum;
   wire post_due = b1_ontime_reg && !post_fresh && !post_age[SYMNUM_W-1];
   wire tracking = post_due ? !post_acq : his_tracking;
+
+  // Skip the update when the on-time or the mid sample is beyond twice A_ref
+  wire large_on = (b1_i_reg[SYM_W-1] ^ b1_i_reg[SYM_W-2]) || (b1_q_reg[SYM_W-1] ^ b1_q_reg[SYM_W-2]);
+  wire large_mid = (his_y_i[SYM_W-1] ^ his_y_i[SYM_W-2]) || (his_y_q[SYM_W-1] ^ his_y_q[SYM_W-2]);
+  wire update = b1_ontime_reg && b1_acq_reg && !b1_hold_reg && !large_on && !large_mid &&
+      his_prev_valid && his_mid_valid;
 
   wire [CFG_W-1:0] cfg_rd_data;
   reg [CFG_W-1:0] cfg_wr_mask;
@@ -275,7 +286,7 @@ module ipk_timing_back #(
       b2_epoch_reg      <= b1_epoch_reg;
       b2_ontime_reg     <= b1_ontime_reg;
       b2_idx_reg        <= b1_symnum_reg[RING_IDX_W-1:0];
-      b2_update_reg     <= b1_ontime_reg && b1_acq_reg && his_prev_valid && his_mid_valid;
+      b2_update_reg     <= update;
       b2_prev_valid_reg <= his_prev_valid;
       b2_tracking_reg   <= tracking;
     end
