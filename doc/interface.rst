@@ -415,6 +415,24 @@ the outputs can be off by the whole input range, and the frequency
 discriminator, whose gain grows with the eighth power of the amplitude for
 QPSK, would throw the carrier loop far beyond its range.
 
+Every on-time output also carries a level hold, which the timing back and the
+carrier back obey and the frame sync ignores. The hold is set for the on-time
+outputs of block ``c + 2`` when the update computed from block ``c``, from
+block 11 on, exceeds 1/2 in magnitude after rounding, that is when the mean
+power of block ``c`` lies more than about 6 dB from ``A_ref^2``. Blocks 0 to
+12 are never held. An output is called large when its I or Q component lies
+outside -1024 to 1023, twice ``A_ref``.
+
+Both rules keep the loops within their stable range after a step of the input
+level. The detector gains scale with the level, the Gardner detector's with its
+square, and with the 16-symbol loop delay the timing loop at ``BLT`` 0.005 is
+stable up to a level 8.2 dB above ``A_ref`` (5.0 dB at ``BLT`` 0.01, the
+carrier loop 24.9 dB at 0.002 and 10.2 dB at 0.01, from ``python3 -m
+dv.model.stability``). After a 30 dB step up the outputs clip at four times
+``A_ref`` until the symbol gain has caught up, about three blocks later, and
+the first outputs after the step come before any block power that shows it,
+so only the large test can stop their updates.
+
 Timing back
 -----------
 
@@ -424,8 +442,9 @@ The Gardner detector works on on-time outputs ``y_j`` and the mid output
    e_j = Re( conj(y_{j-1/2}) (y_{j-1} - y_j) ) / A_ref^2
 
 ``e_j`` is negative when the on-time samples are late. When the mid output is
-missing, when ``y_{j-1}`` is not from this session, or when ``y_j`` is not
-marked as acquired by the symbol gain, there is no update: ``e_j`` is treated
+missing, when ``y_{j-1}`` is not from this session, when ``y_j`` is not
+marked as acquired by the symbol gain, when ``y_j`` carries the level hold, or
+when ``y_j`` or ``y_{j-1/2}`` is large, there is no update: ``e_j`` is treated
 as absent. The PI filter gives::
 
    v_j = Kp_t e_j + I_j          I_{j+1} = I_j + Ki_t e_j
@@ -454,6 +473,9 @@ squarings. Each square and ``r`` are held to +-32 in each component, and
 ``e_j`` to +-32, so one large sample cannot throw the integrator far. For an
 output ``y_j`` that is not marked as acquired, ``e_j`` is 0, so the integrator
 holds its start value of 0 until the symbol gain has acquired.
+
+For an output ``y_j`` that carries the level hold or is large (see the symbol
+gain), ``e_j`` is 0 in every mode, so the integrator holds and ``F_j = I_j``.
 
 In the two phase modes it uses the decision-directed detector, with ``d_j`` the
 nearest constellation point of unit magnitude::

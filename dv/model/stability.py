@@ -21,6 +21,7 @@ TIMING_SEEDS = range(1, 17)
 TIMING_TOLERANCE = 0.15
 SETTLED_TIMING = 0.02
 STEP_SEEDS = range(1, 9)
+LEVEL_BLTS = (0.002, 0.005, 0.01)
 
 
 def quantized_gains(blt, kd):
@@ -79,6 +80,18 @@ def largest_stable(kd, delay, half_symbol):
     for _ in range(40):
         middle = (low + high) / 2
         if radius(*quantized_gains(middle, kd), kd, delay, half_symbol) < 1:
+            low = middle
+        else:
+            high = middle
+    return low
+
+
+def largest_detector_gain(kp, ki, kd, delay, half_symbol):
+    """Factor on the detector slope at which the loop becomes unstable."""
+    low, high = 1.0, 1000.0
+    for _ in range(50):
+        middle = math.sqrt(low * high)
+        if radius(kp, ki, kd * middle, delay, half_symbol) < 1:
             low = middle
         else:
             high = middle
@@ -197,7 +210,15 @@ def main(argv=None):
             print(f"{blt:>7.3f}{kp:>11.3e}{ki:>11.3e}{r:>11.5f}{pm:>8.1f}{gm:>7.1f}{bw:>9.4f}")
             if blt <= BLT_LIMIT and not r < 1:
                 failures.append(f"{name} loop unstable at BLT {blt}")
-        print(f"  largest stable BLT: {largest_stable(kd, args.delay, half_symbol):.4f}\n")
+        print(f"  largest stable BLT: {largest_stable(kd, args.delay, half_symbol):.4f}")
+
+        # level rise that the loop takes, the Gardner slope growing with its square
+        for blt in LEVEL_BLTS:
+            factor = largest_detector_gain(*quantized_gains(blt, kd), kd, args.delay, half_symbol)
+            rise = 10 * math.log10(factor) * (1 if half_symbol else 2)
+            print(f"  BLT {blt}: stable up to {factor:.2f} times the detector slope, "
+                  f"a symbol level {rise:.1f} dB above A_ref")
+        print()
 
     # the frequency loop at the default gain and at 2^-7
     for gain in (2.0 ** -10, 2.0 ** -7):
