@@ -16,6 +16,8 @@ Block power loop, per 32 on-time outputs with sum S of I^2 + Q^2:
       correction round(256 (log2(1 + m) - m)) at the middle m of each
       sixteenth of the octave, rounded to 1/64
   Gs(c + 2) = clamp(Gs(c + 1) + floor((23 * 64 - L) / 4), -512, 511)
+Level hold: the on-time outputs of block c + 2 are held when the update from
+block c (c >= 11) is above 32 or below -32 in 1/64 units.
 """
 
 import math
@@ -86,7 +88,7 @@ def apply_gain(total, gain):
 class Script:
     """One session of one channel: slots of shaped QPSK samples."""
 
-    def __init__(self, slots, two_rate, amplitude, rrc_set):
+    def __init__(self, slots, two_rate, amplitude, rrc_set, step=None):
         self.rrc_set = rrc_set
         pulse = np.array(rrc(0.2, 1.0) + rrc(0.2, 1.0)[-2::-1], dtype=float)
         pulse /= np.sqrt(np.sum(pulse ** 2))
@@ -95,6 +97,9 @@ class Script:
         upsampled[::2] = symbols
         wave = np.convolve(upsampled, pulse)[: 4 * slots] * amplitude
         wave += (rng.normal(size=wave.size) + 1j * rng.normal(size=wave.size)) * amplitude * 0.05
+        # a level step at a sample, with its gain
+        if step is not None:
+            wave[step[0]:] *= step[1]
         samples = [(sat(int(round(v.real)), 12), sat(int(round(v.imag)), 12)) for v in wave]
         self.slots = []
         ontime_next = True
@@ -126,6 +131,7 @@ class Channel:
         self.history = []
         self.ontime_outputs = 0
         self.gains = [0, 0]
+        self.holds = {}
         self.block_power = 0
 
     def visit(self, coefs, count, ontime, lanes):
@@ -146,6 +152,7 @@ class Channel:
         ideal = [min(2047, max(-2048, math.floor(t * 2 ** (gain / 64) / 32768 + 0.5))) for t in (total_i, total_q)]
         assert all(abs(a - b) <= 1 for a, b in zip(out, ideal)), "fixed-point gain strays from 2^Gs"
         acquired = is_ontime and block >= TRACK_BLOCK
+        held = is_ontime and self.holds.get(block, False)
         if is_ontime:
             self.block_power += out[0] ** 2 + out[1] ** 2
             if self.ontime_outputs % BLOCK == BLOCK - 1:
@@ -156,12 +163,13 @@ class Channel:
                     delta = (error + 1) >> 1
                 elif block >= TRACK_BLOCK:
                     delta = (error + 2) >> 2
+                    self.holds[block + 2] = abs(delta) > 32
                 else:
                     delta = 0
                 self.gains.append(max(-512, min(511, self.gains[-1] + delta)))
                 self.block_power = 0
             self.ontime_outputs += 1
-        return out, is_ontime, acquired
+        return out, is_ontime, acquired, held
 
 
 def main():
@@ -183,7 +191,7 @@ def main():
         5: [Script(260, 0.2, 900.0, 3), Script(300, 0.2, 60.0, 2), Script(200, 0.2, 200.0, 1)],
         12: [Script(380, 0.2, 6.0, 0)],
         63: [Script(900, 0.2, 1500.0, 3)],
-        7: [Script(1100, 0.3, 250.0, 0)],
+        7: [Script(1100, 0.3, 250.0, 0, step=(1000, 6.0))],
         3: [identity, identity],
     }
     for set_index, coefs in enumerate(coef_sets):
@@ -281,11 +289,11 @@ def main():
         result = chans[ch].visit(coef_sets[rrc_set[ch]], count, ontime, lanes)
         if result is None:
             return
-        (out_i, out_q), is_ontime, acquired = result
+        (out_i, out_q), is_ontime, acquired, held = result
         tag = session + 1 if ch == 3 else 0
         expect[cycle + LATENCY] = ("v", ch, slot_epoch, int(is_ontime), out_i, out_q,
                                    (symnum - 8) % SYMNUM_MOD, tag, index + 1 if tag else 0,
-                                   int(acquired))
+                                   int(acquired), int(held))
 
     for cycle, entry in enumerate(cycles):
         if entry["restart"] is not None:
@@ -329,19 +337,23 @@ def main():
         for cycle in range(len(cycles)):
             item = expect[cycle]
             if item is None:
-                exp.write("0" + " 0" * 9 + "\n")
+                exp.write("0" + " 0" * 10 + "\n")
             elif item[0] == "bubble":
-                exp.write("0" + " 0" * 9 + "\n")
+                exp.write("0" + " 0" * 10 + "\n")
             else:
-                _, ch, epoch, is_ontime, out_i, out_q, symnum, tag, pair, acquired = item
+                _, ch, epoch, is_ontime, out_i, out_q, symnum, tag, pair, acquired, held = item
                 fields = [1, ch, epoch, is_ontime, out_i & 0xFFF, out_q & 0xFFF, symnum, tag, pair,
-                          acquired]
+                          acquired, held]
                 exp.write(" ".join(f"{v:x}" for v in fields) + "\n")
     print(f"gen: {sum(1 for e in expect if e and e[0] == 'v')} expected outputs, {sum(1 for e in expect if e and e[0] == 'bubble')} bubbles")
     marked = sum(1 for e in expect if e and e[0] == 'v' and e[9])
     print(f"gen: {marked} outputs marked as acquired")
     if marked == 0:
         sys.exit("gen: no channel reaches the acquired mark")
+    held = sum(1 for e in expect if e and e[0] == 'v' and e[10])
+    print(f"gen: {held} outputs carry the level hold")
+    if held == 0:
+        sys.exit("gen: no channel reaches the level hold")
 
 
 if __name__ == "__main__":

@@ -5,7 +5,7 @@ module tb_matched_filter;
 
   localparam integer NUM_CH = 64;
   localparam integer STIM_FIELDS = 21;
-  localparam integer EXP_FIELDS = 10;
+  localparam integer EXP_FIELDS = 11;
   localparam integer REPLAY_CYCLES = 600;
   localparam integer RESET_AT = 1200;
 
@@ -40,6 +40,7 @@ module tb_matched_filter;
   wire [11:0] m_sy_q;
   wire [15:0] m_sy_symnum;
   wire m_sy_acq;
+  wire m_sy_hold;
 
   always #1 clk = ~clk;
 
@@ -80,6 +81,7 @@ module tb_matched_filter;
       .m_sy_q       (m_sy_q),
       .m_sy_symnum  (m_sy_symnum),
       .m_sy_acq     (m_sy_acq),
+      .m_sy_hold    (m_sy_hold),
       .m_sy_bank    (),
       .m_sy_apply   ()
   );
@@ -94,6 +96,7 @@ module tb_matched_filter;
   int checked_ontime = 0;
   int checked_pairs = 0;
   int checked_acq = 0;
+  int checked_hold = 0;
   int saturated = 0;
 
   // Read whitespace-separated hex rows
@@ -156,6 +159,14 @@ module tb_matched_filter;
     if (m_sy_ontime) checked_ontime++;
     if (m_sy_i == 12'h7FF || m_sy_i == 12'h800) saturated++;
     if (m_sy_acq) checked_acq++;
+    if (m_sy_hold) checked_hold++;
+    if (m_sy_hold !== want[10][0]) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "cycle %0d: ch %0d level hold %b, expected %0d", cycle, m_sy_ch, m_sy_hold, want[10]
+        );
+    end
     if (m_sy_acq !== want[9][0]) begin
       errors++;
       if (errors < 20)
@@ -258,9 +269,10 @@ module tb_matched_filter;
     $display(
         "tb_matched_filter: %0d outputs (%0d on-time, %0d saturated I), %0d replayed outputs checked",
         checked, checked_ontime, saturated, checked_pairs);
-    $display("tb_matched_filter: %0d outputs marked as acquired", checked_acq);
+    $display("tb_matched_filter: %0d outputs marked as acquired, %0d held", checked_acq,
+             checked_hold);
     if (errors != 0 || checked < 2000 || checked_pairs < 300 || saturated == 0 ||
-        checked_acq == 0) begin
+        checked_acq == 0 || checked_hold == 0) begin
       $fatal(1, "FAIL tb_matched_filter: %0d errors", errors);
     end
     $display("PASS tb_matched_filter");
