@@ -10,6 +10,7 @@ A_REF_SQ = 512.0 ** 2
 SYMNUM_MOD = 1 << 16
 WRITE_LATENCY = 6
 RATE_LIMIT = 2.0 ** -4
+LARGE = 1024
 CFGW_SPS, CFGW_TLOOP, CFGW_ACQ = 2, 6, 8
 CFG_WORDS = 11
 RST_TLOOP = 0x1299_0A9A
@@ -29,6 +30,8 @@ def symbol_stream(rng, count, start, skip_mid, bias=0.0):
     """Matched-filter outputs: on-time symbol j, then the mid after it unless skipped.
     The kind is 0 for a mid output and 1 or 3 for an on-time output without or
     with the acquired mark; the first 40 and a few later ones lack the mark.
+    Bit 2 adds the level hold to a few marked outputs, and a few outputs are
+    raised to around twice A_ref, some beyond it.
     A bias moves every mid towards the symbol before it in the first half of the
     stream and towards the symbol after it in the second half."""
     points = (rng.integers(0, 2, (count + 1, 2)) * 2 - 1) * 512.0
@@ -36,10 +39,17 @@ def symbol_stream(rng, count, start, skip_mid, bias=0.0):
     for k in range(count):
         j = (start + k) % SYMNUM_MOD
         on = points[k] * rng.uniform(0.8, 1.05) + rng.normal(0, 60, 2)
-        out.append((3 if k >= 40 and rng.random() >= 0.02 else 1, j, on))
+        if rng.random() < 0.02:
+            on *= 2.2
+        kind = 3 if k >= 40 and rng.random() >= 0.02 else 1
+        if kind == 3 and rng.random() < 0.03:
+            kind = 7
+        out.append((kind, j, on))
         if rng.random() >= skip_mid:
             lean = bias if k < count // 2 else -bias
             mid = (0.5 + lean) * points[k] + (0.5 - lean) * points[k + 1] + rng.normal(0, 120, 2)
+            if rng.random() < 0.02:
+                mid *= 2.2
             out.append((0, j, mid))
     return [(o, j, tuple(int(np.clip(round(v), -2048, 2047)) for v in y)) for (o, j, y) in out]
 
@@ -99,6 +109,10 @@ class Scenario:
         return first ^ (sum(1 for t in self.restarts.get(ch, []) if t <= cycle) & 1)
 
 
+def large(y):
+    return any(not -LARGE <= v < LARGE for v in y)
+
+
 def model(sc, ch):
     """Reference Gardner detector and PI filter, one write per landed on-time output."""
     sessions = sc.sessions[ch]
@@ -134,7 +148,7 @@ def model(sc, ch):
         gp = gain(s["tloop"]) * (1 if state["tracking"] else 2.0 ** boost)
         gi = gain(s["tloop"] >> 16) * (1 if state["tracking"] else 2.0 ** (2 * boost))
         prev, mid = state["prev"], state["mid"]
-        if prev is not None and mid is not None and ontime == 3:
+        if prev is not None and mid is not None and ontime == 3 and not large(y) and not large(mid):
             e = (mid[0] * (prev[0] - y[0]) + mid[1] * (prev[1] - y[1])) / A_REF_SQ
             v = state["integ"] + tn * gp * e
             # the integrator is kept in units of T, so its rate limit scales with T_nom
@@ -149,6 +163,13 @@ def model(sc, ch):
             t_out = tn + min(max(v, -tn / 32), tn / 32)
             writes.append((cycle + WRITE_LATENCY, symnum % 16, t_out * 2.0 ** 30, state["updates"]))
     return writes
+
+
+def count_holds(sc):
+    outputs = [o for sessions in sc.sessions.values() for s in sessions for o in s["outputs"]]
+    held = sum(1 for kind, _j, _y in outputs if kind == 7)
+    big = sum(1 for kind, _j, y in outputs if large(y))
+    return held, big
 
 
 def build(out):
@@ -190,8 +211,11 @@ def build(out):
         elif restart_at < c < restart_at + 8:
             sc.slot(c, 2, stale=True)
         elif rng.random() < 0.9:
+            # A ring write in the restart cycle itself would race the testbench's
+            # epoch flip, so no slot of channel 2 lands its write there
             pool = [ch for ch in (1, 2, 3, 4)
-                    if not (ch == 2 and restart_at <= c and (resume_at is None or c < resume_at))]
+                    if not (ch == 2 and restart_at <= c and (resume_at is None or c < resume_at))
+                    and not (ch == 2 and c == restart_at - WRITE_LATENCY)]
             sc.slot(c, int(rng.choice(pool)))
 
     # Channel 5 at T_nom 1.85 drives its integrator into the limit and back out
@@ -218,6 +242,10 @@ def build(out):
                 f.write(f"{ch} {cycle} {idx} {value:.6f} {updates}\n")
                 total += 1
     print(f"gen: {len(sc.events)} events over {last_cycle} cycles, {total} expected ring writes")
+    held, big = count_holds(sc)
+    print(f"gen: {held} on-time outputs carry the level hold, {big} outputs are beyond twice A_ref")
+    if held == 0 or big == 0:
+        sys.exit("gen: no level hold or large output in the stimulus")
 
 
 if __name__ == "__main__":

@@ -33,6 +33,7 @@ module tb_timing_back;
   reg [SYM_W-1:0] s_sy_q = '0;
   reg [SYMNUM_W-1:0] s_sy_symnum = '0;
   reg s_sy_acq = 1'b0;
+  reg s_sy_hold = 1'b0;
   reg tgear_valid = 1'b0;
   reg [CH_W-1:0] tgear_ch = '0;
   reg [SYMNUM_W-1:0] tgear_symnum = '0;
@@ -63,6 +64,7 @@ module tb_timing_back;
       .s_sy_q        (s_sy_q),
       .s_sy_symnum   (s_sy_symnum),
       .s_sy_acq      (s_sy_acq),
+      .s_sy_hold     (s_sy_hold),
       .s_sy_bank     (1'b0),
       .tgear_valid   (tgear_valid),
       .tgear_ch      (tgear_ch),
@@ -190,6 +192,7 @@ module tb_timing_back;
             s_sy_epoch = ev_arg[next_event][1][0];
             s_sy_ontime = ev_arg[next_event][2][0];
             s_sy_acq = ev_arg[next_event][2][1];
+            s_sy_hold = ev_arg[next_event][2][2];
             s_sy_i = ev_arg[next_event][3][SYM_W-1:0];
             s_sy_q = ev_arg[next_event][4][SYM_W-1:0];
             s_sy_symnum = ev_arg[next_event][5][SYMNUM_W-1:0];
