@@ -15,10 +15,23 @@ ACQ = 0x0022_0A80
 NUM_CYCLES = 16000
 START = 40
 RING_LATENCY = 10
+LARGE = 1024
+LIMIT = 32.0
 
 
 def gain(field, boost=0):
     return (field & 0xFF) * 2.0 ** (boost - ((field >> 8) & 0x1F) - 8)
+
+
+def clamp(z):
+    return complex(min(max(z.real, -LIMIT), LIMIT), min(max(z.imag, -LIMIT), LIMIT))
+
+
+def half_power(y, order):
+    u = y / A_REF
+    for _ in range({2: 0, 4: 1, 8: 2}[order]):
+        u = clamp(u * u)
+    return u
 
 
 class Loop:
@@ -33,13 +46,14 @@ class Loop:
 
     def detect(self, y):
         if self.mode == CM_FREQ:
-            e = ((y * np.conj(self.prev)) / A_REF ** 2) ** self.m
-            return e.imag
+            # u = (y / A_ref)^(M/2) by squarings, each square, r and e held to +-32
+            r = clamp(half_power(y, self.m) * np.conj(half_power(self.prev, self.m)))
+            return min(max(2 * r.real * r.imag, -LIMIT), LIMIT)
         pts = np.exp(2j * np.pi * np.arange(self.m) / self.m)
         d = pts[np.argmax((y * np.conj(pts)).real)]
         return (y * np.conj(d)).imag / A_REF
 
-    def step(self, j, y, acquired=True):
+    def step(self, j, y, acquired=True, held=False):
         for p in [p for p in self.posts if (j - p[0]) % 65536 < 32768]:
             self.mode = p[1]
             if p[2]:
@@ -47,11 +61,11 @@ class Loop:
             self.posts.remove(p)
         e = self.detect(y)
         boost = (ACQ >> 20) & 7
-        if self.mode == CM_HOLD:
+        if self.mode == CM_HOLD or (held and self.mode != CM_FREQ):
             f = self.integ
         elif self.mode == CM_FREQ:
             f = self.integ
-            if acquired:
+            if acquired and not held:
                 self.integ += gain(ACQ) * e
         else:
             b = boost if self.mode == CM_ACQ else 0
@@ -93,6 +107,7 @@ def main():
 
     rows, expect = [], []
     fed = {}
+    held_count = large_count = 0
     last = None
     in_second = False
     for cyc in range(NUM_CYCLES):
@@ -136,6 +151,11 @@ def main():
                 s = np.exp(2j * np.pi * (point / m + phase[ch] + f0 * j))
                 sigma = A_REF * np.sqrt(10 ** (-esn0 / 10) / 2)
                 y = s * A_REF + sigma * (RNG.standard_normal() + 1j * RNG.standard_normal())
+                # A few outputs of channel 3 near twice A_ref, some beyond it.
+                # They are kept off the channels whose frequency-mode bias is
+                # held, because their detector outputs are far noisier.
+                if ch == 3 and RNG.random() < 0.04:
+                    y *= 2.2
                 yi = int(np.clip(np.round(y.real), -2048, 2047))
                 yq = int(np.clip(np.round(y.imag), -2048, 2047))
                 # Move a symbol off an exact decision boundary, because the
@@ -147,9 +167,15 @@ def main():
                 # The first 30 symbols of a session and a few later ones lack
                 # the acquired mark, which bit 1 of the on-time field carries
                 acquired = j >= 30 and RNG.random() >= 0.03
-                r[0:7] = [1, ch, epoch[ch], ontime + 2 * int(ontime and acquired), yi, yq, j & 0xFFFF]
+                # Bit 2 carries the level hold on a few marked outputs
+                hold = ontime and acquired and RNG.random() < 0.03
+                large = not (-LARGE <= yi < LARGE and -LARGE <= yq < LARGE)
+                held_count += int(ontime and hold)
+                large_count += int(ontime and large)
+                r[0:7] = [1, ch, epoch[ch], ontime + 2 * int(ontime and acquired) + 4 * int(hold),
+                          yi, yq, j & 0xFFFF]
                 if ontime:
-                    loop.step(j, complex(yi, yq), acquired)
+                    loop.step(j, complex(yi, yq), acquired, hold or large)
                     live = not (ch == restart_ch and sess == 0 and
                                 cyc + RING_LATENCY >= restart_cycle)
                     if live:
@@ -172,6 +198,9 @@ def main():
         for ch, sess, idx, freq, mode in expect:
             f.write(f"{ch} {sess} {idx} {int(np.round(freq * 2 ** 24))} {mode}\n")
     print("carrier_back gen: cycles %d, ring writes expected %d" % (NUM_CYCLES, len(expect)))
+    print("carrier_back gen: %d on-time outputs held, %d beyond twice A_ref" % (held_count, large_count))
+    if held_count == 0 or large_count == 0:
+        sys.exit("carrier_back gen: no level hold or large output in the stimulus")
     for ch, loop in loops.items():
         print("  ch %d final F %.5f (true %.5f)" % (ch, loop.out[-1][1], chans[ch][1]))
 

@@ -36,6 +36,7 @@ module tb_carrier_back;
   logic [11:0] sy_q;
   logic [15:0] sy_symnum;
   logic sy_acq;
+  logic sy_hold;
   logic cmode_valid;
   logic [5:0] cmode_ch;
   logic [15:0] cmode_symnum;
@@ -67,6 +68,7 @@ module tb_carrier_back;
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
       .s_sy_acq      (sy_acq),
+      .s_sy_hold     (sy_hold),
       .s_sy_bank     (1'b0),
       .cmode_valid   (cmode_valid),
       .cmode_ch      (cmode_ch),
@@ -220,7 +222,7 @@ module tb_carrier_back;
     if (beats_fd == 0) $fatal(1, "cannot open beats.txt");
     epoch_vec = '0;
     session = '{default: 0};
-    {sy_valid, sy_ch, sy_epoch, sy_ontime, sy_i, sy_q, sy_symnum, sy_acq} = '0;
+    {sy_valid, sy_ch, sy_epoch, sy_ontime, sy_i, sy_q, sy_symnum, sy_acq, sy_hold} = '0;
     {restart_valid, restart_ch, cfg_valid, cfg_ch, cfg_word, cfg_data} = '0;
     {cmode_valid, cmode_ch, cmode_symnum, cmode_mode, cmode_clear} = '0;
     errors = 0;
@@ -263,6 +265,7 @@ module tb_carrier_back;
       sy_epoch      = v[2][0];
       sy_ontime     = v[3][0];
       sy_acq        = v[3][1];
+      sy_hold       = v[3][2];
       sy_i          = v[4][11:0];
       sy_q          = v[5][11:0];
       sy_symnum     = v[6][15:0];
