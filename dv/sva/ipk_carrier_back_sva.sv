@@ -10,6 +10,9 @@ module ipk_carrier_back_sva (
     input logic        s_sy_ontime,
     input logic [ 5:0] s_sy_ch,
     input logic [15:0] s_sy_symnum,
+    input logic        held,
+    input logic [ 7:0] prop_mantissa,
+    input logic [ 7:0] int_mantissa,
     input logic        cring_wr_valid,
     input logic [ 5:0] cring_wr_ch,
     input logic [ 3:0] cring_wr_idx,
@@ -67,6 +70,10 @@ module ipk_carrier_back_sva (
   assert property (cfg_valid && cfg_word == CFGW_ACQ |->
                    mode_held_reg && cloop_held_reg && mode_ch_reg == cfg_ch && cloop_ch_reg == cfg_ch);
 
+  // A held output adds nothing to the loop in any mode
+  a_held_no_gain :
+  assert property (held |-> prop_mantissa == 8'd0 && int_mantissa == 8'd0);
+
   a_ring_known :
   assert property (cring_wr_valid |-> !$isunknown({cring_wr_ch, cring_wr_idx, cring_wr_data}));
 
@@ -85,6 +92,9 @@ bind ipk_carrier_back ipk_carrier_back_sva u_sva (
     .s_sy_ontime   (s_sy_ontime),
     .s_sy_ch       (s_sy_ch),
     .s_sy_symnum   (s_sy_symnum),
+    .held          (held_reg[5]),
+    .prop_mantissa (prop_mantissa),
+    .int_mantissa  (int_mantissa),
     .cring_wr_valid(cring_wr_valid),
     .cring_wr_ch   (cring_wr_ch),
     .cring_wr_idx  (cring_wr_idx),

@@ -16,6 +16,7 @@ module ipk_matched_filter_sva #(
     input logic              m_sy_ontime,
     input logic [      15:0] m_sy_symnum,
     input logic              m_sy_acq,
+    input logic              m_sy_hold,
     input logic              line_wr_valid,
     input logic [       5:0] s1_ch_reg,
     input logic              s1_epoch_reg,
@@ -78,6 +79,10 @@ module ipk_matched_filter_sva #(
   a_acq_ontime :
   assert property (m_sy_valid && m_sy_acq |-> m_sy_ontime);
 
+  // The level hold comes only on marked on-time outputs
+  a_hold_marked :
+  assert property (m_sy_valid && m_sy_hold |-> m_sy_ontime && m_sy_acq);
+
   // Check that the output is idle right after reset and never unknown
   a_idle_after_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !m_sy_valid);
@@ -103,6 +108,7 @@ bind ipk_matched_filter ipk_matched_filter_sva #(
     .m_sy_ontime     (m_sy_ontime),
     .m_sy_symnum     (m_sy_symnum),
     .m_sy_acq        (m_sy_acq),
+    .m_sy_hold       (m_sy_hold),
     .line_wr_valid   (line_wr_valid),
     .s1_ch_reg       (s1_ch_reg),
     .s1_epoch_reg    (s1_epoch_reg),

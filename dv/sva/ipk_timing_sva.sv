@@ -118,6 +118,9 @@ module ipk_timing_back_sva #(
     input wire              slot_epoch,
     input wire              slot_ontime,
     input wire              stored_mid,
+    input wire              slot_hold,
+    input wire              slot_large,
+    input wire              slot_update,
     input wire              slot_bank,
     input wire              cfg_wr_valid,
     input wire [       5:0] cfg_wr_ch,
@@ -132,6 +135,12 @@ module ipk_timing_back_sva #(
   mid_follows_ontime :
   assert property (@(posedge clk) disable iff (!rst_n) !(slot_current && !slot_ontime && stored_mid))
   else $error("timing back: two mid outputs of channel %0d in a row", slot_ch);
+
+  // A held or large output never updates the loop
+  hold_no_update :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid && (slot_hold || slot_large) |->
+                   !slot_update)
+  else $error("timing back: held output of channel %0d updates the loop", slot_ch);
 
   // A ring write comes exactly six cycles after its on-time output
   ring_write_latency :
@@ -190,6 +199,9 @@ bind ipk_timing_back ipk_timing_back_sva #(
     .slot_epoch  (b1_epoch_reg),
     .slot_ontime (b1_ontime_reg),
     .stored_mid  (his_mid_valid),
+    .slot_hold   (b1_hold_reg),
+    .slot_large  (large_on || large_mid),
+    .slot_update (update),
     .slot_bank   (b1_bank_reg),
     .cfg_wr_valid(cfg_wr_en),
     .cfg_wr_ch   (cfg_ch),
