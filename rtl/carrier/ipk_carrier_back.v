@@ -202,6 +202,10 @@ module ipk_carrier_back #(
   reg signed  [         ACC_W-1:0] int_next_reg;
   reg signed  [        FREQ_W-1:0] freq_reg;
   wire                             live10;
+  wire                             sym_large;
+
+  // Hold the loop for a level hold or an output beyond twice A_ref
+  assign sym_large = (s_sy_i[SYM_W-1] ^ s_sy_i[SYM_W-2]) || (s_sy_q[SYM_W-1] ^ s_sy_q[SYM_W-2]);
 
   // Register the slot; only on-time outputs enter the loop
   always @(posedge clk) begin
@@ -221,8 +225,7 @@ module ipk_carrier_back #(
     ch_reg[1]    <= s_sy_ch;
     epoch_reg[1] <= s_sy_epoch;
     mark_reg[1]  <= s_sy_acq;
-    // Hold the loop for a level hold or an output beyond twice A_ref
-    held_reg[1]  <= s_sy_hold || (s_sy_i[SYM_W-1] ^ s_sy_i[SYM_W-2]) || (s_sy_q[SYM_W-1] ^ s_sy_q[SYM_W-2]);
+    held_reg[1]  <= s_sy_hold || sym_large;
     for (stage = 2; stage <= 5; stage = stage + 1) begin
       mark_reg[stage] <= mark_reg[stage-1];
       held_reg[stage] <= held_reg[stage-1];

@@ -260,9 +260,11 @@ module ipk_symbol_gain #(
   wire hold_pending_next = block_last ? hold_take : hold_pending;
   wire hold_use = block_first ? hold_pending : hold_active;
 
-  assign delta_take   = g1_current && block_last && delta_full;
+  assign delta_take = g1_current && block_last && delta_full;
   assign ctx_wr_valid = g1_current && g1_ontime_reg;
-  assign ctx_wr_data  = {hold_pending_next, hold_use, count_next, block_index + 1'b1, pending_next, gain_use};
+  assign ctx_wr_data = {
+    hold_pending_next, hold_use, count_next, block_index + 1'b1, pending_next, gain_use
+  };
 
   // Split the gain into shift and mantissa
   wire [SHIFT_W-1:0] gain_shift;
