@@ -107,26 +107,6 @@ XFAIL and do not fail ``make test``.
 
    * - Test
      - Reason
-   * - ``input_step_30db``. After the step from -35 to -5 dBFS at cycle 40,000
-       the RTL releases three frames that match no transmitted frame, from
-       cycle 41,647 on, and then stops releasing, so the watchdog ends the run
-       at cycle 67,552. The model stays in LOCK and misses no unique word.
-     - The specified loops do not hold lock through this step. For about 100
-       symbols after it the symbol outputs clip at 12 bits, near four times
-       ``A_ref``, so the gain of the Gardner detector rises about sixteen-fold
-       and that of the phase detector about fourfold, far past the stable range
-       of the timing loop with its 16-symbol delay. Both loops swing between
-       their limits until the symbol gain has caught up, and where the timing
-       integrator is left depends on small differences. In this run the RTL's
-       is left at -0.0139 (rate 0.986 of nominal), which the tracking gains do
-       not pull in, while the model's returns close to 0. Before the step the
-       RTL's symbols are within about 10 LSB of the model's, and through the
-       step its symbol gain is within 0.03 of the model's at every block. The
-       model itself loses lock after the step up at 9 of the seeds 1 to 12,
-       and after the step back down at 2 more, so seed 30 passes in the model
-       by chance. A fix needs a change of the specification (loops held while
-       the outputs clip or the block power is far from ``A_ref``), which was
-       tried on the model only.
    * - ``commit_sps`` and ``sps_change``. The committed ``SPS`` restarts the
        channel at once, so ``IN_ACCEPTED`` is 4 below the model's (the
        channel's beats in the 16 cycles after the write) and frames are lost.
@@ -217,16 +197,51 @@ Weaknesses
        ``scripts/bypass.py`` still runs only ``qpsk_sps4`` and
        ``qpsk_sps37``.
    * - A 30 dB input step in LOCK costs symbol errors in the two frames around
-       the step (206 errors in 11,722 symbols of ``input_step_30db`` against
+       the step (102 errors in 11,722 symbols of ``input_step_30db`` against
        about 18 from theory, ``python3 -m dv.model.gen``).
      - The symbol gain and the phase loop see the step before the AGC has
        corrected it, 576 symbols later. The test applies the SER bound only
        outside the 1,024 symbols after each step.
+   * - The AGC and the symbol gain are not coordinated after a level step. The
+       symbol gain corrects a 30 dB step within about three blocks, and the
+       AGC's correction over the next 576 symbols then takes the symbol level
+       more than 6 dB below ``A_ref``, so the loops are held a second time, for
+       64 to 96 symbols, about 250 symbols after the step (reference model,
+       ``input_step_30db`` scenario at seeds 1, 7 and 30).
+     - The model kept lock at every seed tried (see the next row), so the
+       coordination was left out.
+   * - The level hold of the loops was tried on one scenario only. With the
+       hold, the reference model keeps LOCK and releases every transmitted
+       frame after both steps of the ``input_step_30db`` scenario at seeds 1
+       to 60 (a probe script outside the make targets, which runs the
+       scenario with the seed replaced). Without it, 9 of the seeds 1 to 12
+       lost lock after the step up and 2 more after the step down.
+     - The scenario is QPSK at 4 samples per symbol and Es/N0 10 dB with the
+       default loop gains. The level test at 6 dB lies above the timing
+       loop's stable range at ``BLT`` 0.01 (5.0 dB, ``python3 -m
+       dv.model.stability``). In the same probe a level test at 4.5 dB released
+       one frame that matched no transmitted frame at 1 of the seeds 1 to 40,
+       and without the test against twice ``A_ref`` every one of the seeds 1
+       to 40 missed unique words after the step up.
+   * - The test against twice ``A_ref`` also skips a few loop updates without
+       any level step. At 6 dB the timing loop skips 8 to 19 and the carrier
+       loop 1 to 4 of about 4,500 on-time outputs per trial (six target 3
+       trials checked in the reference model).
+     - The target 3 trial sets at -20 dBFS from seeds 1, 101 and 201 lock 97,
+       98 and 96 of 100 with the hold, against 98, 100 and 98 without it
+       (``python3 -m dv.model.acq --trials 100 --seed 1 --level=-20`` and the
+       other seeds). The trial sets at -45, -35, -10 and -3 dBFS and the RTL
+       runs of ``acq50.txt`` were not run again.
+   * - The level hold of the RTL comes from its log2 approximation of the
+       block power, the model's from the exact log2.
+     - A block power within the approximation error of the 6 dB limit can be
+       held in one and not in the other. ``input_step_30db`` passes the
+       comparison with the model.
    * - Some tile columns are mostly padding: the timing back's gear row (17
        of 64 bits), the ingress gain row (22 of 64) and gain-update row (24 of
        64), the carrier ring (24-bit entries), the carrier front context's
        second column (26 of 64), the decimator's stage A last column (17 of
-       64) and the symbol gain's contexts (29 and 29 of 64).
+       64) and the symbol gain's contexts (31 and 29 of 64).
      - Each of these rows has its own writer or is read and written at other
        stages than its neighbours, and a register-file tile has one write
        port, so they cannot share a row without a write queue.

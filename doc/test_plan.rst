@@ -49,17 +49,20 @@ RAM. Both runs must pass, print the same results and write the same files.
        posted on-time output and the bank flipping there
    * - ``timing_back``
      - Gardner and PI against a NumPy model, ring writes for every on-time
-       output, gear posts, no update for outputs without the acquired mark
+       output, gear posts, no update for outputs without the acquired mark,
+       with the level hold or beyond twice ``A_ref``
    * - ``carrier_front``
      - Derotation against a NumPy model, phase steps at the posted symbol, ring
        entries used only after their write in the session (assertion)
    * - ``matched_filter``
      - Filter output and window offset for two-sample slots, symbol gain blocks
-       with the acquisition step of block 9, the acquired mark from block 11
+       with the acquisition step of block 9, the acquired mark from block 11,
+       the level hold after a level step of 15.6 dB
    * - ``carrier_back``
      - Discriminator, phase detector and loop filter against a NumPy model, mode
        and hold posts, a frequency integrator that holds for outputs without the
-       acquired mark
+       acquired mark, and both loops held for outputs with the level hold or
+       beyond twice ``A_ref``
    * - ``frame_sync``
      - SEARCH, VERIFY and LOCK on framed noisy QPSK and 8PSK, posted steps,
        released frames, loss of lock, no search hit before the acquired mark,

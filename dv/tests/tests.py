@@ -215,7 +215,6 @@ TESTS = [
         # The frames within 1,024 symbols of each step are held to the model only
         check_args=["--lock-by", "3000", "--ser-skip", "40000-49000,80000-89000"],
         ci=True,
-        known_issue="the specified loops lose lock while the symbols clip after the step up; the model keeps lock at this seed only",
     ),
     dict(
         name="qpsk_hb1",
