@@ -43,19 +43,28 @@ Missed targets
      - Reason
    * - Target 3, unique-word lock of QPSK at 6 dB and 5% carrier offset within
        3,000 symbols in 95 of 100 trials.
-     - Met with a small margin. In the reference model 96 to 100 of 100 trials
-       lock with the register reset values at -45, -35, -20, -10 and -3 dBFS
-       from seeds 1, 101 and 201 (``python3 -m dv.model.acq --trials 100 --seed
-       1 --level=-45`` and the other seeds and levels). On the RTL, 98 of the
+     - Missed in one trial set. With the level hold of the loops, the
+       reference model locks 94 to 99 of 100 trials in the nine sets run
+       again: 97, 98 and 96 at -20 dBFS from seeds 1, 101 and 201, 94 and 98 at
+       -45 dBFS from seeds 1 and 101, 99 at -35 and at -10 dBFS from seed 101,
+       and 96 and 95 at -3 dBFS from seeds 1 and 201 (``python3 -m
+       dv.model.acq --trials 100 --seed 1 --level=-45`` and the other seeds and
+       levels). The other six sets were not run again. On the RTL, 98 of the
        100 channels of ``acq50.txt`` with seeds 1 and 2 lock by symbol 3,000
        (``make ber BUILD=large SCEN=scen/acq50.txt`` and ``python3 dv/run.py
-       ber --build large --scen scen/acq50.txt --seed 2``), run before the
-       counter, status and held-commit logic was merged.
-     - Many channels that lock at 6 dB slip later or lose lock again (see the
-       weaknesses), so the comparison with the model fails both ``acq50``
-       runs on 34 and 31 channels. Seed 2 channels 5 and 6 lose lock in the
-       RTL where the model keeps it, and seed 1 channel 34 loses lock in the
-       model and not in the RTL.
+       ber --build large --scen scen/acq50.txt --seed 2``), where the model
+       locks 97.
+     - The test of the level hold against twice ``A_ref`` skips a few loop
+       updates on noise peaks at 6 dB (see the weaknesses), and the trials
+       come out worse with it: 872 of the 900 trials of the nine sets lock,
+       against 888 without the test (the model before the hold for the three
+       sets at -20 dBFS, and a model probe with the test disabled for the
+       others, which locks 98 at -45 dBFS from seed 1). Before the hold the 15
+       sets locked 96 to 100. ``make ber`` fails the seed 1 run of
+       ``acq50.txt`` because the model never locks channel 9, which it locked
+       at symbol 789 before the hold. Many channels that lock at 6 dB slip
+       later or lose lock again (see the weaknesses), so the comparison with
+       the model fails both ``acq50`` runs, on 32 and 30 channels.
    * - Target 4, tracking at Es/N0 20 dB and BLT 0.002.
      - Met in the reference model only: rms phase error 0.25, 0.26 and 0.36
        degrees and rms timing error 1.15%, 1.08% and 1.09% of a symbol for
@@ -224,14 +233,18 @@ Weaknesses
        and without the test against twice ``A_ref`` every one of the seeds 1
        to 40 missed unique words after the step up.
    * - The test against twice ``A_ref`` also skips a few loop updates without
-       any level step. At 6 dB the timing loop skips 8 to 19 and the carrier
-       loop 1 to 4 of about 4,500 on-time outputs per trial (six target 3
-       trials checked in the reference model).
-     - The target 3 trial sets at -20 dBFS from seeds 1, 101 and 201 lock 97,
-       98 and 96 of 100 with the hold, against 98, 100 and 98 without it
-       (``python3 -m dv.model.acq --trials 100 --seed 1 --level=-20`` and the
-       other seeds). The trial sets at -45, -35, -10 and -3 dBFS and the RTL
-       runs of ``acq50.txt`` were not run again.
+       any level step. At 6 dB the timing loop skips 6 to 19 and the carrier
+       loop 0 to 4 of about 4,500 on-time outputs per trial (14 target 3
+       trials checked in the reference model), and target 3 is missed in one
+       set (see the missed targets).
+     - No mechanism was found. Skipping a noise peak should not bias either
+       detector, yet eight of the nine sets run with and without the test
+       lock fewer trials with it. At the target 2 point of BPSK (4.32 dB) a
+       component passes twice ``A_ref`` on about 1% of the on-time outputs by
+       a Gaussian estimate, which was not measured.
+       ``ser_short`` passes with the hold, and the full target 2 runs were not
+       made again. In a probe that applied the test to the mid output only in
+       the tracking gear, -45 dBFS from seed 1 locked 95.
    * - The level hold of the RTL comes from its log2 approximation of the
        block power, the model's from the exact log2.
      - A block power within the approximation error of the 6 dB limit can be
