@@ -86,8 +86,8 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 ## Results
 
 Results are listed only where they were measured, with the command that
-measured them. Target 2 is missed at one of its 24 points (see the known
-issues).
+measured them. Target 2 is missed at one of its 24 points and target 3 in
+one of its trial sets of the reference model (see the known issues).
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
@@ -99,6 +99,7 @@ issues).
 | The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 46 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.16 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
 | BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 27 model frames each, lock at symbol 1,070, 100% bit agreement, 0.34 and 0.17 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
 | One QPSK channel at -45 and at -3 dBFS | Lock at about symbol 1,067 and 2,091 (model 1,070 and 2,094, bound 3,000), `AGC_GAIN` within 8 steps of 1/64 of the model's gain | `make sim BUILD=large TEST=level_low SEED=45`, `make sim BUILD=large TEST=level_high SEED=3` |
+| The same channel stepped from -35 to -5 dBFS in LOCK and back, with the loops held while the symbol level is off | Stays in LOCK, all 27 model frames delivered, 99.94% bit agreement and 0.14 steps mean LLR difference | `make sim BUILD=large TEST=input_step_30db SEED=30` |
 | Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 172,206 of 172,206 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
 | A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 52 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
 | Commits held in LOCK and applied at the next unique word | Two commits of `LLR_SHIFT` and `MISS_LIMIT` on one channel: all 46 model frames, 100% bit agreement. Four commits written in mid-frame, at a unique-word end and one cycle after it: the new fields start at exactly the model's symbols, with `COMMIT_PENDING` and 8 refused writes as specified | `make sim BUILD=large TEST=commit_lock SEED=21`, `make sim BUILD=small TEST=commit_uw SEED=23` |
@@ -114,7 +115,7 @@ issues).
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
 | Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | 23 of 24 points within 0.5 dB of theory (table below). BPSK at 2.8 samples per symbol misses with 0.51 dB, and passes with 0.45 dB on seed 2 of the same scenario | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `make ber BUILD=large SCEN=scen/ser_sps28.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` |
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
-| Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model: 96 to 100 of 100 lock within 3,000 symbols on three seed sets at five levels from -45 to -3 dBFS. RTL: 98 of 100 (run before the counter, status and held-commit logic was merged) | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
+| Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target (see the known issues). RTL: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
 | Target 4, Es/N0 20 dB, BLT 0.002, on the RTL | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.16%, 1.11% and 1.16% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.29 and 0.38 degrees and 1.16%, 1.11% and 1.15% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.15% of a symbol and 0.022 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Synthesis of the large build at 333 MHz, units kept as modules (run before the fixes of the timing integrator limit and of review findings R5 and R7) | 359,841 cells (23,742 flip-flops), 109 register-file tiles with 66.9% of their bits used, area 71,329 um2, worst setup slack +798.2 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 
