@@ -36,8 +36,11 @@ module ipk_demod #(
   wire [CFG_WORD_W-1:0] cfg_word;
   wire [          31:0] cfg_data;
   wire                  cfg_bank;
+  // Every unit now takes held commits into its own bank, so only the control checker reads the
+  // commit flag of the broadcast
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                  cfg_commit;
-  wire                  cfg_restart_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                  coef_valid;
   wire [           1:0] coef_set;
   wire [           4:0] coef_idx;
@@ -88,6 +91,7 @@ module ipk_demod #(
   wire                  smp1_valid;
   wire [      CH_W-1:0] smp1_ch;
   wire                  smp1_epoch;
+  wire [           1:0] smp1_k;
   wire [    SAMP_W-1:0] smp1_i;
   wire [    SAMP_W-1:0] smp1_q;
 
@@ -191,9 +195,17 @@ module ipk_demod #(
   wire                  dm_sof;
   wire                  dm_slip;
 
-  // The ingress and timing front keep one copy of their fields, so they take
-  // only the words of a restart
-  assign cfg_restart_valid = cfg_valid && !cfg_commit;
+  // Switch beats and sessions between the control, ingress and timing front
+  wire                  restart_now_valid;
+  wire [      CH_W-1:0] restart_now_ch;
+  wire                  session_valid;
+  wire [      CH_W-1:0] session_ch;
+  wire [    NUM_CH-1:0] sps_change_vec;
+  wire [    NUM_CH-1:0] bank_vec;
+  wire                  spost_valid;
+  wire [      CH_W-1:0] spost_ch;
+  wire [           8:0] spost_last;
+  wire                  spost_bank;
 
   ipk_control #(
       .NUM_CH (NUM_CH),
@@ -232,6 +244,12 @@ module ipk_demod #(
       .epoch_vec        (epoch_vec),
       .restart_valid    (restart_valid),
       .restart_ch       (restart_ch),
+      .restart_now_valid(restart_now_valid),
+      .restart_now_ch   (restart_now_ch),
+      .session_valid    (session_valid),
+      .session_ch       (session_ch),
+      .sps_change_vec   (sps_change_vec),
+      .bank_vec         (bank_vec),
       .in_accept        (in_accept),
       .in_discard       (in_discard),
       .out_symbol       (out_symbol),
@@ -275,12 +293,22 @@ module ipk_demod #(
       .enable_vec   (enable_vec),
       .apply_vec    (apply_vec),
       .epoch_vec    (epoch_vec),
-      .cfg_valid    (cfg_restart_valid),
-      .cfg_ch       (cfg_ch),
-      .cfg_word     (cfg_word),
-      .cfg_data     (cfg_data),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch),
+      .cfg_valid        (cfg_valid),
+      .cfg_ch           (cfg_ch),
+      .cfg_word         (cfg_word),
+      .cfg_data         (cfg_data),
+      .cfg_bank         (cfg_bank),
+      .restart_valid    (restart_valid),
+      .restart_ch       (restart_ch),
+      .restart_now_valid(restart_now_valid),
+      .restart_now_ch   (restart_now_ch),
+      .sps_change_vec   (sps_change_vec),
+      .spost_valid      (spost_valid),
+      .spost_ch         (spost_ch),
+      .spost_last       (spost_last),
+      .spost_bank       (spost_bank),
+      .session_valid    (session_valid),
+      .session_ch       (session_ch),
       .in_accept    (in_accept),
       .in_discard   (in_discard),
       .m_smp_valid  (smp0_valid),
@@ -312,6 +340,7 @@ module ipk_demod #(
       .m_smp_valid  (smp1_valid),
       .m_smp_ch     (smp1_ch),
       .m_smp_epoch  (smp1_epoch),
+      .m_smp_k      (smp1_k),
       .m_smp_i      (smp1_i),
       .m_smp_q      (smp1_q)
   );
@@ -323,15 +352,18 @@ module ipk_demod #(
       .clk           (clk),
       .rst_n         (rst_n),
       .epoch_vec     (epoch_vec),
-      .cfg_valid     (cfg_restart_valid),
+      .cfg_valid     (cfg_valid),
       .cfg_ch        (cfg_ch),
       .cfg_word      (cfg_word),
       .cfg_data      (cfg_data),
+      .cfg_bank      (cfg_bank),
+      .bank_vec      (bank_vec),
       .restart_valid (restart_valid),
       .restart_ch    (restart_ch),
       .s_smp_valid   (smp1_valid),
       .s_smp_ch      (smp1_ch),
       .s_smp_epoch   (smp1_epoch),
+      .s_smp_k       (smp1_k),
       .s_smp_i       (smp1_i),
       .s_smp_q       (smp1_q),
       .tring_wr_valid(tring_wr_valid),
@@ -342,6 +374,10 @@ module ipk_demod #(
       .apost_ch      (apost_ch),
       .apost_symnum  (apost_symnum),
       .apost_bank    (apost_bank),
+      .spost_valid   (spost_valid),
+      .spost_ch      (spost_ch),
+      .spost_last    (spost_last),
+      .spost_bank    (spost_bank),
       .m_ip_valid    (ip0_valid),
       .m_ip_ch       (ip0_ch),
       .m_ip_epoch    (ip0_epoch),

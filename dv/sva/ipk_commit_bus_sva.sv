@@ -31,8 +31,9 @@ module ipk_commit_bus_sva #(
       if (sy_current) begin
         seen_bank_reg[sy_ch[IDX_W-1:0]] <= sy_bank;
       end
+      // A restart returns to bank 0, a session keeps the committed bank
       if (restart_valid) begin
-        seen_bank_reg[restart_ch[IDX_W-1:0]] <= 1'b0;
+        seen_bank_reg[restart_ch[IDX_W-1:0]] <= bank_vec[restart_ch[IDX_W-1:0]];
       end
     end
   end

@@ -27,7 +27,12 @@ module ipk_control_sva #(
     input logic restart_valid,
     input logic [5:0] restart_ch,
     input logic table_full,
-    input logic start_apply
+    input logic start_apply,
+    input logic [5:0] start_ch,
+    input logic session_valid,
+    input logic [5:0] session_ch,
+    input logic [NUM_CH-1:0] sps_change_vec,
+    input logic bus_hold_valid
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -63,18 +68,38 @@ module ipk_control_sva #(
   // An apply stalls the transfer for 16 cycles and holds the input off for the 16 cycles after its
   // first access cycle
   a_apply_stall :
-  assert property (restart_valid |-> !s_apb_pready [* 15] ##1 s_apb_pready);
+  assert property (start_apply |-> ##1 !s_apb_pready [* 15] ##1 s_apb_pready);
 
   a_apply_one_channel :
   assert property ($onehot0(apply_vec));
 
   a_apply_window :
-  assert property (restart_valid |-> $past(
-      apply_vec
-  ) == '0 ##0 (apply_vec == (NUM_CH'(1) << restart_ch[IDX_W-1:0])) [* 16] ##1 apply_vec == '0);
+  assert property (start_apply |-> apply_vec == '0 ##1
+      (apply_vec == (NUM_CH'(1) << $past(start_ch[IDX_W-1:0]))) [* 16] ##1 apply_vec == '0);
 
   a_apply_with_restart :
-  assert property ($rose(|apply_vec) |-> restart_valid);
+  assert property ($rose(|apply_vec) |-> $past(start_apply));
+
+  // An APB restart goes out on the restart bus in the next cycle, or one later when a session
+  // takes the bus
+  a_restart_broadcast :
+  assert property (start_apply |-> ##1 (restart_valid && restart_ch == $past(start_ch)) or
+                   ##2 (restart_valid && restart_ch == $past(start_ch, 2)));
+
+  // A session is taken only for a held commit that changes SPS, never together with an APB
+  // restart of its channel, and goes out on the restart bus in the next cycle
+  a_session_held :
+  assert property (session_valid |-> pending_vec[session_ch[IDX_W-1:0]] &&
+                   sps_change_vec[session_ch[IDX_W-1:0]]);
+
+  a_session_not_restart :
+  assert property (session_valid && start_apply |-> session_ch != start_ch);
+
+  a_session_broadcast :
+  assert property (session_valid |-> ##1 restart_valid && restart_ch == $past(session_ch));
+
+  a_bus_hold_room :
+  assert property (!(session_valid && bus_hold_valid && start_apply));
 
   a_cfg_in_apply :
   assert property (cfg_valid |-> (|apply_vec) || cfg_commit);
@@ -82,7 +107,7 @@ module ipk_control_sva #(
   // A held commit sends its words with no restart and no input hold-off, then
   // notifies the frame sync in the cycle that completes the write
   a_commit_words :
-  assert property (cfg_valid && cfg_commit |-> apply_vec == '0 && !restart_valid);
+  assert property (cfg_valid && cfg_commit |-> apply_vec == '0 && !$past(start_apply));
 
   a_commit_notice :
   assert property (commit_valid |-> s_apb_pready && pending_vec[commit_ch[IDX_W-1:0]]);
@@ -112,7 +137,8 @@ module ipk_control_sva #(
     end
 
     a_epoch_with_restart :
-    assert property ($changed(epoch_vec[ch]) |-> restart_valid && restart_ch[IDX_W-1:0] == ch);
+    assert property ($changed(epoch_vec[ch]) |-> $past(start_apply && start_ch[IDX_W-1:0] == ch) ||
+                     $past(session_valid && session_ch[IDX_W-1:0] == ch));
 
     a_restart_spacing :
     assert property (restart_valid && restart_ch[IDX_W-1:0] == ch && seen |-> since >= HOLD - 1);
@@ -147,5 +173,10 @@ bind ipk_control ipk_control_sva #(
     .restart_valid(restart_valid),
     .restart_ch   (restart_ch),
     .table_full   (table_full),
-    .start_apply  (start_apply)
+    .start_apply  (start_apply),
+    .start_ch     (dec_ch_reg),
+    .session_valid(session_valid),
+    .session_ch   (session_ch),
+    .sps_change_vec(sps_change_reg),
+    .bus_hold_valid(bus_hold_valid_reg)
 );

@@ -37,6 +37,12 @@ module ipk_control #(
     epoch_vec,
     restart_valid,
     restart_ch,
+    restart_now_valid,
+    restart_now_ch,
+    session_valid,
+    session_ch,
+    sps_change_vec,
+    bank_vec,
     in_accept,
     in_discard,
     out_symbol,
@@ -86,6 +92,7 @@ module ipk_control #(
   localparam integer COUNT_W = 5;
   localparam integer RESTART_HOLD = 256;
   localparam integer RESTART_SLOTS = 16;
+  localparam integer SPS_LSB = 32;
 
   localparam [31:0] ID_VALUE = 32'h4950_4B31;
   localparam [31:0] BUILD_VALUE = {12'd0, NUM_HB[3:0], MAX_SPS[7:0], NUM_CH[7:0]};
@@ -167,6 +174,12 @@ module ipk_control #(
   output wire [NUM_CH-1:0] epoch_vec;
   output wire restart_valid;
   output wire [CH_W-1:0] restart_ch;
+  output wire restart_now_valid;
+  output wire [CH_W-1:0] restart_now_ch;
+  input wire session_valid;
+  input wire [CH_W-1:0] session_ch;
+  output wire [NUM_CH-1:0] sps_change_vec;
+  output wire [NUM_CH-1:0] bank_vec;
   input wire in_accept;
   input wire in_discard;
   input wire out_symbol;
@@ -258,10 +271,22 @@ module ipk_control #(
   // Commits held for the next unique word
   reg [NUM_CH-1:0] pending_reg;
   reg [NUM_CH-1:0] bank_reg;
-  reg [NUM_CH-1:0] upstream_reg;
+  reg [NUM_CH-1:0] sps_change_reg;
   reg [SET_W-1:0] pending_set_reg[0:NUM_CH-1];
   wire [IDX_W-1:0] applied_index;
   wire start_defer;
+  wire [WORD_W-1:0] active_sps;
+  wire [WORD_W-1:0] shadow_sps;
+
+  // Sessions that a committed SPS starts at the switch beat
+  wire [IDX_W-1:0] session_index;
+  reg session_prev_valid_reg;
+  reg [CH_W-1:0] session_prev_ch_reg;
+  wire session_veto;
+  reg bus_valid_reg;
+  reg [CH_W-1:0] bus_ch_reg;
+  reg bus_hold_valid_reg;
+  reg [CH_W-1:0] bus_hold_ch_reg;
 
   // Access checks
   reg read_only;
@@ -280,7 +305,6 @@ module ipk_control #(
   reg [COUNT_W-1:0] apply_count_reg;
   wire [IDX_W-1:0] apply_index;
   reg [CH_W-1:0] apply_ch_reg;
-  reg restart_valid_reg;
   reg cfg_valid_reg;
   reg [CH_W-1:0] cfg_ch_reg;
   reg [CFG_WORD_W-1:0] cfg_word_reg;
@@ -350,6 +374,22 @@ module ipk_control #(
       .wr_data(shadow_row_next)
   );
 
+  // Keep the SPS of the newest applied or committed copy, to tell whether a commit changes it
+  ipk_ram_1r1w #(
+      .WIDTH (WORD_W),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_sps_ram (
+      .clk    (clk),
+      .rd_en  (setup && (kind_next == KIND_CHAN)),
+      .rd_addr(addr_ch[IDX_W-1:0]),
+      .rd_data(active_sps),
+      .wr_en  (start_apply || start_defer),
+      .wr_addr(dec_index),
+      .wr_mask({(WORD_W) {1'b1}}),
+      .wr_data(shadow_sps)
+  );
+
   ipk_ram_1r1w #(
       .WIDTH (COEF_W),
       .DEPTH (COEF_SLOTS),
@@ -367,6 +407,7 @@ module ipk_control #(
 
   // A channel that was never written reads its reset values
   assign shadow_row = fresh_reg[dec_index] ? RESET_ROW : shadow_ram_row;
+  assign shadow_sps = shadow_row[SPS_LSB+:WORD_W];
   assign coef_slot = dec_coef[TAP_W+:SET_W] * MF_UNIQUE[TAP_W-1:0] + {2'b00, dec_word_reg};
   assign coef_value = ((dec_word_reg < TAP_LIMIT) && coef_written_reg[coef_slot]) ? coef_ram_data :
       {COEF_W{1'b0}};
@@ -395,10 +436,9 @@ module ipk_control #(
   assign commit_next = ctrl_next && s_apb_pwdata[CTRL_COMMIT] && !restart_next;
   assign state_next = fs_state_vec[2*addr_ch[IDX_W-1:0]+:2];
 
-  // Hold a commit to a running, synchronized channel for its next unique word. A commit after
-  // an SPS or AGC write still restarts, since the ingress and timing front keep one copy.
+  // Hold a commit to a running, synchronized channel for its next unique word
   assign hold_next = commit_next && s_apb_pwdata[CTRL_ENABLE] && enable_reg[addr_ch[IDX_W-1:0]] &&
-      ((state_next == FS_VERIFY) || (state_next == FS_LOCK)) && !upstream_reg[addr_ch[IDX_W-1:0]];
+      ((state_next == FS_VERIFY) || (state_next == FS_LOCK));
   assign locked_next = pending_reg[addr_ch[IDX_W-1:0]] && (commit_next ||
       ((kind_next == KIND_CHAN) && (addr_word >= CFGW_MODE) && (addr_word <= CFGW_THRESH)));
   assign apply_next = restart_next || (commit_next && !hold_next && !locked_next);
@@ -409,13 +449,15 @@ module ipk_control #(
       .SLOTS(RESTART_SLOTS),
       .HOLD (RESTART_HOLD)
   ) u_restart_table (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lookup_ch  (addr_ch),
-      .busy       (restart_busy),
-      .alloc_valid(start_apply),
-      .alloc_ch   (dec_ch_reg),
-      .full       (table_full)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_ch    (addr_ch),
+      .busy         (restart_busy),
+      .alloc_valid  (start_apply),
+      .alloc_ch     (dec_ch_reg),
+      .session_valid(session_valid),
+      .session_ch   (session_ch),
+      .full         (table_full)
   );
 
   always @(*) begin
@@ -434,11 +476,13 @@ module ipk_control #(
     refused = (dec_kind_reg == KIND_NONE) ||
         (dec_write_reg && (!dec_strb_reg || read_only ||
                            ((dec_kind_reg == KIND_COEF) && set_used_reg[dec_coef[TAP_W+:SET_W]]) ||
-                           (dec_apply_reg && !dec_go_reg) || dec_locked_reg));
+                           (dec_apply_reg && (!dec_go_reg || session_veto)) || dec_locked_reg));
   end
 
   // An accepted apply or held commit stalls the transfer; anything else completes at once
-  assign start_apply = rst_n && access && !apply_active_reg && dec_go_reg;
+  // A session in the cycle before the access missed the setup-phase lookup, so refuse here
+  assign session_veto = session_prev_valid_reg && (session_prev_ch_reg == dec_ch_reg);
+  assign start_apply = rst_n && access && !apply_active_reg && dec_go_reg && !session_veto;
   assign start_defer = rst_n && access && !apply_active_reg && dec_defer_reg;
   assign complete = access && (apply_active_reg ? (apply_count_reg == READY_COUNT) :
       !(start_apply || start_defer));
@@ -510,6 +554,10 @@ module ipk_control #(
         epoch_reg[dec_index]      <= ~epoch_reg[dec_index];
         active_set_reg[dec_index] <= shadow_row[MODE_RRC_SET+:SET_W];
       end
+      if (session_valid) begin
+        epoch_reg[session_index]      <= ~epoch_reg[session_index];
+        active_set_reg[session_index] <= pending_set_reg[session_index];
+      end
       if (commit_write && ctrl_write) begin
         enable_reg[dec_index] <= dec_wdata_reg[CTRL_ENABLE];
       end
@@ -528,35 +576,68 @@ module ipk_control #(
     end
   end
 
-  // Track held commits: the bank that the next commit writes, and SPS or AGC writes since the
-  // last restart. A restart cancels a held commit and returns every unit to bank 0.
+  // Track held commits: the bank that the next commit writes, and whether it changes SPS. A
+  // commit that changes SPS stays pending until its session starts at the switch beat. A restart
+  // cancels a held commit and returns every unit to bank 0, while a session keeps the bank.
   assign applied_index = applied_ch[IDX_W-1:0];
+  assign session_index = session_ch[IDX_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg  <= {NUM_CH{1'b0}};
-      bank_reg     <= {NUM_CH{1'b0}};
-      upstream_reg <= {NUM_CH{1'b0}};
+      pending_reg    <= {NUM_CH{1'b0}};
+      bank_reg       <= {NUM_CH{1'b0}};
+      sps_change_reg <= {NUM_CH{1'b0}};
       for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
         pending_set_reg[ch] <= {SET_W{1'b0}};
       end
     end else begin
-      if (applied_valid) begin
+      if (applied_valid && !sps_change_reg[applied_index]) begin
         pending_reg[applied_index] <= 1'b0;
       end
-      if (commit_write && shadow_write && ((dec_word_reg == CFGW_SPS) ||
-                                           (dec_word_reg == CFGW_AGC))) begin
-        upstream_reg[dec_index] <= 1'b1;
+      if (session_valid) begin
+        pending_reg[session_index]    <= 1'b0;
+        sps_change_reg[session_index] <= 1'b0;
       end
       if (start_defer) begin
         pending_reg[dec_index]     <= 1'b1;
         bank_reg[dec_index]        <= ~bank_reg[dec_index];
+        sps_change_reg[dec_index]  <= (shadow_sps != active_sps);
         pending_set_reg[dec_index] <= shadow_row[MODE_RRC_SET+:SET_W];
       end
       if (start_apply) begin
-        pending_reg[dec_index]  <= 1'b0;
-        bank_reg[dec_index]     <= 1'b0;
-        upstream_reg[dec_index] <= 1'b0;
+        pending_reg[dec_index]    <= 1'b0;
+        bank_reg[dec_index]       <= 1'b0;
+        sps_change_reg[dec_index] <= 1'b0;
+      end
+    end
+  end
+
+  // Broadcast restarts and sessions one at a time. A session goes out in the cycle after its
+  // beat, ahead of an APB restart, whose pulse waits a cycle because its beats are held off.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      session_prev_valid_reg <= 1'b0;
+      session_prev_ch_reg    <= {CH_W{1'b0}};
+      bus_valid_reg          <= 1'b0;
+      bus_ch_reg             <= {CH_W{1'b0}};
+      bus_hold_valid_reg     <= 1'b0;
+      bus_hold_ch_reg        <= {CH_W{1'b0}};
+    end else begin
+      session_prev_valid_reg <= session_valid;
+      session_prev_ch_reg    <= session_ch;
+      bus_valid_reg          <= session_valid || bus_hold_valid_reg || start_apply;
+      if (session_valid) begin
+        bus_ch_reg <= session_ch;
+        if (!bus_hold_valid_reg) begin
+          bus_hold_valid_reg <= start_apply;
+          bus_hold_ch_reg    <= dec_ch_reg;
+        end
+      end else if (bus_hold_valid_reg) begin
+        bus_ch_reg         <= bus_hold_ch_reg;
+        bus_hold_valid_reg <= start_apply;
+        bus_hold_ch_reg    <= dec_ch_reg;
+      end else begin
+        bus_ch_reg <= dec_ch_reg;
       end
     end
   end
@@ -592,7 +673,6 @@ module ipk_control #(
       apply_defer_reg   <= 1'b0;
       apply_count_reg   <= {COUNT_W{1'b0}};
       apply_ch_reg      <= {CH_W{1'b0}};
-      restart_valid_reg <= 1'b0;
       commit_valid_reg  <= 1'b0;
       cfg_valid_reg     <= 1'b0;
       cfg_bank_reg      <= 1'b0;
@@ -601,7 +681,6 @@ module ipk_control #(
       cfg_word_reg      <= {CFG_WORD_W{1'b0}};
       cfg_data_reg      <= 32'd0;
     end else begin
-      restart_valid_reg <= start_apply;
       commit_valid_reg  <= apply_active_reg && apply_defer_reg && (apply_count_reg == NOTICE_COUNT);
       cfg_valid_reg     <= apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT);
       if (start_apply || start_defer) begin
@@ -673,8 +752,8 @@ module ipk_control #(
   ) u_counters (
       .clk              (clk),
       .rst_n            (rst_n),
-      .restart_valid    (restart_valid_reg),
-      .restart_ch       (apply_ch_reg),
+      .restart_valid    (bus_valid_reg),
+      .restart_ch       (bus_ch_reg),
       .fs_event_valid   (fs_event_valid),
       .fs_event_ch      (fs_event_ch),
       .fs_event_slip    (fs_event_slip),
@@ -704,8 +783,8 @@ module ipk_control #(
   ) u_status (
       .clk          (clk),
       .rst_n        (rst_n),
-      .restart_valid(restart_valid_reg),
-      .restart_ch   (apply_ch_reg),
+      .restart_valid(bus_valid_reg),
+      .restart_ch   (bus_ch_reg),
       .carrier_valid(carrier_valid),
       .carrier_ch   (carrier_ch),
       .carrier_mode (carrier_mode),
@@ -764,8 +843,12 @@ module ipk_control #(
   assign coef_data = coef_data_reg;
   assign enable_vec = enable_reg;
   assign apply_vec = apply_onehot;
-  assign restart_ch = apply_ch_reg;
+  assign restart_ch = bus_ch_reg;
   assign epoch_vec = epoch_reg;
-  assign restart_valid = restart_valid_reg;
+  assign restart_valid = bus_valid_reg;
+  assign restart_now_valid = start_apply;
+  assign restart_now_ch = dec_ch_reg;
+  assign sps_change_vec = sps_change_reg;
+  assign bank_vec = bank_reg;
 
 endmodule

@@ -10,6 +10,8 @@ module ipk_restart_table #(
     busy,
     alloc_valid,
     alloc_ch,
+    session_valid,
+    session_ch,
     full
 );
 
@@ -30,12 +32,17 @@ module ipk_restart_table #(
   output reg busy;
   input wire alloc_valid;
   input wire [CH_W-1:0] alloc_ch;
+  input wire session_valid;
+  input wire [CH_W-1:0] session_ch;
   output reg full;
 
   reg [CH_W-1:0] ch_reg[0:SLOTS-1];
   reg [REMAIN_W-1:0] remain_reg[0:SLOTS-1];
   reg [SLOTS-1:0] live;
   reg [SLOTS-1:0] take;
+  reg [SLOTS-1:0] spare;
+  reg found_spare;
+  wire [SLOTS-1:0] session_take;
 
   // Match live entries and pick the first free one
   integer slot;
@@ -43,10 +50,16 @@ module ipk_restart_table #(
     busy = 1'b0;
     full = 1'b1;
     take = {SLOTS{1'b0}};
+    spare = {SLOTS{1'b0}};
+    found_spare = 1'b0;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       live[slot] = (remain_reg[slot] != {REMAIN_W{1'b0}});
       if (live[slot] && (ch_reg[slot] == lookup_ch)) begin
         busy = 1'b1;
+      end
+      if (!live[slot] && !full && !found_spare) begin
+        spare[slot] = 1'b1;
+        found_spare = 1'b1;
       end
       if (!live[slot] && full) begin
         take[slot] = 1'b1;
@@ -54,6 +67,9 @@ module ipk_restart_table #(
       end
     end
   end
+
+  // A session in the same cycle as an APB restart takes the second free slot
+  assign session_take = {SLOTS{session_valid}} & (alloc_valid ? spare : take);
 
   // Count every entry down; a new restart takes the free slot
   always @(posedge clk) begin
@@ -63,7 +79,7 @@ module ipk_restart_table #(
       end
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (alloc_valid && take[slot]) begin
+        if ((alloc_valid && take[slot]) || session_take[slot]) begin
           remain_reg[slot] <= REMAIN_START;
         end else if (live[slot]) begin
           remain_reg[slot] <= remain_reg[slot] - 1'b1;
@@ -76,6 +92,9 @@ module ipk_restart_table #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (alloc_valid && take[slot]) begin
         ch_reg[slot] <= alloc_ch;
+      end
+      if (session_take[slot]) begin
+        ch_reg[slot] <= session_ch;
       end
     end
   end

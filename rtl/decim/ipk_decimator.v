@@ -18,6 +18,7 @@ module ipk_decimator #(
     output wire              m_smp_valid,
     output wire [       5:0] m_smp_ch,
     output wire              m_smp_epoch,
+    output wire [       1:0] m_smp_k,
     output wire [      11:0] m_smp_i,
     output wire [      11:0] m_smp_q
 );
@@ -53,7 +54,10 @@ module ipk_decimator #(
   wire [    SAMP_W-1:0] chain_i         [0:NUM_STAGES];
   wire [    SAMP_W-1:0] chain_q         [0:NUM_STAGES];
   wire [NUM_STAGES-1:0] chain_use;
-  wire [     TAG_W-1:0] unused_tag;
+  // The anti-alias enable is spent once the last filter has used it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     TAG_W-1:0] out_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Take each slot with the stage count and anti-alias enable of its channel
   always @(posedge clk) begin
@@ -156,7 +160,7 @@ module ipk_decimator #(
       .m_valid      (chain_valid[NUM_STAGES]),
       .m_ch         (chain_ch[NUM_STAGES]),
       .m_epoch      (chain_epoch[NUM_STAGES]),
-      .m_tag        (unused_tag),
+      .m_tag        (out_tag),
       .m_i          (chain_i[NUM_STAGES]),
       .m_q          (chain_q[NUM_STAGES])
   );
@@ -164,6 +168,7 @@ module ipk_decimator #(
   assign m_smp_valid = chain_valid[NUM_STAGES];
   assign m_smp_ch    = chain_ch[NUM_STAGES];
   assign m_smp_epoch = chain_epoch[NUM_STAGES];
+  assign m_smp_k     = out_tag[K_W-1:0];
   assign m_smp_i     = chain_i[NUM_STAGES];
   assign m_smp_q     = chain_q[NUM_STAGES];
 

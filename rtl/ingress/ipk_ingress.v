@@ -16,8 +16,18 @@ module ipk_ingress #(
     input  wire [       5:0] cfg_ch,
     input  wire [       4:0] cfg_word,
     input  wire [      31:0] cfg_data,
+    input  wire              cfg_bank,
     input  wire              restart_valid,
     input  wire [       5:0] restart_ch,
+    input  wire              restart_now_valid,
+    input  wire [       5:0] restart_now_ch,
+    input  wire [NUM_CH-1:0] sps_change_vec,
+    input  wire              spost_valid,
+    input  wire [       5:0] spost_ch,
+    input  wire [       8:0] spost_last,
+    input  wire              spost_bank,
+    output wire              session_valid,
+    output wire [       5:0] session_ch,
     output wire              in_accept,
     output wire              in_discard,
     output wire              m_smp_valid,
@@ -36,6 +46,8 @@ module ipk_ingress #(
   `include "ipk_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  integer ch;
+
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
   localparam integer GAIN_W = 12;
@@ -45,7 +57,8 @@ module ipk_ingress #(
   localparam integer MANT_W = 16;
   localparam integer PROD_W = IN_W + MANT_W + 1;
   localparam integer RSHIFT_W = 5;
-  localparam integer GAIN_CTX_W = 2 + COUNT_W + GAIN_W;
+  localparam integer BEAT_W = COUNT_W + 1;
+  localparam integer GAIN_CTX_W = 3 + COUNT_W + GAIN_W;
   localparam signed [GAIN_W:0] GAIN_MIN = -13'sd512;
   localparam signed [GAIN_W:0] GAIN_MAX = 13'sd1024;
   localparam [COUNT_W-1:0] COUNT_LAST = {COUNT_W{1'b1}};
@@ -66,6 +79,13 @@ module ipk_ingress #(
   localparam [CFG_LANES-1:0] CFG_SPS_LANES = 11'b000_1111_1111;
   localparam [CFG_LANES-1:0] CFG_AGC_LANES = 11'b111_0000_0000;
   localparam [CFG_W-1:0] CFG_RESET = {RST_AGC[AGC_W-1:0], RST_SPS};
+
+  // Bank 1 row: the configuration fields, then the switch beat and bank posted by the timing front
+  localparam integer POST_W = BEAT_W + 1;
+  localparam integer BANK1_W = CFG_W + POST_W;
+  localparam [BANK1_W-1:0] BANK1_SPS_MASK = {{(POST_W + AGC_W) {1'b0}}, {(SPS_W) {1'b1}}};
+  localparam [BANK1_W-1:0] BANK1_AGC_MASK = {{(POST_W) {1'b0}}, {(AGC_W) {1'b1}}, {(SPS_W) {1'b0}}};
+  localparam [BANK1_W-1:0] BANK1_POST_MASK = {{(POST_W) {1'b1}}, {(CFG_W) {1'b0}}};
 
   // The product holds 15 mantissa and 4 input format bits below the output LSB
   localparam signed [SHIFT_W:0] RSHIFT_ZERO = 19;
@@ -120,10 +140,41 @@ module ipk_ingress #(
   wire                         cfg_write;
   wire        [ CFG_LANES-1:0] cfg_lanes;
 
+  // Switch beat posts, held for a cycle when the bank 1 row is busy
+  reg         [    NUM_CH-1:0] armed_reg;
+  reg         [    NUM_CH-1:0] switch_reg;
+  reg                          post_held_valid_reg;
+  reg         [      CH_W-1:0] post_held_ch_reg;
+  reg         [    POST_W-1:0] post_held_data_reg;
+  wire                         post_new_valid;
+  wire                         post_cand_valid;
+  wire        [      CH_W-1:0] post_cand_ch;
+  wire        [    POST_W-1:0] post_cand_data;
+  wire                         post_blocked;
+  wire                         post_write;
+  wire                         cfg1_write;
+  wire                         bank1_wr_en;
+  wire        [     IDX_W-1:0] bank1_wr_index;
+  wire        [   BANK1_W-1:0] bank1_wr_mask;
+  wire        [   BANK1_W-1:0] bank1_wr_data;
+  wire        [   BANK1_W-1:0] bank1_rd;
+  wire                         beat_switch;
+  wire                         beat_session;
+  reg                          intake_switch_reg;
+
   // Gain stage
   reg                          gain_valid_reg;
   reg         [      CH_W-1:0] gain_ch_reg;
   reg                          gain_epoch_reg;
+  reg                          gain_switch_reg;
+  reg                          gain_armed_reg;
+  wire        [    BEAT_W-1:0] gain_beat;
+  wire                         gain_bank;
+  wire                         bank_now;
+  wire        [    BEAT_W-1:0] post_last;
+  wire                         post_bank;
+  wire                         switch_detect;
+  wire        [     CFG_W-1:0] cfg_sel;
   reg         [      IN_W-1:0] gain_i_reg;
   reg         [      IN_W-1:0] gain_q_reg;
   wire        [GAIN_CTX_W-1:0] gain_ctx_rd;
@@ -249,19 +300,29 @@ module ipk_ingress #(
   assign beat_accept = s_axis_tvalid && beat_in_range && enable_vec[beat_index]
       && !apply_vec[beat_index];
 
+  // Mark the switch beat. Its flag is set by the beat before it, which can reach the gain stage
+  // in this very cycle. A committed SPS starts the new session with this beat, in the new
+  // epoch, unless an APB restart of the channel starts in the same cycle and wins.
+  assign beat_switch = beat_accept && (switch_reg[beat_index] ||
+      (switch_detect && (gain_ch_reg == s_axis_tuser)));
+  assign beat_session = beat_switch && sps_change_vec[beat_index] &&
+      !(restart_now_valid && (restart_now_ch == s_axis_tuser));
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      accept_reg       <= 1'b0;
-      discard_reg      <= 1'b0;
-      intake_valid_reg <= 1'b0;
-      intake_ch_reg    <= {CH_W{1'b0}};
-      intake_epoch_reg <= 1'b0;
+      accept_reg        <= 1'b0;
+      discard_reg       <= 1'b0;
+      intake_valid_reg  <= 1'b0;
+      intake_ch_reg     <= {CH_W{1'b0}};
+      intake_epoch_reg  <= 1'b0;
+      intake_switch_reg <= 1'b0;
     end else begin
-      accept_reg       <= beat_accept;
-      discard_reg      <= s_axis_tvalid && !beat_accept;
-      intake_valid_reg <= beat_accept;
-      intake_ch_reg    <= s_axis_tuser;
-      intake_epoch_reg <= epoch_vec[beat_index];
+      accept_reg        <= beat_accept;
+      discard_reg       <= s_axis_tvalid && !beat_accept;
+      intake_valid_reg  <= beat_accept;
+      intake_ch_reg     <= s_axis_tuser;
+      intake_epoch_reg  <= epoch_vec[beat_index] ^ beat_session;
+      intake_switch_reg <= beat_switch;
     end
   end
 
@@ -289,10 +350,11 @@ module ipk_ingress #(
       .restart_ch   (restart_ch)
   );
 
-  // Store the SPS and AGC words of each channel
+  // Store the SPS and AGC words of each channel in the bank that the control names
   assign cfg_in_range = ({1'b0, cfg_ch} < CH_LIMIT);
   assign cfg_write = cfg_valid && cfg_in_range && ((cfg_word == CFGW_SPS) || (cfg_word == CFGW_AGC));
   assign cfg_lanes = (cfg_word == CFGW_AGC) ? CFG_AGC_LANES : CFG_SPS_LANES;
+  assign cfg1_write = cfg_write && cfg_bank;
 
   ipk_lane_row #(
       .LANE_W     (CFG_LANE_W),
@@ -307,11 +369,86 @@ module ipk_ingress #(
       .rd_valid(intake_valid_reg),
       .rd_ch   (intake_ch_reg),
       .rd_data (cfg_rd),
-      .wr_valid(cfg_write),
+      .wr_valid(cfg_write && !cfg_bank),
       .wr_ch   (cfg_ch),
       .wr_lanes(cfg_lanes),
       .wr_data ({cfg_data[AGC_W-1:0], cfg_data})
   );
+
+  // Take the switch beat posts. A post waits a cycle when a configuration word or a read of
+  // its own channel meets it on the bank 1 row, and a restart of its channel drops it.
+  assign post_new_valid = spost_valid && !(restart_valid && (restart_ch == spost_ch));
+  assign post_cand_valid = post_held_valid_reg || post_new_valid;
+  assign post_cand_ch = post_held_valid_reg ? post_held_ch_reg : spost_ch;
+  assign post_cand_data = post_held_valid_reg ? post_held_data_reg : {spost_bank, spost_last};
+  assign post_blocked = cfg1_write || (intake_valid_reg && (intake_ch_reg == post_cand_ch));
+  assign post_write = post_cand_valid && !post_blocked
+      && !(restart_valid && (restart_ch == post_cand_ch));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      post_held_valid_reg <= 1'b0;
+      post_held_ch_reg    <= {CH_W{1'b0}};
+      post_held_data_reg  <= {POST_W{1'b0}};
+    end else begin
+      if (post_held_valid_reg && !post_write) begin
+        post_held_valid_reg <= !(restart_valid && (restart_ch == post_held_ch_reg));
+      end else begin
+        post_held_valid_reg <= post_new_valid && (post_held_valid_reg || post_blocked);
+        post_held_ch_reg    <= spost_ch;
+        post_held_data_reg  <= {spost_bank, spost_last};
+      end
+    end
+  end
+
+  assign bank1_wr_en = cfg1_write || post_write;
+  assign bank1_wr_index = cfg1_write ? cfg_ch[IDX_W-1:0] : post_cand_ch[IDX_W-1:0];
+  assign bank1_wr_mask = cfg1_write ? ((cfg_word == CFGW_AGC) ? BANK1_AGC_MASK : BANK1_SPS_MASK)
+      : BANK1_POST_MASK;
+  assign bank1_wr_data = {post_cand_data, cfg_data[AGC_W-1:0], cfg_data};
+
+  // Bank 1 is read only after a commit has written it, and no read meets a write of its own row
+  // that it uses, so it needs neither reset nor forwarding
+  ipk_ram_1r1w #(
+      .WIDTH (BANK1_W),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_bank1_row (
+      .clk    (clk),
+      .rd_en  (intake_valid_reg),
+      .rd_addr(intake_ch_reg[IDX_W-1:0]),
+      .rd_data(bank1_rd),
+      .wr_en  (bank1_wr_en),
+      .wr_addr(bank1_wr_index),
+      .wr_mask(bank1_wr_mask),
+      .wr_data(bank1_wr_data)
+  );
+
+  // Arm a channel by its post, flag the beat after the one that precedes the switch beat, and
+  // clear both on a restart
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed_reg  <= {NUM_CH{1'b0}};
+      switch_reg <= {NUM_CH{1'b0}};
+    end else begin
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+        if (restart_valid && (restart_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
+          armed_reg[ch]  <= 1'b0;
+          switch_reg[ch] <= 1'b0;
+        end else begin
+          if (post_write && (post_cand_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
+            armed_reg[ch] <= 1'b1;
+          end
+          if (switch_detect && (gain_index == ch[IDX_W-1:0])) begin
+            armed_reg[ch]  <= 1'b0;
+            switch_reg[ch] <= !(beat_switch && (beat_index == ch[IDX_W-1:0]));
+          end else if (beat_switch && (beat_index == ch[IDX_W-1:0])) begin
+            switch_reg[ch] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
 
   // Gain updates for blocks of even and odd parity, one lane each
   ipk_lane_row #(
@@ -333,7 +470,6 @@ module ipk_ingress #(
   );
 
   // Update the full flags, where a restart beats a post and a post beats a take
-  integer ch;
   always @(posedge clk) begin
     if (!rst_n) begin
       full_even_reg <= {NUM_CH{1'b0}};
@@ -361,15 +497,21 @@ module ipk_ingress #(
     end
   end
 
+  // Sample the armed flag with the bank 1 read, dropping a read that meets a write of its row
   always @(posedge clk) begin
     if (!rst_n) begin
-      gain_valid_reg <= 1'b0;
-      gain_ch_reg    <= {CH_W{1'b0}};
-      gain_epoch_reg <= 1'b0;
+      gain_valid_reg  <= 1'b0;
+      gain_ch_reg     <= {CH_W{1'b0}};
+      gain_epoch_reg  <= 1'b0;
+      gain_switch_reg <= 1'b0;
+      gain_armed_reg  <= 1'b0;
     end else begin
-      gain_valid_reg <= intake_valid_reg;
-      gain_ch_reg    <= intake_ch_reg;
-      gain_epoch_reg <= intake_epoch_reg;
+      gain_valid_reg  <= intake_valid_reg;
+      gain_ch_reg     <= intake_ch_reg;
+      gain_epoch_reg  <= intake_epoch_reg;
+      gain_switch_reg <= intake_switch_reg;
+      gain_armed_reg  <= armed_reg[intake_ch_reg[IDX_W-1:0]] &&
+          !(cfg1_write && (cfg_ch == intake_ch_reg));
     end
   end
 
@@ -383,8 +525,9 @@ module ipk_ingress #(
   assign gain_live = gain_valid_reg && (gain_epoch_reg == epoch_vec[gain_index])
       && !(restart_valid && (restart_ch == gain_ch_reg));
 
-  assign gain_parity = gain_ctx_rd[GAIN_CTX_W-1];
-  assign gain_settled = gain_ctx_rd[GAIN_CTX_W-2];
+  assign gain_bank = gain_ctx_rd[GAIN_CTX_W-1];
+  assign gain_parity = gain_ctx_rd[GAIN_CTX_W-2];
+  assign gain_settled = gain_ctx_rd[GAIN_CTX_W-3];
   assign gain_count = gain_ctx_rd[GAIN_W+:COUNT_W];
   assign gain_stored = gain_ctx_rd[GAIN_W-1:0];
   assign gain_first = (gain_count == {COUNT_W{1'b0}});
@@ -421,19 +564,29 @@ module ipk_ingress #(
   assign count_next = gain_count + 1'b1;
   assign parity_next = gain_parity ^ gain_last;
   assign settled_next = gain_settled || (gain_parity && gain_last);
-  assign gain_ctx_wr = {parity_next, settled_next, count_next, gain_next};
+  assign gain_ctx_wr = {bank_now, parity_next, settled_next, count_next, gain_next};
+
+  // Switch to the posted bank at the switch beat. The beat before it is found by its index in
+  // the session, modulo 512, which the block position holds.
+  assign gain_beat = {gain_parity, gain_count};
+  assign post_last = bank1_rd[CFG_W+:BEAT_W];
+  assign post_bank = bank1_rd[BANK1_W-1];
+  assign bank_now = gain_switch_reg ? post_bank : gain_bank;
+  assign switch_detect = gain_live && gain_armed_reg && (gain_beat == post_last)
+      && (gain_bank != post_bank);
+  assign cfg_sel = bank_now ? bank1_rd[CFG_W-1:0] : cfg_rd;
 
   // Tag the decimator's stage count and anti-alias enable, and carry the AGC fields
-  assign cfg_sps = cfg_rd[SPS_W-1:0];
+  assign cfg_sps = cfg_sel[SPS_W-1:0];
   assign cfg_k = sps_stages(cfg_sps);
   assign gain_tag = {sps_anti_alias(cfg_sps, cfg_k), cfg_k};
-  assign cfg_ashift = cfg_rd[CFG_W-1-:ASHIFT_W];
+  assign cfg_ashift = cfg_sel[CFG_W-1-:ASHIFT_W];
 
   // Measure block 0 with AGC_SHIFT 0 for the acquisition step. Block 1 is
   // measured with AGC_SHIFT 15, whose update always rounds to 0, because its
   // samples still carry the start gain.
   assign gain_ashift = gain_settled ? cfg_ashift : (gain_parity ? {ASHIFT_W{1'b1}} : {ASHIFT_W{1'b0}});
-  assign gain_agc = {gain_ashift, cfg_rd[SPS_W+:TARGET_W]};
+  assign gain_agc = {gain_ashift, cfg_sel[SPS_W+:TARGET_W]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -601,6 +754,8 @@ module ipk_ingress #(
       .post_delta   (post_delta)
   );
 
+  assign session_valid = beat_session;
+  assign session_ch = s_axis_tuser;
   assign in_accept   = accept_reg;
   assign in_discard  = discard_reg;
   assign m_smp_valid = out_valid_reg;

@@ -11,11 +11,14 @@ module ipk_timing_front #(
     cfg_ch,
     cfg_word,
     cfg_data,
+    cfg_bank,
+    bank_vec,
     restart_valid,
     restart_ch,
     s_smp_valid,
     s_smp_ch,
     s_smp_epoch,
+    s_smp_k,
     s_smp_i,
     s_smp_q,
     tring_wr_valid,
@@ -26,6 +29,10 @@ module ipk_timing_front #(
     apost_ch,
     apost_symnum,
     apost_bank,
+    spost_valid,
+    spost_ch,
+    spost_last,
+    spost_bank,
     m_ip_valid,
     m_ip_ch,
     m_ip_epoch,
@@ -56,6 +63,13 @@ module ipk_timing_front #(
   localparam integer TAU_W = TNCO_W + 1;
   localparam [TNCO_W-1:0] ONE = 32'h4000_0000;
   localparam [SYMNUM_W-1:0] LIVE_SYMBOL = LOOP_DELAY[SYMNUM_W-1:0];
+  localparam integer K_W = 2;
+  localparam integer BEAT_W = 9;
+  localparam integer CFG_W = 2 * TNCO_W;
+
+  // The switch beat is 64 beats after the one that completes the tagged sample, and the
+  // ingress watches for the beat before it
+  localparam [BEAT_W-1:0] SWITCH_LAST = 9'd62;
 
   // Context fields
   localparam integer CTX_TAU = 0;
@@ -70,7 +84,8 @@ module ipk_timing_front #(
   localparam integer CTX_X3 = CTX_X2 + 2 * SAMP_W;
   localparam integer CTX_X3_SIXTH = CTX_X3 + 2 * SAMP_W;
   localparam integer CTX_BANK = CTX_X3_SIXTH + 2 * X6_W;
-  localparam integer CTX_W = CTX_BANK + 1;
+  localparam integer CTX_COUNT = CTX_BANK + 1;
+  localparam integer CTX_W = CTX_COUNT + BEAT_W;
 
   input wire clk;
   input wire rst_n;
@@ -79,11 +94,14 @@ module ipk_timing_front #(
   input wire [CH_W-1:0] cfg_ch;
   input wire [CFG_WORD_W-1:0] cfg_word;
   input wire [31:0] cfg_data;
+  input wire cfg_bank;
+  input wire [NUM_CH-1:0] bank_vec;
   input wire restart_valid;
   input wire [CH_W-1:0] restart_ch;
   input wire s_smp_valid;
   input wire [CH_W-1:0] s_smp_ch;
   input wire s_smp_epoch;
+  input wire [K_W-1:0] s_smp_k;
   input wire [SAMP_W-1:0] s_smp_i;
   input wire [SAMP_W-1:0] s_smp_q;
   input wire tring_wr_valid;
@@ -94,6 +112,10 @@ module ipk_timing_front #(
   input wire [CH_W-1:0] apost_ch;
   input wire [SYMNUM_W-1:0] apost_symnum;
   input wire apost_bank;
+  output wire spost_valid;
+  output wire [CH_W-1:0] spost_ch;
+  output wire [BEAT_W-1:0] spost_last;
+  output wire spost_bank;
   output wire m_ip_valid;
   output wire [CH_W-1:0] m_ip_ch;
   output wire m_ip_epoch;
@@ -136,14 +158,12 @@ module ipk_timing_front #(
   // Stage 0: issue the context, config and sample scaling
 
   wire [CTX_W-1:0] ctx_rd_data;
-  // A fresh context already reads as its all-zero reset value
-  /* verilator lint_off UNUSEDSIGNAL */
   wire ctx_rd_fresh;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire ctx_wr_valid;
   wire [CTX_W-1:0] ctx_wr_data;
   wire [TNCO_W-1:0] cfg_tnom;
   wire [TNCO_W-1:0] cfg_tnom_in;
+  wire [CFG_W-1:0] cfg_rd_data;
   wire [TNCO_W-1:0] ring_rd_data;
   wire ring_rd_valid;
   wire [RING_IDX_W-1:0] ring_rd_idx;
@@ -151,6 +171,7 @@ module ipk_timing_front #(
   reg f1_valid_reg;
   reg [CH_W-1:0] f1_ch_reg;
   reg f1_epoch_reg;
+  reg [K_W-1:0] f1_k_reg;
   reg signed [SAMP_W-1:0] f1_i_reg;
   reg signed [SAMP_W-1:0] f1_q_reg;
   reg signed [X6_W-1:0] f1_i6_reg;
@@ -173,19 +194,21 @@ module ipk_timing_front #(
       .tnom(cfg_tnom_in)
   );
 
+  // Both banks of the nominal interval side by side, bank 1 on top
   ipk_ram_1r1w #(
-      .WIDTH (TNCO_W),
+      .WIDTH (CFG_W),
       .DEPTH (NUM_CH),
       .ADDR_W(IDX_W)
   ) u_cfg (
       .clk    (clk),
       .rd_en  (s_smp_valid),
       .rd_addr(s_smp_ch[IDX_W-1:0]),
-      .rd_data(cfg_tnom),
+      .rd_data(cfg_rd_data),
       .wr_en  (cfg_valid && (cfg_word == CFGW_SPS)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask({(TNCO_W) {1'b1}}),
-      .wr_data(cfg_tnom_in)
+      .wr_mask(cfg_bank ? {{(TNCO_W) {1'b1}}, {(TNCO_W) {1'b0}}} :
+                          {{(TNCO_W) {1'b0}}, {(TNCO_W) {1'b1}}}),
+      .wr_data({cfg_tnom_in, cfg_tnom_in})
   );
 
   ipk_loop_ring #(
@@ -229,11 +252,13 @@ module ipk_timing_front #(
       f1_valid_reg   <= 1'b0;
       f1_ch_reg      <= {CH_W{1'b0}};
       f1_epoch_reg   <= 1'b0;
+      f1_k_reg       <= {K_W{1'b0}};
       f1_pending_reg <= 1'b0;
     end else begin
       f1_valid_reg   <= s_smp_valid;
       f1_ch_reg      <= s_smp_ch;
       f1_epoch_reg   <= s_smp_epoch;
+      f1_k_reg       <= s_smp_k;
       f1_pending_reg <= apply_pending_reg[s_smp_ch[IDX_W-1:0]] && !apply_collide;
     end
   end
@@ -262,7 +287,12 @@ module ipk_timing_front #(
   wire signed [SAMP_W-1:0] x3_q = ctx_rd_data[CTX_X3+SAMP_W+:SAMP_W];
   wire signed [X6_W-1:0] x3_i6 = ctx_rd_data[CTX_X3_SIXTH+:X6_W];
   wire signed [X6_W-1:0] x3_q6 = ctx_rd_data[CTX_X3_SIXTH+X6_W+:X6_W];
-  wire ctx_bank = ctx_rd_data[CTX_BANK];
+  wire [BEAT_W-1:0] ctx_count = ctx_rd_data[CTX_COUNT+:BEAT_W];
+
+  // A session starts in the bank that holds the newest copy, which after a held commit that
+  // changed SPS is the committed bank
+  wire ctx_bank = ctx_rd_fresh ? bank_vec[f1_ch_reg[IDX_W-1:0]] : ctx_rd_data[CTX_BANK];
+  assign cfg_tnom = ctx_bank ? cfg_rd_data[CFG_W-1:TNCO_W] : cfg_rd_data[TNCO_W-1:0];
 
   // Select the intervals that follow each output
   wire [TNCO_W-1:0] t_force = ctx_loaded ? ctx_tcur : cfg_tnom;
@@ -342,6 +372,8 @@ module ipk_timing_front #(
   reg [SYMNUM_W-1:0] f2_nnext_after_reg;
   reg f2_bank_reg;
   reg f2_apply_reg;
+  reg [K_W-1:0] f2_k_reg;
+  reg [BEAT_W-1:0] f2_count_reg;
   reg [TNCO_W-1:0] f2_tau_next_reg;
   reg [TNCO_W-1:0] f2_tcur_next_reg;
   reg [6*SAMP_W-1:0] f2_history_reg;
@@ -368,6 +400,8 @@ module ipk_timing_front #(
       f2_nnext_after_reg <= {SYMNUM_W{1'b0}};
       f2_bank_reg        <= 1'b0;
       f2_apply_reg       <= 1'b0;
+      f2_k_reg           <= {K_W{1'b0}};
+      f2_count_reg       <= {BEAT_W{1'b0}};
     end else begin
       f2_valid_reg       <= f1_valid_reg;
       f2_ch_reg          <= f1_ch_reg;
@@ -380,6 +414,8 @@ module ipk_timing_front #(
       f2_nnext_after_reg <= nnext_after;
       f2_bank_reg        <= bank_after;
       f2_apply_reg       <= apply_due;
+      f2_k_reg           <= f1_k_reg;
+      f2_count_reg       <= ctx_count + 1'b1;
     end
   end
 
@@ -423,6 +459,7 @@ module ipk_timing_front #(
 
   assign ctx_wr_valid = f2_valid_reg && f2_current;
   assign ctx_wr_data = {
+    f2_count_reg,
     f2_bank_reg,
     f2_x3_sixth_reg,
     f2_history_reg,
@@ -434,6 +471,13 @@ module ipk_timing_front #(
     f2_tcur_next_reg,
     f2_tau_next_reg
   };
+
+  // Post the switch beat of the tagged sample to the ingress. The count of decimated samples
+  // and the beat index wrap at 512, well beyond the 64-beat margin.
+  assign spost_valid = f2_apply_reg && ctx_wr_valid && !(restart_valid && (restart_ch == f2_ch_reg));
+  assign spost_ch = f2_ch_reg;
+  assign spost_last = (f2_count_reg << f2_k_reg) + SWITCH_LAST;
+  assign spost_bank = f2_bank_reg;
 
   // Place the outputs on the lanes
   wire [1:0] count = {1'b0, f2_a_emit_reg} + {1'b0, f2_b_emit_reg};
