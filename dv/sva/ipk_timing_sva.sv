@@ -8,7 +8,9 @@ module ipk_timing_front_sva #(
     input wire [NUM_CH-1:0] epoch_vec,
     input wire              cfg_rd_valid,
     input wire [       5:0] cfg_rd_ch,
-    input wire              cfg_rd_epoch,
+    input wire              cfg_use_valid,
+    input wire [       5:0] cfg_use_ch,
+    input wire              cfg_use_epoch,
     input wire              cfg_wr_valid,
     input wire [       5:0] cfg_wr_ch,
     input wire              restart_valid,
@@ -36,6 +38,7 @@ module ipk_timing_front_sva #(
   reg                rd_ok_reg;
   reg  [        3:0] rd_idx_reg;
   reg                commit_load;
+  reg                cfg_collide_reg;
 
   wire [  IDX_W+3:0] wr_entry = {tring_wr_ch[IDX_W-1:0], tring_wr_idx};
   wire [  IDX_W+3:0] rd_entry = {ring_rd_ch[IDX_W-1:0], ring_rd_idx};
@@ -52,8 +55,10 @@ module ipk_timing_front_sva #(
       rd_ok_reg    <= 1'b0;
       rd_idx_reg   <= '0;
       commit_load  <= 1'b0;
+      cfg_collide_reg <= 1'b0;
     end else begin
       commit_load  <= load_early;
+      cfg_collide_reg <= cfg_rd_valid && cfg_wr_valid && (cfg_rd_ch == cfg_wr_ch);
       rd_valid_reg <= ring_rd_valid;
       rd_ok_reg    <= written_reg[rd_entry] && unused_reg[rd_entry];
       rd_idx_reg   <= ring_rd_idx;
@@ -93,12 +98,14 @@ module ipk_timing_front_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ring_rd_valid && tring_wr_valid && (rd_entry == wr_entry)));
 
-  // A configuration row is never written while a slot of the current epoch reads it
+  // A held commit writes the other bank of a row that the channel's slots keep reading, which
+  // leaves those reads undefined. Only a slot of the current epoch that has not yet loaded a
+  // ring value uses the row, and such a read must never meet a write.
   config_read_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(cfg_rd_valid && cfg_wr_valid && (cfg_rd_ch == cfg_wr_ch) &&
-        (cfg_rd_epoch == epoch_vec[cfg_rd_ch[IDX_W-1:0]])))
-  else $error("timing front: configuration of channel %0d written while in use", cfg_wr_ch);
+      !(cfg_collide_reg && cfg_use_valid &&
+        (cfg_use_epoch == epoch_vec[cfg_use_ch[IDX_W-1:0]])))
+  else $error("timing front: configuration of channel %0d written while in use", cfg_use_ch);
 
 endmodule
 
@@ -157,7 +164,9 @@ bind ipk_timing_front ipk_timing_front_sva #(
     .epoch_vec     (epoch_vec),
     .cfg_rd_valid  (s_smp_valid),
     .cfg_rd_ch     (s_smp_ch),
-    .cfg_rd_epoch  (s_smp_epoch),
+    .cfg_use_valid (f1_valid_reg && !ctx_loaded),
+    .cfg_use_ch    (f1_ch_reg),
+    .cfg_use_epoch (f1_epoch_reg),
     .cfg_wr_valid  (cfg_valid && (cfg_word == CFGW_SPS)),
     .cfg_wr_ch     (cfg_ch),
     .restart_valid (restart_valid),

@@ -61,6 +61,12 @@ module control_env #(
   wire [5:0] commit_ch;
   logic applied_valid = 1'b0;
   logic [5:0] applied_ch = '0;
+  logic session_valid = 1'b0;
+  logic [5:0] session_ch = '0;
+  wire restart_now_valid;
+  wire [5:0] restart_now_ch;
+  wire [NUM_CH-1:0] sps_change_vec;
+  wire [NUM_CH-1:0] bank_vec;
   wire coef_valid;
   wire [1:0] coef_set;
   wire [4:0] coef_idx;
@@ -138,6 +144,12 @@ module control_env #(
       .epoch_vec        (epoch_vec),
       .restart_valid    (restart_valid),
       .restart_ch       (restart_ch),
+      .restart_now_valid(restart_now_valid),
+      .restart_now_ch   (restart_now_ch),
+      .session_valid    (session_valid),
+      .session_ch       (session_ch),
+      .sps_change_vec   (sps_change_vec),
+      .bank_vec         (bank_vec),
       .in_accept        (in_accept),
       .in_discard       (in_discard),
       .out_symbol       (out_symbol),
@@ -338,7 +350,8 @@ module control_env #(
   int active_set[NUM_CH];
   bit pending[NUM_CH];
   bit bank[NUM_CH];
-  bit upstream[NUM_CH];
+  bit sps_change[NUM_CH];
+  logic [31:0] active_sps[NUM_CH];
   int pending_set[NUM_CH];
   int last_apply[NUM_CH];
   logic [31:0] irq_enable;
@@ -362,6 +375,7 @@ module control_env #(
   int held_checks = 0;
   int disabled_pending_refusals = 0;
   int applied_checks = 0;
+  int session_checks = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -506,7 +520,8 @@ module control_env #(
       active_set[ch] = 0;
       pending[ch] = 1'b0;
       bank[ch] = 1'b0;
-      upstream[ch] = 1'b0;
+      sps_change[ch] = 1'b0;
+      active_sps[ch] = RESET_SHADOW[2];
       pending_set[ch] = 0;
       last_apply[ch] = -100000;
       apply_first[ch] = -1;
@@ -721,7 +736,8 @@ module control_env #(
     notice_chs.delete();
   endtask
 
-  // Report a held commit applied, as the frame sync does at the apply symbol
+  // Report a held commit applied, as the frame sync does at the apply symbol. A commit that
+  // changes SPS stays pending until the ingress reports its session at the switch beat.
   task automatic model_applied(int ch);
     if (!pending[ch]) return;
     @(posedge clk);
@@ -730,9 +746,52 @@ module control_env #(
     @(posedge clk);
     applied_valid <= 1'b0;
     active_set[ch] = pending_set[ch];
-    pending[ch] = 1'b0;
+    if (!sps_change[ch]) pending[ch] = 1'b0;
     applied_checks++;
     @(posedge clk);
+    if (pending_vec_bit(ch) !== pending[ch]) begin
+      $error("%s: ch %0d pending %0d after its apply symbol, model %0d", NAME, ch,
+             pending_vec_bit(ch), pending[ch]);
+      errors++;
+    end
+    if (sps_change[ch]) model_session(ch);
+  endtask
+
+  function automatic bit pending_vec_bit(int ch);
+    return u_dut.pending_reg[ch];
+  endfunction
+
+  // Start the new session of a committed SPS, as the ingress does at the switch beat
+  task automatic model_session(int ch);
+    bit epoch_before;
+
+    // A channel reaches VERIFY only long after its restart, so its session does too
+    while (cycle - last_apply[ch] < RESTART_GAP) @(posedge clk);
+    epoch_before = epoch_vec[ch];
+    @(posedge clk);
+    session_valid <= 1'b1;
+    session_ch    <= 6'(ch);
+    last_apply[ch] = cycle;
+    @(posedge clk);
+    session_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    epoch[ch] = !epoch[ch];
+    pending[ch] = 1'b0;
+    sps_change[ch] = 1'b0;
+    if (epoch_vec[ch] == epoch_before || u_dut.pending_reg[ch] || sps_change_vec[ch] ||
+        bank_vec[ch] != bank[ch]) begin
+      $error("%s: session of ch %0d: epoch %0d to %0d, pending %0d, SPS change %0d, bank %0d",
+             NAME, ch, epoch_before, epoch_vec[ch], u_dut.pending_reg[ch], sps_change_vec[ch],
+             bank_vec[ch]);
+      errors++;
+    end
+    if (restart_idx.size() == 0 || restart_chs[$] != ch) begin
+      $error("%s: session of ch %0d sent no restart pulse", NAME, ch);
+      errors++;
+    end
+    restart_idx.delete();
+    restart_chs.delete();
+    session_checks++;
   endtask
 
   // Write through the model: decide refusal, side effects and the apply
@@ -794,7 +853,7 @@ module control_env #(
       restart = (data[0] && !enable[ch]) || data[1];
       commit = data[2] && !restart;
       if (commit && pending[ch]) want_err = 1'b1;
-      held = commit && data[0] && enable[ch] && !upstream[ch] &&
+      held = commit && data[0] && enable[ch] &&
           (fs_state_vec[2*ch+:2] == 2'd1 || fs_state_vec[2*ch+:2] == 2'd2) && !pending[ch];
       apply = restart || (commit && !held && !pending[ch]);
     end
@@ -833,11 +892,14 @@ module control_env #(
         last_apply[ch] = at;
         pending[ch] = 1'b0;
         bank[ch] = 1'b0;
-        upstream[ch] = 1'b0;
+        sps_change[ch] = 1'b0;
+        active_sps[ch] = shadow[ch][2];
         check_apply(ch, at, waits);
       end else if (held) begin
         pending[ch] = 1'b1;
         bank[ch] = !bank[ch];
+        sps_change[ch] = (shadow[ch][2] != active_sps[ch]);
+        active_sps[ch] = shadow[ch][2];
         pending_set[ch] = shadow[ch][1][5:4];
         check_commit(ch, at, waits);
       end else if (waits != 0) begin
@@ -846,7 +908,6 @@ module control_env #(
       end
     end else if (word <= SHADOW_WORDS) begin
       shadow[ch][word] = data;
-      if (word == 2 || word == 9) upstream[ch] = 1'b1;
     end
   endtask
 
@@ -1070,6 +1131,17 @@ module control_env #(
     model_write(chan_addr(ch, 2), 32'h1400_0000);
     model_write(chan_addr(ch, 0), 32'h5);
     check_read(chan_addr(ch, 16));
+
+    // A held commit that changes SPS stays pending past its apply symbol, and its session
+    // counts for the 256-cycle rule
+    model_applied(ch);
+    model_write(chan_addr(ch, 2), 32'h1400_0000);
+    model_write(chan_addr(ch, 0), 32'h5);
+    check_read(chan_addr(ch, 16));
+    model_applied(ch);
+    check_read(chan_addr(ch, 16));
+    model_write(chan_addr(ch, 0), 32'h3);
+    access_at(cycle + 300);
     fs_state_vec[2*ch+:2] <= 2'd0;
     access_at(cycle + 300);
     model_write(chan_addr(ch, 0), 32'h5);
@@ -1139,10 +1211,14 @@ module control_env #(
         "tb %s: %0d accesses checked, %0d of them on moving registers, irq checked in %0d cycles",
         NAME, checks, window_checks, irq_checks);
 
-    $display("tb %s: %0d accesses checked, %0d held commits, %0d applied", NAME, checks,
-             held_checks, applied_checks);
+    $display("tb %s: %0d accesses checked, %0d held commits, %0d applied, %0d sessions", NAME,
+             checks, held_checks, applied_checks, session_checks);
     if (held_checks == 0 || applied_checks == 0) begin
       $error("%s: no held commit was exercised", NAME);
+      errors++;
+    end
+    if (session_checks == 0) begin
+      $error("%s: no held commit changed SPS", NAME);
       errors++;
     end
     $display("tb %s: %0d coefficient writes refused only for a disabled channel's held commit",
