@@ -669,20 +669,20 @@ module ipk_control #(
   // A held commit sends the shadow to the inactive bank and then notifies the frame sync.
   always @(posedge clk) begin
     if (!rst_n) begin
-      apply_active_reg  <= 1'b0;
-      apply_defer_reg   <= 1'b0;
-      apply_count_reg   <= {COUNT_W{1'b0}};
-      apply_ch_reg      <= {CH_W{1'b0}};
-      commit_valid_reg  <= 1'b0;
-      cfg_valid_reg     <= 1'b0;
-      cfg_bank_reg      <= 1'b0;
-      cfg_commit_reg    <= 1'b0;
-      cfg_ch_reg        <= {CH_W{1'b0}};
-      cfg_word_reg      <= {CFG_WORD_W{1'b0}};
-      cfg_data_reg      <= 32'd0;
+      apply_active_reg <= 1'b0;
+      apply_defer_reg  <= 1'b0;
+      apply_count_reg  <= {COUNT_W{1'b0}};
+      apply_ch_reg     <= {CH_W{1'b0}};
+      commit_valid_reg <= 1'b0;
+      cfg_valid_reg    <= 1'b0;
+      cfg_bank_reg     <= 1'b0;
+      cfg_commit_reg   <= 1'b0;
+      cfg_ch_reg       <= {CH_W{1'b0}};
+      cfg_word_reg     <= {CFG_WORD_W{1'b0}};
+      cfg_data_reg     <= 32'd0;
     end else begin
-      commit_valid_reg  <= apply_active_reg && apply_defer_reg && (apply_count_reg == NOTICE_COUNT);
-      cfg_valid_reg     <= apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT);
+      commit_valid_reg <= apply_active_reg && apply_defer_reg && (apply_count_reg == NOTICE_COUNT);
+      cfg_valid_reg    <= apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT);
       if (start_apply || start_defer) begin
         apply_active_reg <= 1'b1;
         apply_defer_reg  <= start_defer;

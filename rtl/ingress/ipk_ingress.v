@@ -506,9 +506,9 @@ module ipk_ingress #(
       gain_switch_reg <= 1'b0;
       gain_armed_reg  <= 1'b0;
     end else begin
-      gain_valid_reg  <= intake_valid_reg;
-      gain_ch_reg     <= intake_ch_reg;
-      gain_epoch_reg  <= intake_epoch_reg;
+      gain_valid_reg <= intake_valid_reg;
+      gain_ch_reg <= intake_ch_reg;
+      gain_epoch_reg <= intake_epoch_reg;
       gain_switch_reg <= intake_switch_reg;
       gain_armed_reg  <= armed_reg[intake_ch_reg[IDX_W-1:0]] &&
           !(cfg1_write && (cfg_ch == intake_ch_reg));
@@ -755,14 +755,14 @@ module ipk_ingress #(
   );
 
   assign session_valid = beat_session;
-  assign session_ch = s_axis_tuser;
-  assign in_accept   = accept_reg;
-  assign in_discard  = discard_reg;
-  assign m_smp_valid = out_valid_reg;
-  assign m_smp_ch    = out_ch_reg;
-  assign m_smp_epoch = out_epoch_reg;
-  assign m_smp_tag   = out_tag_reg;
-  assign m_smp_i     = out_i_reg;
-  assign m_smp_q     = out_q_reg;
+  assign session_ch    = s_axis_tuser;
+  assign in_accept     = accept_reg;
+  assign in_discard    = discard_reg;
+  assign m_smp_valid   = out_valid_reg;
+  assign m_smp_ch      = out_ch_reg;
+  assign m_smp_epoch   = out_epoch_reg;
+  assign m_smp_tag     = out_tag_reg;
+  assign m_smp_i       = out_i_reg;
+  assign m_smp_q       = out_q_reg;
 
 endmodule

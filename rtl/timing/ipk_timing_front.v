@@ -200,11 +200,11 @@ module ipk_timing_front #(
       .DEPTH (NUM_CH),
       .ADDR_W(IDX_W)
   ) u_cfg (
-      .clk    (clk),
-      .rd_en  (s_smp_valid),
+      .clk(clk),
+      .rd_en(s_smp_valid),
       .rd_addr(s_smp_ch[IDX_W-1:0]),
       .rd_data(cfg_rd_data),
-      .wr_en  (cfg_valid && (cfg_word == CFGW_SPS)),
+      .wr_en(cfg_valid && (cfg_word == CFGW_SPS)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
       .wr_mask(cfg_bank ? {{(TNCO_W) {1'b1}}, {(TNCO_W) {1'b0}}} :
                           {{(TNCO_W) {1'b0}}, {(TNCO_W) {1'b1}}}),

@@ -60,6 +60,7 @@ module tb_decimator;
       .m_smp_valid  (large_valid),
       .m_smp_ch     (large_ch),
       .m_smp_epoch  (large_epoch),
+      .m_smp_k      (),
       .m_smp_i      (large_i),
       .m_smp_q      (large_q)
   );
@@ -83,6 +84,7 @@ module tb_decimator;
       .m_smp_valid  (small_out_valid),
       .m_smp_ch     (small_ch),
       .m_smp_epoch  (small_epoch),
+      .m_smp_k      (),
       .m_smp_i      (small_i),
       .m_smp_q      (small_q)
   );
