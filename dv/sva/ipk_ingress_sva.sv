@@ -225,3 +225,126 @@ bind ipk_lane_row ipk_lane_row_sva #(
     .held_valid(held_valid_reg),
     .held_ch   (held_ch_reg)
 );
+
+// Switch beat checker: counts each channel's beats in its session on its own
+
+module ipk_ingress_switch_sva #(
+    parameter integer NUM_CH = 64
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       beat_accept,
+    input wire [5:0] beat_ch,
+    input wire       beat_switch,
+    input wire       beat_session,
+    input wire       restart_now_valid,
+    input wire [5:0] restart_now_ch,
+    input wire       restart_valid,
+    input wire [5:0] restart_ch,
+    input wire       post_write,
+    input wire [5:0] post_ch,
+    input wire [8:0] post_last,
+    input wire       post_new_valid,
+    input wire       post_held_valid
+);
+
+  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam integer MARGIN = 64;
+
+  logic [8:0] count_reg[NUM_CH];
+  logic [8:0] last_reg[NUM_CH];
+  logic [NUM_CH-1:0] armed_reg;
+
+  wire [IDX_W-1:0] beat_index = beat_ch[IDX_W-1:0];
+  wire [IDX_W-1:0] post_index = post_ch[IDX_W-1:0];
+  wire [8:0] post_ahead = post_last - count_reg[post_index];
+  wire beat_restart = restart_now_valid && (restart_now_ch == beat_ch);
+  wire beat_due = beat_accept && armed_reg[beat_index] &&
+      (count_reg[beat_index] == last_reg[beat_index] + 9'd1);
+
+  // Count accepted beats from the first beat of each session, and follow each post
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_reg <= '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        count_reg[ch] <= '0;
+        last_reg[ch]  <= '0;
+      end
+    end else begin
+      if (beat_accept) begin
+        count_reg[beat_index] <= beat_session ? 9'd1 : count_reg[beat_index] + 9'd1;
+      end
+      if (restart_now_valid) begin
+        count_reg[restart_now_ch[IDX_W-1:0]] <= '0;
+      end
+      if (post_write) begin
+        armed_reg[post_index] <= 1'b1;
+        last_reg[post_index]  <= post_last;
+      end
+      if (beat_switch) begin
+        armed_reg[beat_index] <= 1'b0;
+      end
+      if (restart_valid) begin
+        armed_reg[restart_ch[IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // A post lands before the beat ahead of its switch beat has been taken
+  a_post_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) post_write |-> post_ahead < MARGIN)
+  else
+    $error(
+        "ingress: switch post of channel %0d for beat %0d lands at beat %0d",
+        post_ch,
+        post_last + 9'd1,
+        count_reg[post_index]
+    );
+
+  // The bank switches exactly at the switch beat, and never without a post
+  a_switch_at_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_switch |-> beat_due)
+  else
+    $error(
+        "ingress: channel %0d switched at beat %0d, posted for beat %0d",
+        beat_ch,
+        count_reg[beat_index],
+        last_reg[beat_index] + 9'd1
+    );
+
+  a_switch_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_due && !beat_restart |-> beat_switch)
+  else $error("ingress: channel %0d passed its switch beat without switching", beat_ch);
+
+  // The single held post is never overrun
+  a_post_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(post_held_valid && post_new_valid && !post_write))
+  else $error("ingress: switch post of channel %0d lost", post_ch);
+
+  c_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_switch);
+  c_session :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_session);
+
+endmodule
+
+bind ipk_ingress ipk_ingress_switch_sva #(
+    .NUM_CH(NUM_CH)
+) u_ingress_switch_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .beat_accept      (beat_accept),
+    .beat_ch          (s_axis_tuser),
+    .beat_switch      (beat_switch),
+    .beat_session     (beat_session),
+    .restart_now_valid(restart_now_valid),
+    .restart_now_ch   (restart_now_ch),
+    .restart_valid    (restart_valid),
+    .restart_ch       (restart_ch),
+    .post_write       (post_write),
+    .post_ch          (post_cand_ch),
+    .post_last        (post_cand_data[8:0]),
+    .post_new_valid   (post_new_valid),
+    .post_held_valid  (post_held_valid_reg)
+);
