@@ -198,6 +198,8 @@ module ipk_demod #(
   // Switch beats and sessions between the control, ingress and timing front
   wire                  restart_now_valid;
   wire [      CH_W-1:0] restart_now_ch;
+  wire                  switch_valid;
+  wire [      CH_W-1:0] switch_ch;
   wire                  session_valid;
   wire [      CH_W-1:0] session_ch;
   wire [    NUM_CH-1:0] sps_change_vec;
@@ -246,6 +248,8 @@ module ipk_demod #(
       .restart_ch       (restart_ch),
       .restart_now_valid(restart_now_valid),
       .restart_now_ch   (restart_now_ch),
+      .switch_valid     (switch_valid),
+      .switch_ch        (switch_ch),
       .session_valid    (session_valid),
       .session_ch       (session_ch),
       .sps_change_vec   (sps_change_vec),
@@ -307,6 +311,8 @@ module ipk_demod #(
       .spost_ch         (spost_ch),
       .spost_last       (spost_last),
       .spost_bank       (spost_bank),
+      .switch_valid     (switch_valid),
+      .switch_ch        (switch_ch),
       .session_valid    (session_valid),
       .session_ch       (session_ch),
       .in_accept        (in_accept),

@@ -29,6 +29,8 @@ module ipk_control_sva #(
     input logic table_full,
     input logic start_apply,
     input logic [5:0] start_ch,
+    input logic switch_valid,
+    input logic [5:0] switch_ch,
     input logic session_valid,
     input logic [5:0] session_ch,
     input logic [NUM_CH-1:0] sps_change_vec,
@@ -88,8 +90,11 @@ module ipk_control_sva #(
 
   // A session is taken only for a held commit that changes SPS, never together with an APB
   // restart of its channel, and goes out on the restart bus in the next cycle
+  a_switch_held :
+  assert property (switch_valid |-> pending_vec[switch_ch[IDX_W-1:0]]);
+
   a_session_held :
-  assert property (session_valid |-> pending_vec[session_ch[IDX_W-1:0]] &&
+  assert property (session_valid |-> switch_valid && switch_ch == session_ch &&
                    sps_change_vec[session_ch[IDX_W-1:0]]);
 
   a_session_not_restart :
@@ -175,6 +180,8 @@ bind ipk_control ipk_control_sva #(
     .table_full   (table_full),
     .start_apply  (start_apply),
     .start_ch     (dec_ch_reg),
+    .switch_valid (switch_valid),
+    .switch_ch    (switch_ch),
     .session_valid(session_valid),
     .session_ch   (session_ch),
     .sps_change_vec(sps_change_reg),

@@ -39,6 +39,8 @@ module ipk_control #(
     restart_ch,
     restart_now_valid,
     restart_now_ch,
+    switch_valid,
+    switch_ch,
     session_valid,
     session_ch,
     sps_change_vec,
@@ -176,6 +178,8 @@ module ipk_control #(
   output wire [CH_W-1:0] restart_ch;
   output wire restart_now_valid;
   output wire [CH_W-1:0] restart_now_ch;
+  input wire switch_valid;
+  input wire [CH_W-1:0] switch_ch;
   input wire session_valid;
   input wire [CH_W-1:0] session_ch;
   output wire [NUM_CH-1:0] sps_change_vec;
@@ -279,6 +283,7 @@ module ipk_control #(
   wire [WORD_W-1:0] shadow_sps;
 
   // Sessions that a committed SPS starts at the switch beat
+  wire [IDX_W-1:0] switch_index;
   wire [IDX_W-1:0] session_index;
   reg session_prev_valid_reg;
   reg [CH_W-1:0] session_prev_ch_reg;
@@ -577,9 +582,12 @@ module ipk_control #(
   end
 
   // Track held commits: the bank that the next commit writes, and whether it changes SPS. A
-  // commit that changes SPS stays pending until its session starts at the switch beat. A restart
-  // cancels a held commit and returns every unit to bank 0, while a session keeps the bank.
+  // held commit stays pending until the ingress switches at the switch beat, which comes after
+  // the apply symbol, because until then the ingress still reads the bank that a further commit
+  // would write. A restart cancels a held commit and returns every unit to bank 0, while a
+  // session keeps the bank.
   assign applied_index = applied_ch[IDX_W-1:0];
+  assign switch_index  = switch_ch[IDX_W-1:0];
   assign session_index = session_ch[IDX_W-1:0];
 
   always @(posedge clk) begin
@@ -591,12 +599,9 @@ module ipk_control #(
         pending_set_reg[ch] <= {SET_W{1'b0}};
       end
     end else begin
-      if (applied_valid && !sps_change_reg[applied_index]) begin
-        pending_reg[applied_index] <= 1'b0;
-      end
-      if (session_valid) begin
-        pending_reg[session_index]    <= 1'b0;
-        sps_change_reg[session_index] <= 1'b0;
+      if (switch_valid) begin
+        pending_reg[switch_index]    <= 1'b0;
+        sps_change_reg[switch_index] <= 1'b0;
       end
       if (start_defer) begin
         pending_reg[dec_index]     <= 1'b1;

@@ -26,6 +26,8 @@ module ipk_ingress #(
     input  wire [       5:0] spost_ch,
     input  wire [       8:0] spost_last,
     input  wire              spost_bank,
+    output wire              switch_valid,
+    output wire [       5:0] switch_ch,
     output wire              session_valid,
     output wire [       5:0] session_ch,
     output wire              in_accept,
@@ -159,6 +161,7 @@ module ipk_ingress #(
   wire        [   BANK1_W-1:0] bank1_wr_data;
   wire        [   BANK1_W-1:0] bank1_rd;
   wire                         beat_switch;
+  wire                         beat_restart;
   wire                         beat_session;
   reg                          intake_switch_reg;
 
@@ -305,8 +308,8 @@ module ipk_ingress #(
   // epoch, unless an APB restart of the channel starts in the same cycle and wins.
   assign beat_switch = beat_accept && (switch_reg[beat_index] ||
       (switch_detect && (gain_ch_reg == s_axis_tuser)));
-  assign beat_session = beat_switch && sps_change_vec[beat_index] &&
-      !(restart_now_valid && (restart_now_ch == s_axis_tuser));
+  assign beat_restart = restart_now_valid && (restart_now_ch == s_axis_tuser);
+  assign beat_session = beat_switch && sps_change_vec[beat_index] && !beat_restart;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -754,6 +757,8 @@ module ipk_ingress #(
       .post_delta   (post_delta)
   );
 
+  assign switch_valid  = beat_switch && !beat_restart;
+  assign switch_ch     = s_axis_tuser;
   assign session_valid = beat_session;
   assign session_ch    = s_axis_tuser;
   assign in_accept     = accept_reg;

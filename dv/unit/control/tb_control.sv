@@ -61,6 +61,8 @@ module control_env #(
   wire [5:0] commit_ch;
   logic applied_valid = 1'b0;
   logic [5:0] applied_ch = '0;
+  logic switch_valid = 1'b0;
+  logic [5:0] switch_ch = '0;
   logic session_valid = 1'b0;
   logic [5:0] session_ch = '0;
   wire restart_now_valid;
@@ -146,6 +148,8 @@ module control_env #(
       .restart_ch       (restart_ch),
       .restart_now_valid(restart_now_valid),
       .restart_now_ch   (restart_now_ch),
+      .switch_valid     (switch_valid),
+      .switch_ch        (switch_ch),
       .session_valid    (session_valid),
       .session_ch       (session_ch),
       .sps_change_vec   (sps_change_vec),
@@ -736,8 +740,8 @@ module control_env #(
     notice_chs.delete();
   endtask
 
-  // Report a held commit applied, as the frame sync does at the apply symbol. A commit that
-  // changes SPS stays pending until the ingress reports its session at the switch beat.
+  // Report a held commit applied, as the frame sync does at the apply symbol. The commit stays
+  // pending until the ingress reports its switch beat, which starts a session for a new SPS.
   task automatic model_applied(int ch);
     if (!pending[ch]) return;
     @(posedge clk);
@@ -746,15 +750,28 @@ module control_env #(
     @(posedge clk);
     applied_valid <= 1'b0;
     active_set[ch] = pending_set[ch];
-    if (!sps_change[ch]) pending[ch] = 1'b0;
     applied_checks++;
     @(posedge clk);
-    if (pending_vec_bit(ch) !== pending[ch]) begin
-      $error("%s: ch %0d pending %0d after its apply symbol, model %0d", NAME, ch,
-             pending_vec_bit(ch), pending[ch]);
+    if (pending_vec_bit(ch) !== 1'b1) begin
+      $error("%s: ch %0d not pending between its apply symbol and switch beat", NAME, ch);
       errors++;
     end
-    if (sps_change[ch]) model_session(ch);
+    if (sps_change[ch]) begin
+      model_session(ch);
+    end else begin
+      @(posedge clk);
+      switch_valid <= 1'b1;
+      switch_ch    <= 6'(ch);
+      @(posedge clk);
+      switch_valid <= 1'b0;
+      @(posedge clk);
+      pending[ch] = 1'b0;
+      if (pending_vec_bit(ch) !== 1'b0 || epoch_vec[ch] !== epoch[ch]) begin
+        $error("%s: ch %0d pending %0d, epoch %0d after its switch beat", NAME, ch,
+               pending_vec_bit(ch), epoch_vec[ch]);
+        errors++;
+      end
+    end
   endtask
 
   function automatic bit pending_vec_bit(int ch);
@@ -769,10 +786,13 @@ module control_env #(
     while (cycle - last_apply[ch] < RESTART_GAP) @(posedge clk);
     epoch_before = epoch_vec[ch];
     @(posedge clk);
+    switch_valid  <= 1'b1;
+    switch_ch     <= 6'(ch);
     session_valid <= 1'b1;
     session_ch    <= 6'(ch);
     last_apply[ch] = cycle;
     @(posedge clk);
+    switch_valid  <= 1'b0;
     session_valid <= 1'b0;
     repeat (2) @(posedge clk);
     epoch[ch] = !epoch[ch];
