@@ -101,10 +101,12 @@ fix of R6 is proposed but not yet made.
      - Loss of lock
      - Upstream fields switch at a deterministic input sample, and an SPS
        change restarts acquisition.
-     - Not covered yet. A commit in VERIFY or LOCK that follows an ``SPS`` or
-       ``AGC`` write is applied as a restart (see the known issues). The test
-       ``sps_change`` (two slot patterns of the other channels) is in the list
-       and fails until the switch at a fixed input sample is built.
+     - ``commit_sps``, whose channel 0 after the switch beat is
+       bit-identical to a clean start of the same channel at that beat among
+       other traffic, and the ingress switch checker, which counts every
+       channel's beats on its own. ``sps_change`` passes on its committing
+       channel 0 but stays a listed known issue for channel 2, which commits
+       nothing (see the known issues).
    * - DR8
      - An 8PSK slip in the middle of a 64-symbol unique word averages to half a
        slip in the soft correlation.

@@ -782,12 +782,15 @@ as in steps 1 and 2 of the restart, and beat ``s_A`` is the first beat of the
 new session, which runs with all the committed fields. No beat is discarded.
 The cycle of beat ``s_A`` counts as a restart for the 256-cycle rule.
 
-``STATUS.COMMIT_PENDING`` reads 1 from the commit write on. It returns to 0 within four cycles after symbol ``A`` arrives at the
-frame sync, which is before that symbol can leave on ``m_axis``, or for a
-commit that changes ``SPS`` in the cycle after beat ``s_A``. While it reads 1,
-a write to the channel's shadow registers and a further ``COMMIT`` of the
-channel are refused, and the matched-filter sets of both the active and the
-committed ``RRC_SET`` count as used, even after ``CTRL.ENABLE`` is cleared.
+``STATUS.COMMIT_PENDING`` reads 1 from the commit write on and returns to 0 in
+the cycle after beat ``s_A``, for every held commit. Beat ``s_A`` comes after
+symbol ``A`` has reached the frame sync, so symbols of the new frame can leave
+on ``m_axis`` while the flag still reads 1. The ingress holds two copies of its
+fields and reads the old one up to beat ``s_A``, so a further commit must wait
+until then. While the flag reads 1, a write to the channel's shadow registers
+and a further ``COMMIT`` of the channel are refused, and the matched-filter
+sets of both the active and the committed ``RRC_SET`` count as used, even after
+``CTRL.ENABLE`` is cleared.
 
 A restart or enable rise of the channel cancels a pending commit and applies
 the shadow by the restart, so the committed values take effect at once.
@@ -795,9 +798,9 @@ the shadow by the restart, so the committed values take effect at once.
 apply point of the cancelled commit that is still in the pipeline belongs to
 the old epoch and changes nothing. Clearing ``CTRL.ENABLE`` does not cancel a
 pending commit. If the beats accepted before the disable carry the channel to
-symbol ``A`` (and to beat ``s_A`` for a change of ``SPS``), the commit is
-applied there. Otherwise it stays pending until the channel's next restart or
-enable rise.
+symbol ``A`` and beat ``s_A``, the commit is applied there. Otherwise it stays
+pending until the channel's next restart or enable rise, and the fields that it
+already switched stay switched.
 
 The four matched-filter coefficient sets are shared. A write to a set is
 refused when an enabled channel uses it, or when a channel with a pending commit
@@ -1091,6 +1094,10 @@ Requests that meet
    * - A commit pending and a restart of the channel in the cycle in which the frame sync
        takes ``j`` or symbol ``A``
      - The restart wins, the commit is cancelled
+   * - A restart of the channel whose access phase starts in the cycle of beat ``s_A``
+     - The restart wins, the commit is cancelled and the beat belongs to the old session. For a
+       commit that changes ``SPS``, a restart whose access phase starts 1 to 255 cycles after
+       that beat is refused
    * - Coefficient write to the set that a pending commit selects
      - Refused with ``PSLVERR``
    * - A frame sync post and a restart of one channel in the same cycle

@@ -14,14 +14,6 @@ Features not yet built
 
    * - Item
      - Reason
-   * - The switch of ``AGC`` and ``SPS`` at input beat ``s_A`` and the new
-       session that an ``SPS`` change starts there (interface specification,
-       section "Configuration"). A ``COMMIT`` in VERIFY or LOCK that follows a
-       write to ``SPS`` or ``AGC`` since the channel's last restart is still
-       applied at once by a restart, with its input hold-off and FIFO flush.
-     - The ingress and the timing front keep one copy of their fields, and the
-       timing front does not yet post the switch beat to the ingress. Every
-       other commit in VERIFY or LOCK is held and applied at symbol ``A``.
    * - The gate-level run from X and layout.
      - Not built yet.
    * - A search hit in the four symbols before the apply symbol of a held
@@ -127,12 +119,16 @@ XFAIL and do not fail ``make test``.
        by chance. A fix needs a change of the specification (loops held while
        the outputs clip or the block power is far from ``A_ref``), which was
        tried on the model only.
-   * - ``commit_sps`` and ``sps_change``. The committed ``SPS`` restarts the
-       channel at once, so ``IN_ACCEPTED`` is 4 below the model's (the
-       channel's beats in the 16 cycles after the write) and frames are lost.
-     - The switch of ``SPS`` at a fixed input beat is not built (see the
-       features not yet built). ``sps_change`` also finds channel 2's only
-       frame 4.35 LLR steps from the model on average, with every bit equal.
+   * - ``sps_change``. Channel 2, which commits nothing, delivers its only
+       frame 4.35 LLR steps from the model on average, with every bit equal
+       (``make sim BUILD=small TEST=sps_change SEED=52``). Channel 0, whose
+       committed ``SPS`` starts a new session at the switch beat, passes.
+     - Not found. The same scenario without the ``SPS`` commit gives the same
+       4.35 steps on channel 2, and channel 2 alone, or among channels 0 and
+       1 only, passes with 0.16 steps, so the cause lies in this slot pattern
+       and not in the switch. The differences look like noise (angle 15
+       degrees rms, magnitude ratio 1.16 on average), as from a different
+       sampling phase.
    * - ``uw_slip_bp``, ``uw_slip`` under random ``m_axis_tready``. The
        output FIFOs of all four channels overflow three times, and each
        channel then drops the rest of its frame, for example frame 3 after 210
@@ -290,15 +286,19 @@ Weaknesses
        session from the early writes of symbols -8 to -1.
      - The ring write ports carry no session symbol count. A ring index off
        by one is caught only by the output comparison.
-   * - Held commits add about 810 flip-flops to the large build, counted from
-       the RTL: pending, bank and ``SPS`` or ``AGC`` write flags and the
-       pending coefficient set in the control unit (about 330), notice and
+   * - Held commits add about 990 flip-flops to the large build, counted from
+       the RTL: pending, bank and ``SPS`` change flags, the session and restart
+       bus registers and the pending coefficient set in the control unit
+       (about 350), the armed and switch flags and the held switch post of the
+       ingress (about 150), the sample count and stage count of the timing
+       front's slot (13), notice and
        armed flags and the post in the frame sync (about 190), the second bank
        of ``RRC_SET`` in the matched filter (128), the apply flags of the timing
        front (64), fresh flags of the carrier back's second bank (64) and the
        tag and bank bits of the slot pipelines. The timing front's apply row
-       (17 bits per channel) takes one more register-file tile (``make elab``
-       counts 97 in the large build).
+       (17 bits per channel) takes one more register-file tile, and the
+       control's copy of the applied ``SPS`` and the ingress's bank 1 row take
+       two more (``make elab`` counts 111 in the large build).
      - The budget of 20,000 was already exceeded. ``make synth`` counts the
        whole block (see the missed targets).
    * - While the samples clip, as after a level step up, the RTL and the model
@@ -397,3 +397,31 @@ Weaknesses
        samples of its unit test.
      - The x/6 prescale moves by 1/256 of a sample step and rarely crosses a
        rounding edge.
+   * - After a held commit that changes ``SPS``, the timing back computes the
+       intervals of symbols ``A`` to the switch beat from the committed
+       ``SPS``, while the old session still runs with the old one. Its
+       on-time outputs from ``A + 16`` on are placed with that interval.
+     - The timing back takes its nominal interval from the bank that the slot
+       carries, and the slots switch banks at symbol ``A``. These symbols
+       belong to the frame that starts at ``A``, which the session at the
+       switch beat cuts, and ``sps_change`` (5.0 against 3.0 samples per
+       symbol) still passes on channel 0. A change of ``SPS`` from the
+       nominal interval of the slot's session, not its bank, is not built.
+   * - The ingress holds a switch post for one cycle when a configuration word
+       or a read of the post's channel meets it on the bank 1 row, and has
+       room for one post only.
+     - Posts of different channels in eight consecutive cycles, one of them
+       meeting a configuration word, would lose one. Each post needs a held
+       commit, so this is not expected. The ingress switch checker asserts
+       that no post is lost.
+   * - A session at a switch beat is not entered in the table of recent
+       restarts when the table is full, and the 256-cycle rule then does not
+       guard it.
+     - The table holds 16 entries and APB restarts come at least 17 cycles
+       apart, so it is full only when 16 restarts fall within 256 cycles.
+       Nothing asserts it.
+   * - The switch checker of the ingress compares the switch beat with the
+       beat that the timing front posted, not with a beat it computes itself.
+     - A wrong post is caught only by the output comparison. A switch beat
+       two beats early, planted by hand and removed again, failed the
+       isolation check of ``commit_sps``.

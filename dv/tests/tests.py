@@ -455,7 +455,6 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=True,
-        known_issue="the switch of SPS at a fixed input beat is not built, so the commit restarts the channel",
     ),
     dict(
         name="nco_wrap",
@@ -584,7 +583,7 @@ TESTS = [
         # The channels around the watched one start and stop, and may not lock
         check_args=["--delivery", "--allow-silent", "1-7"],
         ci=True,
-        known_issue="the switch of SPS at a fixed input beat is not built, so the commit restarts the channel",
+        known_issue="channel 2, which commits nothing, is 4.35 LLR steps from the model on its only frame",
     ),
 ]
 

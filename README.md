@@ -46,8 +46,8 @@ and its own register writes.
   exact forwarding.
 - APB4 registers with shadow copies, applied by a restart of the channel, or
   in VERIFY and LOCK at the channel's next unique word from two banks of every
-  configuration row. A commit that follows a write to `SPS` or `AGC` still
-  restarts the channel (see the known issues).
+  configuration row. The ingress switches `AGC` and `SPS` at a fixed input beat
+  of the channel, where a new `SPS` starts a new session without a discard.
 - Per-channel event counters, carrier, noise and gain status registers, and a
   level interrupt with per-channel sticky events.
 - Acquisition that does not depend on the input level from -45 to -3 dBFS: a
@@ -92,7 +92,7 @@ measured in the reference model only (see the known issues).
 | Result | Figure | Measured by |
 | --- | --- | --- |
 | Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
-| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 109 register-file tiles, small build 52 | `make elab` |
+| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 111 register-file tiles, small build 52 | `make elab` |
 | Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 45 top-level tests pass and 4 fail as listed known issues (`input_step_30db`, `commit_sps`, `sps_change`, `uw_slip_bp`) | `make test` |
 | Coverage of the unit tests and the small build's top-level tests | 100% of 374 statement blocks and 96.8% of 625 branch arms of `rtl/`; 22 of 23 cover points hit (`c_gain_min` is not, a listed known issue) | `make coverage` after `make test` |
 | One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.46e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.11 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
