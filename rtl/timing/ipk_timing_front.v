@@ -164,6 +164,7 @@ module ipk_timing_front #(
   wire [TNCO_W-1:0] cfg_tnom;
   wire [TNCO_W-1:0] cfg_tnom_in;
   wire [CFG_W-1:0] cfg_rd_data;
+  wire [CFG_W-1:0] cfg_wr_mask;
   wire [TNCO_W-1:0] ring_rd_data;
   wire ring_rd_valid;
   wire [RING_IDX_W-1:0] ring_rd_idx;
@@ -195,19 +196,20 @@ module ipk_timing_front #(
   );
 
   // Both banks of the nominal interval side by side, bank 1 on top
+  assign cfg_wr_mask = {{(TNCO_W) {cfg_bank}}, {(TNCO_W) {!cfg_bank}}};
+
   ipk_ram_1r1w #(
       .WIDTH (CFG_W),
       .DEPTH (NUM_CH),
       .ADDR_W(IDX_W)
   ) u_cfg (
-      .clk(clk),
-      .rd_en(s_smp_valid),
+      .clk    (clk),
+      .rd_en  (s_smp_valid),
       .rd_addr(s_smp_ch[IDX_W-1:0]),
       .rd_data(cfg_rd_data),
-      .wr_en(cfg_valid && (cfg_word == CFGW_SPS)),
+      .wr_en  (cfg_valid && (cfg_word == CFGW_SPS)),
       .wr_addr(cfg_ch[IDX_W-1:0]),
-      .wr_mask(cfg_bank ? {{(TNCO_W) {1'b1}}, {(TNCO_W) {1'b0}}} :
-                          {{(TNCO_W) {1'b0}}, {(TNCO_W) {1'b1}}}),
+      .wr_mask(cfg_wr_mask),
       .wr_data({cfg_tnom_in, cfg_tnom_in})
   );
 
