@@ -425,3 +425,9 @@ Weaknesses
      - A wrong post is caught only by the output comparison. A switch beat
        two beats early, planted by hand and removed again, failed the
        isolation check of ``commit_sps``.
+   * - The unit tests of the ingress and the timing front drive no held
+       commit, so the switch post, the bank 1 row and the session at the
+       switch beat are tested in the top-level tests only.
+     - The control unit test drives the switch and session reports by hand.
+       ``commit_sps``, ``commit_uw``, ``commit_pending`` and ``commit_lock``
+       run the whole path.

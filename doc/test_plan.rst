@@ -90,10 +90,11 @@ RAM. Both runs must pass, print the same results and write the same files.
        restart refusal, coefficient-set refusal, held commits in VERIFY and
        LOCK (words to the new bank, no restart, frame sync notice in the
        completing cycle), shadow writes, commits and coefficient writes
-       refused while a commit is pending, ``COMMIT_PENDING``, cancel by
-       restart, commits after an ``SPS`` or ``AGC`` write applied by
-       restart, and coefficient writes refused for the active and committed
-       sets of a disabled channel whose commit is still pending
+       refused while a commit is pending, ``COMMIT_PENDING`` held from the
+       apply symbol to the switch beat, a commit that changes ``SPS`` (its
+       session's epoch, restart pulse and 256-cycle rule), cancel by restart,
+       and coefficient writes refused for the active and committed sets of a
+       disabled channel whose commit is still pending
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output
