@@ -126,9 +126,15 @@ XFAIL and do not fail ``make test``.
      - Not found. The same scenario without the ``SPS`` commit gives the same
        4.35 steps on channel 2, and channel 2 alone, or among channels 0 and
        1 only, passes with 0.16 steps, so the cause lies in this slot pattern
-       and not in the switch. The differences look like noise (angle 15
-       degrees rms, magnitude ratio 1.16 on average), as from a different
-       sampling phase.
+       and not in the switch. A probe of the symbol bus, run by hand, shows
+       channel 2's matched-filter outputs within 1.5% of the model's from
+       symbol 300 to 1,390, then drifting apart to about 30% by symbol 1,470
+       with no event of the scenario there. Channel 2 runs at exactly 2.0
+       samples per decimated sample with 200 ppm, so the timing NCO sits at
+       its wrap, as in the delivery issue below, but this was not shown. The
+       run of ``sps_change_other.txt`` passes, and channel 0 is bit-identical
+       in both runs (the test's second run and isolation step, run by
+       hand).
    * - ``uw_slip_bp``, ``uw_slip`` under random ``m_axis_tready``. The
        output FIFOs of all four channels overflow three times, and each
        channel then drops the rest of its frame, for example frame 3 after 210
