@@ -129,9 +129,12 @@ XFAIL and do not fail ``make test``.
        and not in the switch. A probe of the symbol bus, run by hand, shows
        channel 2's matched-filter outputs within 1.5% of the model's from
        symbol 300 to 1,390, then drifting apart to about 30% by symbol 1,470
-       with no event of the scenario there. Channel 2 runs at exactly 2.0
-       samples per decimated sample with 200 ppm, so the timing NCO sits at
-       its wrap, as in the delivery issue below, but this was not shown. The
+       with no event of the scenario there. A probe of the timing front shows
+       the on-time outputs within 0.1 input beats of the model's up to symbol
+       1,390 and then about 0.9 beats earlier from symbol 1,450 on, so the
+       timing loops part there. Channel 2 runs at exactly 2.0 samples per
+       decimated sample with 200 ppm, so the timing NCO sits at its wrap, as in
+       the delivery issue below, but that this is the cause was not shown. The
        run of ``sps_change_other.txt`` passes, and channel 0 is bit-identical
        in both runs (the test's second run and isolation step, run by
        hand).
