@@ -313,8 +313,9 @@ Top-level tests
        and the comparison of ``stall_restart``
    * - ``commit_pending``
      - A commit in LOCK, about 2,500 cycles ahead of the next unique word
-     - ``COMMIT_PENDING`` reads 1 and shadow writes are refused until the unique
-       word, then 0 and taken, and the comparison with the model
+     - ``COMMIT_PENDING`` reads 1 and shadow writes are refused until the switch
+       beat after the unique word, then 0 and taken, and the comparison with the
+       model
    * - ``counters8``, ``counters64``
      - ``mix8`` and ``mix64`` with every channel's counters read once the
        output has drained
