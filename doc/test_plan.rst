@@ -85,14 +85,15 @@ RAM. Both runs must pass, print the same results and write the same files.
        restart refusal, coefficient-set refusal, held commits in VERIFY and
        LOCK (words to the new bank, no restart, frame sync notice in the
        completing cycle), shadow writes, commits and coefficient writes
-       refused while a commit is pending, ``COMMIT_PENDING``, cancel by
-       restart, commits after an ``SPS`` or ``AGC`` write applied by
-       restart, coefficient writes refused for the active and committed
-       sets of a disabled channel whose commit is still pending, and the
-       per-channel counters, status registers and interrupts against a model,
-       with events of every source in one cycle, events of one channel in
-       every cycle while its counters are read, a W1C write that meets an
-       event of its bit, and a reset in mid-traffic
+       refused while a commit is pending, ``COMMIT_PENDING`` held from the
+       apply symbol to the switch beat, a commit that changes ``SPS`` (its
+       session's epoch, restart pulse and 256-cycle rule), cancel by restart,
+       coefficient writes refused for the active and committed sets of a
+       disabled channel whose commit is still pending, and the per-channel
+       counters, status registers and interrupts against a model, with events
+       of every source in one cycle, events of one channel in every cycle
+       while its counters are read, a W1C write that meets an event of its
+       bit, and a reset in mid-traffic
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output
@@ -369,8 +370,9 @@ Top-level tests
        and the comparison of ``stall_restart``
    * - ``commit_pending``
      - A commit in LOCK, about 2,500 cycles ahead of the next unique word
-     - ``COMMIT_PENDING`` reads 1 and shadow writes are refused until the unique
-       word, then 0 and taken, and the comparison with the model
+     - ``COMMIT_PENDING`` reads 1 and shadow writes are refused until the switch
+       beat after the unique word, then 0 and taken, and the comparison with the
+       model
    * - ``counters8``, ``counters64``
      - ``mix8`` and ``mix64`` with every channel's counters read once the
        output has drained
