@@ -101,24 +101,48 @@ XFAIL and do not fail ``make test``.
    * - Test
      - Reason
    * - ``sps_change``. Channel 2, which commits nothing, delivers its only
-       frame 4.35 LLR steps from the model on average, with every bit equal
+       frame 4.43 LLR steps from the model on average, with every bit equal
        (``make sim BUILD=small TEST=sps_change SEED=52``). Channel 0, whose
        committed ``SPS`` starts a new session at the switch beat, passes.
-     - Not found. The same scenario without the ``SPS`` commit gives the same
-       4.35 steps on channel 2, and channel 2 alone, or among channels 0 and
-       1 only, passes with 0.16 steps, so the cause lies in this slot pattern
-       and not in the switch. A probe of the symbol bus, run by hand, shows
-       channel 2's matched-filter outputs within 1.5% of the model's from
-       symbol 300 to 1,390, then drifting apart to about 30% by symbol 1,470
-       with no event of the scenario there. A probe of the timing front shows
-       the on-time outputs within 0.1 input beats of the model's up to symbol
-       1,390 and then about 0.9 beats earlier from symbol 1,450 on, so the
-       timing loops part there. Channel 2 runs at exactly 2.0 samples per
-       decimated sample with 200 ppm, so the timing NCO sits at its wrap, as in
-       the delivery issue below, but that this is the cause was not shown. The
-       run of ``sps_change_other.txt`` passes, and channel 0 is bit-identical
-       in both runs (the test's second run and isolation step, run by
-       hand).
+     - The RTL and the model both follow the specification here, and their
+       timing loops part at the wrap of the timing NCO. Channel 2's output
+       does not depend on the slot pattern. It stays bit-identical when the
+       other channels' beats are removed from the run's slot file, and when
+       its own beats from the session start on are moved to every second
+       cycle or to random gaps of 1 to 10 cycles (run by hand with the
+       testbench of ``make sim``). The earlier runs of channel 2 alone gave
+       it other input beats, so they were other stimuli and no test of
+       isolation.
+
+       Channel 2 has 2.0 decimated samples per symbol at +200 ppm, so
+       ``tau`` stays within a few hundredths of its wrap for hundreds of
+       symbols. Whether an on-time output shares the slot of the mid output
+       before it then turns on differences in ``tau`` of a few thousandths
+       of a sample, and when it does, the matched filter drops the mid and
+       the timing back makes no update. The model's floating-point loops and
+       the RTL's fixed-point loops differ by about that much. At symbol
+       1,367 the model's on-time output falls at 0.995 of a sample and the
+       RTL's at 1.001 of it, so the model skips the update, the RTL makes
+       it, and their timing-ring values differ by 0.016. The loop is still
+       in its acquisition gear and often reaches its limit of 1/32, and
+       further opposite decisions from symbol 1,378 to 1,400 take the
+       on-time instants 0.45 decimated samples (0.9 input beats) apart by
+       symbol 1,450. Against the transmitted symbol centres both loops
+       wander by about 0.2 symbols over the session, and the RTL's offset
+       after symbol 1,450 lies within that range. Opposite decisions at
+       symbols 363 and 366 parted the loops before, and they met again by
+       symbol 500.
+
+       A probe of the timing front, the symbol bus and the timing-ring
+       writes, run by hand, shows that the RTL follows the specification
+       given its own values. The NCO of the specification, fed with the
+       RTL's ring writes, gives the RTL's ``tau``, symbol number and slot
+       grouping at all 3,199 visits of the session, with 11 slots of two
+       outputs. The PI filter of the specification, fed with the RTL's
+       matched-filter outputs, gives the RTL's ring values within 1e-6 from
+       symbol 1,348 to 1,487. The test can only pass with a model that
+       reproduces the RTL's loops bit for bit, or with a comparison that
+       allows loops parted at the wrap.
    * - ``uw_slip_bp``, ``uw_slip`` under random ``m_axis_tready``. The
        output FIFOs of all four channels overflow three times, and each
        channel then drops the rest of its frame, for example frame 3 after 210
@@ -291,13 +315,15 @@ Weaknesses
    * - The delivery check can fail on the last symbol that the model takes
        from a channel's last input beat, when that symbol's on-time output
        falls close to the next decimated sample.
-     - Seen in ``sps_change`` at seed 52. Channel 2 delivers 126 of the
-       model's 127 symbols. The model's last on-time output comes from the
-       beat in cycle 89,992, 8 cycles before the input ends, at ``mu`` 0.92,
-       and two more beats of the channel (one more decimated sample) give the
-       RTL's 127th symbol too. The RTL's fixed-point timing loop puts that
-       output on the next sample, which is the likely cause, but this was not
-       shown. A disable cuts the input in the same way.
+     - Seen in an earlier run of ``sps_change`` at seed 52, where channel 2
+       delivered 126 of the model's 127 symbols. The model's last on-time
+       output came from the beat in cycle 89,992, 8 cycles before the input
+       ends, at ``mu`` 0.92. By then the RTL's and the model's timing loops
+       have parted at the NCO wrap (see ``sps_change`` under Failing tests),
+       so the two can place that output on different decimated samples. In
+       the current run the RTL's last on-time outputs come 0.7 input beats
+       earlier than the model's, and channel 2 delivers all 127 symbols. A
+       disable cuts the input in the same way.
    * - A slip inside the last quarter of a unique word is not tested.
      - The specification lets the frame sync find it there or at the next
        unique word, so the test has no single expected frame for its flag.

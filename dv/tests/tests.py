@@ -647,7 +647,7 @@ TESTS = [
         # The channels around the watched one start and stop, and may not lock
         check_args=["--delivery", "--allow-silent", "1-7"],
         ci=True,
-        known_issue="channel 2, which commits nothing, is 4.35 LLR steps from the model on its only frame",
+        known_issue="channel 2's timing loop parts from the model's at the NCO wrap, 4.43 LLR steps on its only frame",
     ),
 ]
 
