@@ -105,44 +105,47 @@ XFAIL and do not fail ``make test``.
        (``make sim BUILD=small TEST=sps_change SEED=52``). Channel 0, whose
        committed ``SPS`` starts a new session at the switch beat, passes.
      - The RTL and the model both follow the specification here, and their
-       timing loops part at the wrap of the timing NCO. Channel 2's output
-       does not depend on the slot pattern. It stays bit-identical when the
-       other channels' beats are removed from the run's slot file, and when
-       its own beats from the session start on are moved to every second
-       cycle or to random gaps of 1 to 10 cycles (run by hand with the
-       testbench of ``make sim``). The earlier runs of channel 2 alone gave
-       it other input beats, so they were other stimuli and no test of
-       isolation.
+       timing loops part at the wrap of the timing NCO. Channel 2's output does
+       not depend on the slot pattern. It stays bit-identical when the other
+       channels' beats are removed from the run's slot file, and when its own
+       beats from the session start on are moved to every second cycle or to
+       random gaps of 1 to 10 cycles (run by hand with the testbench of
+       ``make sim``). The earlier runs of channel 2 alone gave it other input
+       beats, so they were other stimuli and no test of isolation.
 
-       Channel 2 has 2.0 decimated samples per symbol at +200 ppm, so
-       ``tau`` stays within a few hundredths of its wrap for hundreds of
-       symbols. Whether an on-time output shares the slot of the mid output
-       before it then turns on differences in ``tau`` of a few thousandths
-       of a sample, and when it does, the matched filter drops the mid and
-       the timing back makes no update. The model's floating-point loops and
-       the RTL's fixed-point loops differ by about that much. At symbol
-       1,367 the model's on-time output falls at 0.995 of a sample and the
-       RTL's at 1.001 of it, so the model skips the update, the RTL makes
-       it, and their timing-ring values differ by 0.016. The loop is still
-       in its acquisition gear and often reaches its limit of 1/32, and
-       further opposite decisions from symbol 1,378 to 1,400 take the
-       on-time instants 0.45 decimated samples (0.9 input beats) apart by
-       symbol 1,450. Against the transmitted symbol centres both loops
-       wander by about 0.2 symbols over the session, and the RTL's offset
-       after symbol 1,450 lies within that range. Opposite decisions at
-       symbols 363 and 366 parted the loops before, and they met again by
-       symbol 500.
+       Channel 2 has 2.0 decimated samples per symbol at +200 ppm, so ``tau``
+       stays within a few hundredths of its wrap for hundreds of symbols.
+       Whether an on-time output shares the slot of the mid output before it
+       then turns on differences in ``tau`` of a few thousandths of a sample,
+       and when it does, the matched filter drops the mid and the timing back
+       makes no update. The model's floating-point loops and the RTL's
+       fixed-point loops differ by about that much. The model's on-time output
+       1,375 falls 0.005 samples before a decimated sample and the RTL's 0.001
+       samples after it, so only the model's shares the slot of the mid. The
+       model skips the update of symbol 1,367, the RTL makes it, and their
+       timing-ring values differ by 0.016. The loop is still in its acquisition
+       gear and often reaches its limit of 1/32, and further opposite decisions
+       from symbol 1,378 to 1,400 take the on-time instants 0.45 decimated
+       samples (0.9 input beats) apart by symbol 1,450. Against the transmitted
+       symbol centres both loops wander by about 0.2 symbols over the session,
+       and the RTL's offset after symbol 1,450 lies within that range. Opposite
+       decisions at symbols 363 and 366 parted the loops before, and they met
+       again by symbol 500. The model parts from itself in the same way. With
+       its timing-ring values perturbed by a random amount of up to 3e-4, about
+       the size of the RTL's differences, 3 of 6 model runs move channel 2's
+       on-time instants by 0.8 to 1.1 input beats after symbol 1,400 (run by
+       hand). Rounding the model's ``T`` to 30 fraction bits and truncating its
+       ``mu`` to 16 bits, as the RTL does, leaves channel 2 at 4.41 steps.
 
-       A probe of the timing front, the symbol bus and the timing-ring
-       writes, run by hand, shows that the RTL follows the specification
-       given its own values. The NCO of the specification, fed with the
-       RTL's ring writes, gives the RTL's ``tau``, symbol number and slot
-       grouping at all 3,199 visits of the session, with 11 slots of two
-       outputs. The PI filter of the specification, fed with the RTL's
-       matched-filter outputs, gives the RTL's ring values within 1e-6 from
-       symbol 1,348 to 1,487. The test can only pass with a model that
-       reproduces the RTL's loops bit for bit, or with a comparison that
-       allows loops parted at the wrap.
+       A probe of the timing front, the symbol bus and the timing-ring writes,
+       run by hand, shows that the RTL follows the specification given its own
+       values. The NCO of the specification, fed with the RTL's ring writes,
+       gives the RTL's ``tau``, symbol number and slot grouping at all 3,199
+       decimated samples of the session, with 11 slots of two outputs. The PI
+       filter of the specification, fed with the RTL's matched-filter outputs,
+       gives the RTL's ring values within 1e-6 from symbol 1,348 to 1,487. The
+       test can only pass with a model that reproduces the RTL's loops bit for
+       bit, or with a comparison that allows loops parted at the wrap.
    * - ``uw_slip_bp``, ``uw_slip`` under random ``m_axis_tready``. The
        output FIFOs of all four channels overflow three times, and each
        channel then drops the rest of its frame, for example frame 3 after 210
