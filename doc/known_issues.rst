@@ -315,6 +315,19 @@ Weaknesses
        this in every simulation and the ``ctx_pipe`` unit test runs these
        widths under the rule, but the forwarding proof covers only pipes with
        forwarding.
+   * - The comparison with the model can fail on a channel whose timing NCO
+       stays near its wrap, as at exactly 2.0 decimated samples per symbol with
+       a small rate offset.
+     - There, whether a mid output shares a slot with the next on-time output,
+       and so whether the timing back updates, turns on a few thousandths of a
+       sample, and the floating-point model and the fixed-point RTL can decide
+       differently. With the acquisition gains, which stay in use for one frame
+       after the lock, the loops can then part by half a decimated sample (see
+       ``sps_change`` under Failing tests). ``nco_wrap``, whose channels cross
+       the wrap about 40 times each over 86,000 symbols, mostly with the
+       tracking gains, stays within a mean LLR difference of 0.22 steps at
+       seeds 41, 1 and 2 (``make sim BUILD=large TEST=nco_wrap SEED=1``). No
+       other seeds were run.
    * - The delivery check can fail on the last symbol that the model takes
        from a channel's last input beat, when that symbol's on-time output
        falls close to the next decimated sample.
