@@ -13,6 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, ROOT)
 
 from dv.model import registers  # noqa: E402
+from dv.tests.program import write_program  # noqa: E402
 from dv.model.receiver import AGC_BLOCK, ingress  # noqa: E402
 
 CHANNEL = 0
@@ -179,11 +180,7 @@ def main(argv=None, low_amplitude=LOW_AMPLITUDE, name="agc_limit"):
     except ValueError as error:
         print(f"{name}: {error}", file=sys.stderr)
         return 2
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "slots.txt"), "w") as handle:
-        handle.write("\n".join(slots) + "\n")
-    with open(os.path.join(args.out, "apb.txt"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+    write_program(args.out, slots, lines)
     print(f"{name}: {args.build} build, seed {args.seed}, {len(lines)} APB lines, "
           f"{len(slots)} cycles", flush=True)
     return 0

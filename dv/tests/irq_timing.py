@@ -9,6 +9,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, ROOT)
 
 from dv.model import registers  # noqa: E402
+from dv.tests.program import write_program  # noqa: E402
 
 IRQ_STATUS = 0x0008
 IRQ_ENABLE = 0x000C
@@ -178,11 +179,7 @@ def main(argv=None):
     except ValueError as error:
         print(f"irq_timing: {error}", file=sys.stderr)
         return 2
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "slots.txt"), "w") as handle:
-        handle.write("\n".join(slots) + "\n")
-    with open(os.path.join(args.out, "apb.txt"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+    write_program(args.out, slots, lines)
     print(f"irq_timing: {args.build} build, {len(lines)} APB lines, {beats} discarded beats, "
           f"{len(slots)} cycles", flush=True)
     return 0

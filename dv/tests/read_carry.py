@@ -11,6 +11,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, ROOT)
 
 from dv.model import registers  # noqa: E402
+from dv.tests.program import write_program  # noqa: E402
 
 FIRST_BEAT = 100
 # A read may return the count of any cycle from its setup phase to its end, and the
@@ -59,11 +60,7 @@ def main(argv=None):
     slots = ["0 0 0 0"] * cycles
     for cycle in beat_cycles:
         slots[cycle] = f"1 {channels[cycle % 2]} {cycle % 4096} {-(cycle % 2048)}"
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "slots.txt"), "w") as handle:
-        handle.write("\n".join(slots) + "\n")
-    with open(os.path.join(args.out, "apb.txt"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+    write_program(args.out, slots, lines)
     print(f"read_carry: {args.build} build, {reads} reads, {len(beat_cycles)} beats, {cycles} cycles",
           flush=True)
     return 0

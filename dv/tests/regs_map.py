@@ -10,6 +10,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, ROOT)
 
 from dv.model import registers  # noqa: E402
+from dv.tests.program import write_program  # noqa: E402
 
 FULL = 0xFFFFFFFF
 GAP = 4
@@ -440,11 +441,7 @@ def main(argv=None):
     args = parser.parse_args(argv)
 
     prog = build_program(args.build, args.seed)
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "slots.txt"), "w") as handle:
-        handle.write("\n".join(slots(prog.num_ch)) + "\n")
-    with open(os.path.join(args.out, "apb.txt"), "w") as handle:
-        handle.write("\n".join(prog.lines) + "\n")
+    write_program(args.out, slots(prog.num_ch), prog.lines)
     transfers = sum(1 for line in prog.lines if not line.startswith("#"))
     refused = sum(1 for line in prog.lines if line.split()[-1] == "err"
                   or (len(line.split()) == 6 and line.split()[4] == "err"))
