@@ -36,7 +36,7 @@ Missed targets
      - Reason
    * - Target 3, unique-word lock of QPSK at 6 dB and 5% carrier offset within
        3,000 symbols in 95 of 100 trials.
-     - Missed in one trial set. With the level hold of the loops, the
+     - Missed in two trial sets. With the level hold of the loops, the
        reference model locks 94 to 99 of 100 trials in the nine sets run
        again: 97, 98 and 96 at -20 dBFS from seeds 1, 101 and 201, 94 and 98 at
        -45 dBFS from seeds 1 and 101, 99 at -35 and at -10 dBFS from seed 101,
@@ -46,18 +46,29 @@ Missed targets
        100 channels of ``acq50.txt`` with seeds 1 and 2 lock by symbol 3,000
        (``make ber BUILD=large SCEN=scen/acq50.txt`` and ``python3 dv/run.py
        ber --build large --scen scen/acq50.txt --seed 2``), where the model
-       locks 97.
-     - The test of the level hold against twice ``A_ref`` skips a few loop
-       updates on noise peaks at 6 dB (see the weaknesses), and the trials
-       come out worse with it: 872 of the 900 trials of the nine sets lock,
-       against 888 without the test (the model before the hold for the three
-       sets at -20 dBFS, and a model probe with the test disabled for the
-       others, which locks 98 at -45 dBFS from seed 1). Before the hold the 15
-       sets locked 96 to 100. ``make ber`` fails the seed 1 run of
-       ``acq50.txt`` because the model never locks channel 9, which it locked
-       at symbol 789 before the hold. Many channels that lock at 6 dB slip
-       later or lose lock again (see the weaknesses), so the comparison with
-       the model fails both ``acq50`` runs, on 32 and 30 channels.
+       locks 97. Nine further sets at the same levels (seeds 5001, 5101 and
+       5201 at -20 dBFS, 5301 and 5401 at -45, 5501 at -35, 5601 at -10, and
+       5701 and 5801 at -3) lock 93 to 99, 880 of 900, and the set at -20
+       dBFS from seed 5101 misses with 93 (``python3 -m dv.model.acq --trials
+       100 --seed 5101``).
+     - The margin is small, and any small change of the loops moves trials
+       near the limit to either side. In the nine sets the model locks 872
+       of 900 trials with the test against twice ``A_ref`` and 888 without
+       it. Timing updates skipped at random at the same rate (0.28%) instead
+       lock 878 and 886 with two seeds of the random draw, and every one of
+       these changes turns more trials from lock to miss than the other way
+       (22 and 6 for the test, 15 and 5 and 10 and 8 for the random skips),
+       so the nine sets favour the model without the test. In the nine
+       further sets the model without the test locks 875, five fewer than
+       with it, and misses the target at -20 dBFS from seed 5101 with 94.
+       The further sets and the random skips were run in a copy of the model
+       with the rule selectable, which gives the committed model's 94 at -45
+       dBFS from seed 1. Before the hold the 15 sets locked 96 to 100.
+       ``make ber`` fails the seed 1 run of ``acq50.txt`` because the model
+       never locks channel 9, which it locked at symbol 789 before the hold.
+       Many channels that lock at 6 dB slip later or lose lock again (see the
+       weaknesses), so the comparison with the model fails both ``acq50``
+       runs, on 32 and 30 channels.
    * - Target 2, SER within 0.5 dB of theory at SER 1e-2 over the ratios of
        the requirements.
      - 23 of 24 points pass. At 2.8 samples per symbol BPSK loses 0.51 dB
@@ -220,23 +231,43 @@ Weaknesses
        hold, the reference model keeps LOCK and releases every transmitted
        frame after both steps of the ``input_step_30db`` scenario at seeds 1
        to 60 (a probe script outside the make targets, which runs the
-       scenario with the seed replaced). Without it, 9 of the seeds 1 to 12
-       lost lock after the step up and 2 more after the step down.
+       scenario with the seed replaced). At seed 37 it locks at symbol 3,118,
+       before the steps. Without the hold, 9 of the seeds 1 to 12 lost lock
+       after the step up and 2 more after the step down, and without the test
+       against twice ``A_ref`` every one of the seeds 1 to 12 misses unique
+       words after the steps.
      - The scenario is QPSK at 4 samples per symbol and Es/N0 10 dB with the
        default loop gains. The level test at 6 dB lies above the timing
        loop's stable range at ``BLT`` 0.01 (5.0 dB, ``python3 -m
        dv.model.stability``). In the same probe a level test at 4.5 dB released
        one frame that matched no transmitted frame at 1 of the seeds 1 to 40,
        and without the test against twice ``A_ref`` every one of the seeds 1
-       to 40 missed unique words after the step up.
+       to 40 missed unique words after the step up. A timing test that counts
+       a large mid output only after a large on-time output lost unique words
+       after the steps at 3 of the seeds 1 to 60, so a single large output
+       must hold the loops.
    * - The test against twice ``A_ref`` also skips a few loop updates without
        any level step. At 6 dB the timing loop skips 6 to 19 and the carrier
        loop 0 to 4 of about 4,500 on-time outputs per trial (14 target 3
        trials checked in the reference model), and target 3 is missed in one
        set (see the missed targets).
-     - No mechanism was found. Skipping a noise peak should not bias either
-       detector, yet eight of the nine sets run with and without the test
-       lock fewer trials with it. At the target 2 point of BPSK (4.32 dB) a
+     - The skips fall on noise peaks and not on an unsettled gain. Over the
+       nine sets the test meets a median of 12 large outputs per trial (4 to
+       21 from the 5th to the 95th percentile), 87% of them mid outputs alone
+       and 84% in LOCK. The symbol gain at these outputs lies 0.26 dB above
+       its settled value on average and more than 1.5 dB above it at 0.2% of
+       them. Of the 22
+       trials that lock without the test and miss with it, 17 first differ at
+       a skip before lock (3 in symbol-gain blocks 11 and 12, 7 in SEARCH, 7
+       in VERIFY) and 5 in LOCK, and 18 lock in time and lose lock later.
+       No rule tried keeps the step protection and locks as many trials of
+       the nine sets as the model without the test. With the test in the
+       tracking gear only, the nine sets lock 884 (97 to 100 per set), but
+       the nine further sets lock 875 against 880 with the present rule, and
+       a level step before the first unique word in LOCK would meet the level
+       hold alone, so that rule was not taken. A test that counts a large mid
+       output only after a large on-time output locks 876 and loses the step
+       protection (see the row above). At the target 2 point of BPSK (4.32 dB) a
        component passes twice ``A_ref`` on about 1% of the on-time outputs by
        a Gaussian estimate, which was not measured.
        ``ser_short`` passes with the hold, and the full target 2 runs were not

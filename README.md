@@ -87,7 +87,7 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 
 Results are listed only where they were measured, with the command that
 measured them. Target 2 is missed at one of its 24 points and target 3 in
-one of its trial sets of the reference model (see the known issues).
+two of its trial sets of the reference model (see the known issues).
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
@@ -115,7 +115,7 @@ one of its trial sets of the reference model (see the known issues).
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
 | Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | 23 of 24 points within 0.5 dB of theory (table below). BPSK at 2.8 samples per symbol misses with 0.51 dB, and passes with 0.45 dB on seed 2 of the same scenario | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `make ber BUILD=large SCEN=scen/ser_sps28.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` |
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
-| Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target (see the known issues). RTL: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
+| Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target, and 93 to 99 on nine further sets, of which one at -20 dBFS misses it (see the known issues). RTL: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
 | Target 4, Es/N0 20 dB, BLT 0.002, on the RTL | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.16%, 1.11% and 1.16% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.29 and 0.38 degrees and 1.16%, 1.11% and 1.15% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.15% of a symbol and 0.022 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Synthesis of the large build at 333 MHz, units kept as modules (run before the fixes of the timing integrator limit and of review findings R5 and R7) | 359,841 cells (23,742 flip-flops), 109 register-file tiles with 66.9% of their bits used, area 71,329 um2, worst setup slack +798.2 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 
