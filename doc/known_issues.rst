@@ -63,11 +63,15 @@ Missed targets
        runs, on 32 and 30 channels.
    * - Target 2, SER within 0.5 dB of theory at SER 1e-2 over the ratios of
        the requirements.
-     - 23 of 24 points pass. At 2.8 samples per symbol BPSK loses 0.51 dB
-       with seed 1 and 0.45 dB with seed 2, QPSK 0.28 and 0.31 dB, and 8PSK
-       0.32 and 0.33 dB (``make ber BUILD=large SCEN=scen/ser_sps28.txt`` and
-       ``python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed
-       2``). The other 21 points come from ``ser_wide`` and ``ser_narrow``.
+     - At 2.8 samples per symbol BPSK loses 0.46 and 0.49 dB with seeds 2 and
+       3, QPSK 0.31 and 0.32 dB and 8PSK 0.33 and 0.30 dB (``python3 dv/run.py
+       ber --build large --scen scen/ser_sps28.txt --seed 2`` and ``--seed
+       3``). With seed 1 (``make ber BUILD=large SCEN=scen/ser_sps28.txt``)
+       BPSK loses lock twice at 4.32 dB and loses 2.72 dB, and the model loses
+       lock there too. Before the level hold of the loops the same run lost
+       0.51 dB without a loss of lock. The other 21 points pass in
+       ``ser_wide`` and ``ser_narrow``, which ran before the held commits, the
+       switch beat and the level hold were added and were not run again.
      - The reference model loses the same over the same frames within 0.01 dB,
        so the loss comes from the algorithm and not from the RTL's arithmetic.
        BPSK loses 0.39 to 0.46 dB at the other ratios, so it has little margin
@@ -80,22 +84,21 @@ Missed targets
        that uses only the in-phase part for BPSK in phase tracking gave 0.44
        and 0.45 dB, which is not a clear gain, so it was not taken further.
    * - Flip-flop budget of 20,000 for the large build.
-     - 23,742 flip-flops after synthesis with the units kept as modules
-       (``make synth``, run before the fixes of the timing integrator limit
-       and of review findings R5 and R7), up from 21,241 before the counters,
-       status registers, interrupt and held commits were added.
+     - 23,844 flip-flops after synthesis with the units kept as modules
+       (``make synth``), up from 21,241 before the counters, status
+       registers, interrupt and held commits were added.
      - The four coefficient sets, the pipelines of the matched filter and the
        frame sync's unique-word evaluation hold most of them. The control
-       unit now holds 2,713, mostly the per-channel interrupt bits, fresh and
+       unit now holds 2,733, mostly the per-channel interrupt bits, fresh and
        valid bits of the counter and status RAMs and the pending-commit
        state.
    * - Cell count. The architecture expects about 55,000 cells and 70
        register-file tiles for the large build.
-     - 359,841 cells and 109 register-file tiles, 66.9% of the tile bits used
+     - 362,289 cells and 112 register-file tiles, 67.2% of the tile bits used
        (``make synth``, units kept as modules).
      - The multipliers are not yet shared or narrowed.
    * - Timing at 333 MHz after layout.
-     - Worst setup slack +798.2 ps at the slow corner after synthesis, with
+     - Worst setup slack +611.8 ps at the slow corner after synthesis, with
        ideal clock and wires; worst hold slack -102.3 ps at tile write pins at
        the fast corner before clock tree and hold repair (``make synth``).
      - No placement or routing has been run.
@@ -194,9 +197,16 @@ XFAIL and do not fail ``make test``.
        BUILD=large TEST=mix64_blt SEED=64``). ``mix64`` itself keeps the
        default loop setting and stays in the list.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``. Channel 0 (BPSK at
-       2.8 samples per symbol) loses 0.51 dB, above the limit of 0.5 dB. The
-       run with seed 2 passes.
-     - This is the missed target 2 point above, which the model shares.
+       2.8 samples per symbol, 4.32 dB) releases five frames that match no
+       transmitted frame, around output symbols 77,000 and 157,000, misses
+       five of the model's frames and loses 2.72 dB. The runs with seeds 2 and
+       3 pass.
+     - The model loses lock at the same points, so this is the algorithm at
+       this seed. In reference-model runs of the same scenario with seeds 4
+       to 12, with and without the level hold, BPSK never loses lock, and the
+       hold raises its error count by 1.4% in total (27,691 against 27,314
+       errors over 4.7 million symbols, ``python3 -m dv.model.gen --scen
+       dv/tests/cases/scen/ser_sps28.txt --seed 4`` and the other seeds).
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 (8PSK at
        7.98 samples per symbol, 16 dB, offset 0.010) releases its first frame
        three frames after the model, and channel 18 (BPSK at 2.8 samples per

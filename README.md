@@ -86,15 +86,16 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 ## Results
 
 Results are listed only where they were measured, with the command that
-measured them. Target 2 is missed at one of its 24 points and target 3 in
-two of its trial sets of the reference model (see the known issues).
+measured them. Target 2 is missed at one of its 24 points with one of three
+seeds, and target 3 in two of its trial sets of the reference model (see the
+known issues).
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
 | Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
-| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 111 register-file tiles, small build 52 | `make elab` |
-| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 45 top-level tests pass and 4 fail as listed known issues (`input_step_30db`, `commit_sps`, `sps_change`, `uw_slip_bp`) | `make test` |
-| Coverage of the unit tests and the small build's top-level tests | 100% of 374 statement blocks and 96.8% of 625 branch arms of `rtl/`; 22 of 23 cover points hit (`c_gain_min` is not, a listed known issue) | `make coverage` after `make test` |
+| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 112 register-file tiles, small build 52 | `make elab` |
+| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 53 top-level tests pass and 2 fail as listed known issues (`sps_change`, `uw_slip_bp`) | `make test` |
+| Coverage of the unit tests and the small build's top-level tests | 100% of 378 statement blocks and 96.7% of 629 branch arms of `rtl/`; 25 of 25 cover points hit | `make coverage` after `make test` |
 | One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.46e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.11 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
 | The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 46 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.16 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
 | BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 27 model frames each, lock at symbol 1,070, 100% bit agreement, 0.34 and 0.17 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
@@ -103,21 +104,23 @@ two of its trial sets of the reference model (see the known issues).
 | Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 172,206 of 172,206 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
 | A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 52 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
 | Commits held in LOCK and applied at the next unique word | Two commits of `LLR_SHIFT` and `MISS_LIMIT` on one channel: all 46 model frames, 100% bit agreement. Four commits written in mid-frame, at a unique-word end and one cycle after it: the new fields start at exactly the model's symbols, with `COMMIT_PENDING` and 8 refused writes as specified | `make sim BUILD=large TEST=commit_lock SEED=21`, `make sim BUILD=small TEST=commit_uw SEED=23` |
+| A commit of `SPS` (2.00 to 2.0004) in LOCK, with a new session at the switch beat | All model frames of both channels delivered, 100% bit agreement, and the channel's 1,824 output beats from switch beat 5,331 on bit-identical to a clean start of the channel at that beat | `make sim BUILD=small TEST=commit_sps SEED=33` |
 | Modulation change in LOCK, 8PSK to QPSK, QPSK to BPSK and QPSK to 8PSK, from every ambiguity (16 channels) | 49,280 of 49,280 symbols delivered, every frame within the error bound of one frame | `make sim BUILD=large TEST=mod_change SEED=51` |
 | Cycle slips of 45 degrees (8PSK) and 90 degrees (QPSK) before, inside and after a unique word | Every slip flagged on exactly the expected frame and counted once in `SLIPS`, 20,739 of 20,739 symbols delivered | `make sim BUILD=small TEST=uw_slip SEED=11` |
 | A channel on every second slot restarted after lock under random backpressure | The new session's 7,468 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
 | Output FIFO overflow of one channel under a stalled output | 4 frames cut, each up to its next frame start; `DROP_FRAMES` 4 and `DROP_SYMBOLS` 1,131, equal to what the output lacks against the model; the other channels unaffected | `make sim BUILD=small TEST=fifo_overflow SEED=91` |
 | Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 349,057 of 349,057 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
+| 64 QPSK channels of mixed ratios, with the timing loop of the 15 roll-off 0.05 channels at BLT 0.002 | Every channel passes the comparison with the model, SER bound included; 426,726 of 426,726 expected symbols delivered | `make sim BUILD=large TEST=mix64_blt SEED=64` |
 | Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds (84,331 beats in the large build) | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
 | Bypass study, one unit removed or one loop opened at a time (run on the RTL before per-channel state moved into register-file tiles) | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail. The ingress AGC bypass does not, and on the present RTL it makes `level_low` and `level_high` fail on their `AGC_GAIN` reads only | `python3 scripts/bypass.py run`, and the AGC bypass applied to a copy with `make sim` |
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
-| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | 23 of 24 points within 0.5 dB of theory (table below). BPSK at 2.8 samples per symbol misses with 0.51 dB, and passes with 0.45 dB on seed 2 of the same scenario | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `make ber BUILD=large SCEN=scen/ser_sps28.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` |
+| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Every point within 0.5 dB of theory at seeds 2 and 3 of the 2.8 points (table below). At seed 1 the BPSK channel at 2.8 loses lock twice and misses with 2.72 dB. The points other than 2.8 ran before the held commits, the switch beat and the level hold were added | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`, and `make ber BUILD=large SCEN=scen/ser_sps28.txt` for seed 1) |
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
 | Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target, and 93 to 99 on nine further sets, of which one at -20 dBFS misses it (see the known issues). RTL: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
-| Target 4, Es/N0 20 dB, BLT 0.002, on the RTL | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.16%, 1.11% and 1.16% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.29 and 0.38 degrees and 1.16%, 1.11% and 1.15% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.15% of a symbol and 0.022 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
-| Synthesis of the large build at 333 MHz, units kept as modules (run before the fixes of the timing integrator limit and of review findings R5 and R7) | 359,841 cells (23,742 flip-flops), 109 register-file tiles with 66.9% of their bits used, area 71,329 um2, worst setup slack +798.2 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
+| Target 4, Es/N0 20 dB, BLT 0.002, on the RTL | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.15% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.114% of a symbol and 0.018 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
+| Synthesis of the large build at 333 MHz, units kept as modules | 362,289 cells (23,844 flip-flops), 112 register-file tiles with 67.2% of their bits used, area 72,325 um2, worst setup slack +611.8 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 
 `make synth` keeps the eleven units as modules so that it can count them, which
 costs about 7% in cells against a flat synthesis of the same RTL.
@@ -126,30 +129,30 @@ The per-unit figures of the same run (`make synth`, `build/orfs_large/units.rpt`
 
 | Unit | Cells | Flip-flops | Tiles | Tile bits | Bits used | Used |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: |
-| ingress | 13,002 | 1,438 | 4 | 16,384 | 7,808 | 47.7% |
-| decimator | 34,778 | 3,760 | 21 | 86,016 | 80,128 | 93.2% |
-| timing_front | 36,604 | 1,417 | 14 | 90,112 | 50,240 | 55.8% |
-| carrier_front | 26,168 | 1,432 | 11 | 77,824 | 33,984 | 43.7% |
-| matched_filter | 78,672 | 4,331 | 14 | 57,344 | 52,864 | 92.2% |
-| timing_back | 25,430 | 1,034 | 4 | 20,480 | 14,720 | 71.9% |
-| carrier_back | 28,359 | 2,037 | 4 | 20,480 | 12,608 | 61.6% |
-| frame_sync | 65,435 | 3,758 | 11 | 53,248 | 45,312 | 85.1% |
-| demapper | 20,674 | 989 | 0 | 0 | 0 | - |
-| output | 8,790 | 833 | 8 | 65,536 | 22,528 | 34.4% |
-| control | 21,920 | 2,713 | 18 | 77,824 | 58,048 | 74.6% |
-| top level | 9 | 0 | 0 | 0 | 0 | - |
-| block | 359,841 | 23,742 | 109 | 565,248 | 378,240 | 66.9% |
+| ingress | 14,278 | 1,587 | 5 | 20,480 | 11,328 | 55.3% |
+| decimator | 34,839 | 3,780 | 21 | 86,016 | 80,128 | 93.2% |
+| timing_front | 36,578 | 1,439 | 14 | 90,112 | 52,864 | 58.7% |
+| carrier_front | 26,854 | 1,432 | 11 | 77,824 | 33,984 | 43.7% |
+| matched_filter | 78,394 | 4,334 | 14 | 57,344 | 52,992 | 92.4% |
+| timing_back | 25,543 | 1,039 | 4 | 20,480 | 14,848 | 72.5% |
+| carrier_back | 28,668 | 2,042 | 4 | 20,480 | 12,608 | 61.6% |
+| frame_sync | 65,360 | 3,636 | 12 | 57,344 | 46,464 | 81.0% |
+| demapper | 20,217 | 989 | 0 | 0 | 0 | - |
+| output | 8,751 | 833 | 8 | 65,536 | 22,528 | 34.4% |
+| control | 22,800 | 2,733 | 19 | 81,920 | 60,096 | 73.4% |
+| top level | 7 | 0 | 0 | 0 | 0 | - |
+| block | 362,289 | 23,844 | 112 | 577,536 | 387,840 | 67.2% |
 
 The loss against theory of every target 2 point, in dB, from the same runs
 (`make ber BUILD=large SCEN=scen/ser_wide.txt` for 31.9 and for BPSK and QPSK
-at 15.9, `make ber BUILD=large SCEN=scen/ser_sps28.txt` for 2.8, `make ber
-BUILD=large SCEN=scen/ser_narrow.txt` for the others). The reference model's
+at 15.9, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2`
+for 2.8, `make ber BUILD=large SCEN=scen/ser_narrow.txt` for the others). The reference model's
 loss over the same frames differs from the RTL's by at most 0.03 dB.
 
 | Samples per symbol | BPSK | QPSK | 8PSK |
 | ---: | ---: | ---: | ---: |
 | 2.0 | 0.43 | 0.30 | 0.37 |
-| 2.8 | 0.51 | 0.28 | 0.32 |
+| 2.8 | 0.46 | 0.31 | 0.33 |
 | 3.0 | 0.45 | 0.32 | 0.29 |
 | 3.7 | 0.46 | 0.31 | 0.34 |
 | 4.0 | 0.45 | 0.29 | 0.39 |
