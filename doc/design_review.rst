@@ -7,7 +7,9 @@ began. Each finding below was shown on a concrete case and fixed in the
 architecture before the RTL was written. The last column names the test or run
 that covers the fix, or says plainly that none does yet. Later changes to the
 architecture get the same review and add rows here. Rows R5 to R7 come from a
-review of the RTL of the held commit, and the fixes of all three are made.
+review of the RTL of the held commit, and the fixes of all three are made. Rows
+R8 and R9 come from a reading of the switch beat and its sessions, worked
+through by hand on the RTL, and are not fixed.
 
 .. list-table::
    :header-rows: 1
@@ -265,3 +267,29 @@ review of the RTL of the held commit, and the fixes of all three are made.
      - Unit test ``control``, case of a held commit's sets after the channel
        is disabled. Writes to the committed and the active set are refused
        until the apply and accepted after it. The case fails without the fix.
+   * - R8
+     - Channels 1 and 2 reach their switch beats, each with a committed
+       ``SPS``, in cycles ``c`` and ``c + 1``, and an APB restart of channel 3
+       starts its apply in cycle ``c``. Both sessions take the restart bus
+       first, so the restart pulse of channel 3 goes out in cycle ``c + 3``
+       instead of ``c + 1``. With sessions in 16 consecutive cycles the pulse
+       would come after the first beat of channel 3's new session has passed
+       the ingress, and that beat would read the old session's context.
+     - Data corruption, only with 16 or more sessions in consecutive cycles
+     - Not fixed. A restart bus that carries a session and an APB restart in
+       the same cycle, or a fresh bit set by the ingress at the session's
+       first beat, would remove the wait.
+     - The control checker asserts that an APB restart goes out within two
+       cycles of its apply, so a third cycle fails any simulation that meets
+       it. No test drives sessions in consecutive cycles.
+   * - R9
+     - The table of recent restarts holds 16 entries. After 16 restarts or
+       sessions within 256 cycles, channel 5 reaches its switch beat with a
+       committed ``SPS``, and the session is not entered. An APB restart of
+       channel 5 one hundred cycles later is accepted, its epoch bit flips back
+       to the value it had before the switch beat, and samples from before the
+       switch beat that are still in the pipeline count as current.
+     - Data corruption, only with 17 restarts or sessions within 256 cycles
+     - Not fixed. A table entry per channel, or a session refused by the
+       commit that would need a full table, would close it.
+     - Not covered. Nothing asserts that a session finds room in the table.

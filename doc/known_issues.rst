@@ -588,6 +588,14 @@ Weaknesses
      - The table holds 16 entries and APB restarts come at least 17 cycles
        apart, so it is full only when 16 restarts fall within 256 cycles.
        Nothing asserts it.
+   * - Sessions at switch beats take the restart bus ahead of an APB restart,
+       so sessions in consecutive cycles delay the restart pulse of another
+       channel by one cycle each (design review row R8).
+     - With 16 or more such sessions in a row the pulse would reach the units
+       after the first beat of the restarted channel's new session. The
+       control checker fails any simulation where the pulse comes later than
+       two cycles after the apply. No test drives sessions in consecutive
+       cycles.
    * - The switch checker of the ingress compares the switch beat with the
        beat that the timing front posted, not with a beat it computes itself.
      - A wrong post is caught only by the output comparison. A switch beat

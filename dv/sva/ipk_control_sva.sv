@@ -85,8 +85,12 @@ module ipk_control_sva #(
   // An APB restart goes out on the restart bus in the next cycle, or one later when a session
   // takes the bus
   a_restart_broadcast :
-  assert property (start_apply |-> ##1 (restart_valid && restart_ch == $past(start_ch)) or
-                   ##2 (restart_valid && restart_ch == $past(start_ch, 2)));
+  assert property (start_apply && !session_valid |->
+                   ##1 restart_valid && restart_ch == $past(start_ch));
+
+  a_restart_broadcast_late :
+  assert property (start_apply && session_valid |->
+                   ##2 restart_valid && restart_ch == $past(start_ch, 2));
 
   // A session is taken only for a held commit that changes SPS, never together with an APB
   // restart of its channel, and goes out on the restart bus in the next cycle
