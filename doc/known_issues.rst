@@ -584,7 +584,7 @@ Weaknesses
        that no post is lost.
    * - A session at a switch beat is not entered in the table of recent
        restarts when the table is full, and the 256-cycle rule then does not
-       guard it.
+       guard it (design review row R9).
      - The table holds 16 entries and APB restarts come at least 17 cycles
        apart, so it is full only when 16 restarts fall within 256 cycles.
        Nothing asserts it.
