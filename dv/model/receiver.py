@@ -264,6 +264,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     acquired_trace = np.zeros(nmax, dtype=np.int8)
     held_trace = np.zeros(nmax, dtype=np.int8)
     err_t = np.full(nmax, np.nan)
+    mid_trace = np.full(nmax, np.nan, dtype=complex)
     carrier_trace = np.zeros(nmax)
     noise_trace = np.full(nmax, np.nan)
 
@@ -283,6 +284,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     gs = [0.0, 0.0]
     level_hold = {}
     gain = 1.0
+    next_gain = 1.0
     power_acc = 0.0
     count = 0
     timing_int = 0.0
@@ -397,6 +399,12 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         if pending is not None and pending["apply"] is not None and j >= pending["apply"]:
             taps = pending["cfg"].taps
         mf = complex(np.dot(taps, zbuf[index - 32:index + 1]))
+
+        # Switch in a block's gain at its first on-time output. A mid output
+        # carries the number of the on-time output before it, so it keeps that
+        # output's block and gain.
+        if is_on:
+            gain = next_gain
         yg = complex(round12(np.array([mf * gain]))[0])
 
         if not is_on:
@@ -423,10 +431,12 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
             gs.append(limit(quantize_log(gs[block + 1] + correction), SYMBOL_GAIN_LIMIT))
             level_hold[block + 2] = block >= GAIN_HOLD_BLOCKS + 2 and abs(quantize_log(correction)) > LEVEL_HOLD_STEP
             power_acc = 0.0
-            gain = 2.0 ** gs[block + 1]
+            next_gain = 2.0 ** gs[block + 1]
         if q >= nmax:
             break
         acquired = q >= ACQUIRED_OUTPUT
+        if mid_label == j - 1:
+            mid_trace[q] = mid_value
 
         # mode changes posted for this symbol
         for action in back_events.pop(j, ()):
@@ -639,6 +649,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         "acquired": acquired_trace[:used],
         "held": held_trace[:used],
         "err_t": err_t[:used],
+        "mid": mid_trace[:used],
         "carrier_int": carrier_trace[:used],
         "sigma2": noise_trace[:used],
     })
