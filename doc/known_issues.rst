@@ -188,11 +188,28 @@ XFAIL and do not fail ``make test``.
        at roll-off 0.05 is the algorithm's at the register values of the
        scenario. The bound carries the 0.5 dB margin of target 2, which is
        stated at roll-off 0.20. The loss comes from the timing loop at its
-       default ``BLT`` of 0.005 (see the weakness on roll-off 0.05). The same
-       scenario with the timing loop of the roll-off 0.05 channels at ``BLT``
-       0.002 passes on the RTL with every channel compared (``make sim
-       BUILD=large TEST=mix64_blt SEED=64``). ``mix64`` itself keeps the
-       default loop setting and stays in the list.
+       default ``BLT`` of 0.005 (see the weakness on roll-off 0.05). With the
+       timing loop of the roll-off 0.05 channels at ``BLT`` 0.002, every
+       channel but channel 54 passes (``mix64_blt``, see the next row).
+       ``mix64`` itself keeps the default loop setting and stays in the list.
+   * - ``mix64_blt`` (not in continuous integration). Channel 54 (QPSK at 2.55
+       samples per symbol, roll-off 0.05, Es/N0 10 dB) releases frames 14 to
+       16, which the model does not release. The model locks at symbol 4,641
+       and releases two frames in which every symbol is in error, which was
+       not looked into (``make sim BUILD=large TEST=mix64_blt SEED=64``).
+     - The two acquisitions part in the frequency loop, from rounding
+       differences of the outputs, and not from a fault. Up to symbol 390 the
+       on-time outputs of the RTL and the model differ by at most 2.2 LSB,
+       and the frequency gap of the two carrier fronts equals ``ACQ.FLL_GAIN``
+       times the summed difference of the two discriminators, each taken from
+       its own outputs. By symbol 700 the phases lie tens of degrees apart.
+       Neither side holds a block for its level before lock. The first large
+       output on which the two differ comes at symbol 1,291, and before lock
+       the RTL skips 10 timing and 6 carrier updates for large outputs, the
+       model 7 and 4. These figures come from a probe of the symbol bus and
+       the tracking probe in a run of ``python3 dv/run.py ber --build large
+       --scen scen/mix64_blt.txt --seed 64`` and are not made by a make
+       target.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``. Channel 0 (BPSK at
        2.8 samples per symbol) loses 0.51 dB, above the limit of 0.5 dB. The
        run with seed 2 passes.
@@ -310,6 +327,20 @@ Weaknesses
      - A block power within the approximation error of the 6 dB limit can be
        held in one and not in the other. ``input_step_30db`` passes the
        comparison with the model.
+   * - The model used to apply the gain of a new block to the mid output
+       ahead of the block's first on-time output, where the RTL keeps the gain
+       of the block before, as the mid output's symbol number places it. Since
+       the model keeps the old gain there too (``python3
+       dv/tests/model_mid_gain.py``), the model figures above that come from
+       target 3 trials, the ``input_step_30db`` probes and the counts of
+       skipped updates were measured before the change and were not made
+       again.
+     - At the acquisition step of the symbol gain the Gardner error of the
+       first acquired output differed by the whole step, about 7 dB in
+       ``mix64_blt`` channel 54, and the timing fronts parted by 0.02
+       samples at once. With the change, ``mix64_blt`` channels 38 and 46
+       release as many frames in the model as in the RTL (8 and 14, against 10
+       and 16 before).
    * - Some tile columns are mostly padding: the timing back's gear row (17
        of 64 bits), the ingress gain row (22 of 64) and gain-update row (24 of
        64), the carrier ring (24-bit entries), the carrier front context's

@@ -608,6 +608,10 @@ channels each, where ``ber`` prints the RTL's lock symbol per channel. Target 3 
 -20, -10 and -3 dBFS from seeds 1, 101 and 201. ``python3 -m dv.model.level``
 sweeps the input level of one channel, and with ``--steps`` it measures the
 AGC recovery after each level step of a scenario.
+``python3 dv/tests/model_mid_gain.py`` runs one session of the model twice,
+with the symbol gain free and held at 0, and checks that the mid output ahead
+of on-time output 352 keeps the gain of block 10 while the mid output after it
+takes the gain of block 11. It is not in the continuous-integration list.
 
 Drop counts
 ===========
