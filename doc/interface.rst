@@ -393,7 +393,9 @@ sample ``m`` is centred on sample ``m - 16``, so it belongs to symbol
 Every output is multiplied by the channel's symbol gain ``2^Gs``, with ``Gs`` in
 log2 units, resolution 1/64, starting at 0 and held between -8 and +8, and is
 rounded to 12 bits with saturation. The symbol gain works in blocks of
-32 on-time outputs, numbered from 0 at the session start. From the mean power
+32 on-time outputs, numbered from 0 at the session start. A mid output takes
+the gain of the block of the on-time output before it, so the mid output just
+before the first on-time output of a block still takes the old block's gain. From the mean power
 ``Ps`` of block ``c`` after the gain, the gain for block ``c + 2`` is::
 
    Gs(c+2) = Gs(c+1) + (log2(A_ref^2) - log2(Ps)) / 4
