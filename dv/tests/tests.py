@@ -424,6 +424,7 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
+        known_issue="channel 54 acquires later than the model, whose frequency loop parts from the RTL's by rounding",
     ),
     dict(
         name="mixmod64",
