@@ -541,20 +541,20 @@ RTL's instant and phase from the model's over the symbols of both windows.
      - RTL mean errors
      - RTL against model
    * - ``make ber BUILD=large SCEN=scen/track_bpsk.txt``
-     - 0.27 degrees, 1.16%
-     - 0.28 degrees, 1.16%
-     - 0.007 degrees, 0.040%
-     - 0.013 degrees, 0.083%
+     - 0.27 degrees, 1.09%
+     - 0.28 degrees, 1.10%
+     - 0.007 degrees, 0.045%
+     - 0.017 degrees, 0.137%
    * - ``make ber BUILD=large SCEN=scen/track_qpsk.txt``
-     - 0.29 degrees, 1.11%
-     - 0.29 degrees, 1.11%
-     - -0.038 degrees, 0.133%
-     - 0.009 degrees, 0.061%
+     - 0.28 degrees, 1.10%
+     - 0.29 degrees, 1.10%
+     - -0.036 degrees, 0.145%
+     - 0.010 degrees, 0.078%
    * - ``make ber BUILD=large SCEN=scen/track_8psk.txt``
-     - 0.38 degrees, 1.15%
      - 0.38 degrees, 1.16%
-     - -0.037 degrees, 0.083%
-     - 0.022 degrees, 0.151%
+     - 0.38 degrees, 1.15%
+     - -0.036 degrees, 0.086%
+     - 0.019 degrees, 0.079%
 
 Each comparison covers the 22,871 symbols that both windows hold. The traces
 of these runs, read outside the make targets, show the carrier phases of the

@@ -119,7 +119,7 @@ known issues).
 | Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Every point within 0.5 dB of theory at seeds 2 and 3 of the 2.8 points (table below). At seed 1 the BPSK channel at 2.8 loses lock twice and misses with 2.72 dB. The points other than 2.8 ran before the held commits, the switch beat and the level hold were added | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`, and `make ber BUILD=large SCEN=scen/ser_sps28.txt` for seed 1) |
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
 | Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target, and 93 to 99 on nine further sets, of which one at -20 dBFS misses it (see the known issues). RTL: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
-| Target 4, Es/N0 20 dB, BLT 0.002, on the RTL | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.15% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.114% of a symbol and 0.018 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
+| Target 4, Es/N0 20 dB, BLT 0.002, on the RTL | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.16% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.137% of a symbol and 0.019 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Synthesis of the large build at 333 MHz, units kept as modules | 362,289 cells (23,844 flip-flops), 112 register-file tiles with 67.2% of their bits used, area 72,325 um2, worst setup slack +611.8 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 
 `make synth` keeps the eleven units as modules so that it can count them, which
