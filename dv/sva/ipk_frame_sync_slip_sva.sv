@@ -53,7 +53,7 @@ bind ipk_frame_sync ipk_frame_sync_slip_sva u_slip_sva (
     .locked5     (locked5_reg),
     .tail2       (u_eval.tail_reg[2]),
     .live9       (live9),
-    .uw_end_now  (uw_end_now),
+    .uw_end_now  (u_lock.uw_end_now),
     .state_old   (state_old),
     .row_wr_valid(row_wr_valid),
     .row_wr_slip (row_wr_data[ROW_W-1]),

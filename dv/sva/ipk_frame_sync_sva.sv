@@ -178,5 +178,5 @@ bind ipk_frame_sync ipk_frame_sync_sva #(
     .note_visit       (accum_live),
     .note_visit_ch    (ch_reg[4]),
     .note_visit_symnum(symnum_reg[4]),
-    .note_take        (note_take_reg)
+    .note_take        (note_taken)
 );

@@ -2,4 +2,8 @@ rtl/fsync/ipk_frame_sync_recip.v
 rtl/fsync/ipk_frame_sync_cordic.v
 rtl/fsync/ipk_frame_sync_search.v
 rtl/fsync/ipk_frame_sync_eval.v
+rtl/fsync/ipk_frame_sync_config.v
+rtl/fsync/ipk_frame_sync_window.v
+rtl/fsync/ipk_frame_sync_lock.v
+rtl/fsync/ipk_frame_sync_apply.v
 rtl/fsync/ipk_frame_sync.v

@@ -41,12 +41,12 @@ module ipk_frame_sync #(
     output reg  [        15:0] tgear_symnum,
     output reg                 tgear_acq,
     output wire [2*NUM_CH-1:0] fs_state_vec,
-    output reg                 apost_valid,
-    output reg  [         5:0] apost_ch,
-    output reg  [        15:0] apost_symnum,
-    output reg                 apost_bank,
-    output reg                 applied_valid,
-    output reg  [         5:0] applied_ch,
+    output wire                apost_valid,
+    output wire [         5:0] apost_ch,
+    output wire [        15:0] apost_symnum,
+    output wire                apost_bank,
+    output wire                applied_valid,
+    output wire [         5:0] applied_ch,
     output reg                 m_fs_valid,
     output reg  [         5:0] m_fs_ch,
     output reg                 m_fs_epoch,
@@ -79,9 +79,6 @@ module ipk_frame_sync #(
   localparam integer ACC_W = 17;
   localparam integer POWER_W = 30;
   localparam integer SEEN_W = 7;
-  localparam integer ACCUM_W = 2 * UW_MAX + SEEN_W + 8 * ACC_W + POWER_W + SYMNUM_W;
-  localparam integer TRACK_W = 2 + SYMNUM_W + 4 + 1 + SYMNUM_W + 1;
-  localparam integer FRAME_W_EXT = SYMNUM_W - FRAME_W;
   localparam integer NOTE_TAG_W = 2;
   localparam integer NOTE_W = SYMNUM_W + NOTE_TAG_W;
   localparam integer ROW_W = 1 + ROT_W + 16 + 16;
@@ -104,17 +101,6 @@ module ipk_frame_sync #(
   localparam integer EV_HIT = 6;
   localparam integer EV_W = 7;
 
-  // Configuration row fields
-  localparam integer CFG_UW = 0;
-  localparam integer CFG_FLEN = 64;
-  localparam integer CFG_NLEN = 77;
-  localparam integer CFG_MOD = 84;
-  localparam integer CFG_LLR = 86;
-  localparam integer CFG_MISS = 88;
-  localparam integer CFG_STH = 92;
-  localparam integer CFG_VTH = 100;
-  localparam integer CFG_W = 108;
-
   // Fields carried from the configuration register to the state window
   localparam integer LATE_MOD = 0;
   localparam integer LATE_LLR = 2;
@@ -132,40 +118,23 @@ module ipk_frame_sync #(
   localparam integer REL_ROT = 6;
   localparam integer REL_W = 7;
 
-  integer stage;
-  integer ch_idx;
-
-  // Held commits: a notice from the control unit waits for the next on-time
-  // symbol, which decides the apply point. A channel is armed when its apply
-  // point follows an expected unique word end.
-  localparam [SYMNUM_W-1:0] APPLY_GAP = APPLY_MARGIN[SYMNUM_W-1:0];
-  localparam [SYMNUM_W-1:0] APPLY_NEAR = APPLY_MARGIN[SYMNUM_W-1:0] + MF_DELAY[SYMNUM_W-1:0];
-  localparam [SYMNUM_W-1:0] APPLY_NEXT = MF_DELAY[SYMNUM_W-1:0] + 16'd1;
-  reg         [     NUM_CH-1:0] notice_reg;
-  reg         [     NUM_CH-1:0] armed_reg;
-  wire                          take0;
-  reg                           take_reg           [       1:9];
-  reg                           apply_reg          [       1:9];
-  reg                           bank_reg           [       1:9];
-  wire        [   SYMNUM_W-1:0] apply_gap;
-  wire                          apply_far;
-  reg         [   SYMNUM_W-1:0] apply_target;
-  wire                          applied_now;
+  integer                       stage;
+  integer                       ch_idx;
 
   // Slot pipeline, index k holds the slot in cycle k after the port. Each
   // field is kept only as far as its last use: the symbol to cycle 3, the
   // number to cycle 4, the epoch to cycle 10 and the channel to cycle 14. The
   // late ring returns the number in cycle 9 and the side ring returns the
   // symbol, number, channel and epoch in cycle 15.
-  reg                           valid_reg          [ 1:DEPTH-1];
-  reg         [       CH_W-1:0] ch_reg             [ 1:DEPTH-2];
-  reg                           epoch_reg          [      1:10];
-  reg         [   SYMNUM_W-1:0] symnum_reg         [       1:4];
+  reg                           valid_reg        [ 1:DEPTH-1];
+  reg         [       CH_W-1:0] ch_reg           [ 1:DEPTH-2];
+  reg                           epoch_reg        [      1:10];
+  reg         [   SYMNUM_W-1:0] symnum_reg       [       1:4];
   wire        [   SYMNUM_W-1:0] symnum9;
-  reg                           acq_reg            [       1:4];
+  reg                           acq_reg          [       1:4];
   wire                          acq9;
-  reg signed  [      SYM_W-1:0] sym_i_reg          [       1:3];
-  reg signed  [      SYM_W-1:0] sym_q_reg          [       1:3];
+  reg signed  [      SYM_W-1:0] sym_i_reg        [       1:3];
+  reg signed  [      SYM_W-1:0] sym_q_reg        [       1:3];
   reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
   wire        [SIDE_ADDR_W-1:0] side_rd_addr;
   wire        [     SIDE_W-1:0] side_wr_data;
@@ -175,71 +144,42 @@ module ipk_frame_sync #(
   wire        [   SYMNUM_W-1:0] symnum15;
   wire signed [      SYM_W-1:0] sym_i15;
   wire signed [      SYM_W-1:0] sym_q15;
+  wire                          slot2_bank;
+  wire                          slot3_apply;
+  wire                          slot9_apply;
 
   // Configuration row and its carried fields
-  reg                           cfg_wr_valid;
-  reg         [      CFG_W-1:0] cfg_wr_mask;
-  reg         [      CFG_W-1:0] cfg_wr_data;
-  wire        [      CFG_W-1:0] cfg_now;
+  wire        [     UW_MAX-1:0] pattern3;
+  wire        [            6:0] uw_len3;
+  wire        [    FRAME_W-1:0] frame_len3;
+  wire        [            1:0] mod3;
+  wire        [            1:0] llr_shift3;
+  wire        [            3:0] miss_limit3;
+  wire        [            7:0] search_th3;
+  wire        [            7:0] verify_th3;
   reg         [     LATE_W-1:0] late4_reg;
   reg         [            7:0] verify_th4_reg;
   wire        [LATE_RING_W-1:0] late_wr_data;
   wire        [LATE_RING_W-1:0] late_rd_data;
   wire        [     LATE_W-1:0] late9;
-  reg         [      REL_W-1:0] rel_reg            [10:DEPTH-1];
-  wire                          unused_cfg_bits;
-  wire        [     UW_MAX-1:0] pattern3;
-  wire        [            6:0] uw_len3;
-  wire        [    FRAME_W-1:0] frame_len3;
+  reg         [      REL_W-1:0] rel_reg          [10:DEPTH-1];
   wire        [            6:0] uw_len9;
   wire        [    FRAME_W-1:0] frame_len9;
 
   // Accumulation window
-  reg         [           22:0] sq_i_reg;
-  reg         [           22:0] sq_q_reg;
-  reg         [    POWER_W-1:0] sym_power_reg;
-  wire        [   SYMNUM_W-1:0] offset;
-  wire                          in_uw;
-  wire                          first;
-  wire        [            1:0] quarter;
-  wire                          uw_neg;
-  wire        [    ACCUM_W-1:0] accum_rd_data;
-  wire                          unused_accum_fresh;
+  wire        [     UW_MAX-1:0] hist_i_new;
+  wire        [     UW_MAX-1:0] hist_q_new;
+  wire        [     SEEN_W-1:0] seen_new;
+  wire        [    8*ACC_W-1:0] sums;
+  wire        [    POWER_W-1:0] power_sum;
   wire                          accum_live;
-  // The oldest history bit and the rounded-off phase bits are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        [     UW_MAX-1:0] hist_i_old;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        [     UW_MAX-1:0] hist_q_old;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire        [     SEEN_W-1:0] seen_old;
-  wire        [    POWER_W-1:0] power_old;
-  wire        [   SYMNUM_W-1:0] win_end_old;
-  reg signed  [      ACC_W-1:0] acc_old            [       0:7];
-  reg signed  [      ACC_W-1:0] acc_new            [       0:7];
-  reg         [    POWER_W-1:0] power_new;
-  reg signed  [      ACC_W-1:0] acc_reg            [       0:7];
-  reg         [    POWER_W-1:0] power_reg;
-  reg         [     UW_MAX-1:0] hist_i_new;
-  reg         [     UW_MAX-1:0] hist_q_new;
-  reg         [     SEEN_W-1:0] seen_new;
-  reg signed  [      ACC_W-1:0] acc_kept           [       0:7];
-  reg         [   SYMNUM_W-1:0] win_end_new;
-  wire                          accum_live3;
-  reg                           note_take_reg;
-  wire signed [      ACC_W-1:0] sym_i_ext;
-  wire signed [      ACC_W-1:0] sym_q_ext;
-  wire        [    ACCUM_W-1:0] accum_wr_data;
+  wire                          note_taken;
 
   // Hit notes from the state window
   wire                          note_post;
   wire        [     NOTE_W-1:0] note_post_data;
   wire                          note_full;
   wire        [     NOTE_W-1:0] note_look;
-  wire        [   SYMNUM_W-1:0] note_end;
-  wire        [ NOTE_TAG_W-1:0] note_tag;
-  wire                          note_take;
 
   // Search and evaluation
   wire                          hit8;
@@ -256,35 +196,21 @@ module ipk_frame_sync #(
   reg                           locked5_reg;
 
   // State window
-  wire        [    TRACK_W-1:0] track_rd_data;
-  wire                          unused_track_fresh;
   wire        [            1:0] state_old;
   wire        [   SYMNUM_W-1:0] uw_end_old;
-  wire        [            3:0] miss_old;
-  wire                          tracked_old;
-  wire        [   SYMNUM_W-1:0] desc_end_old;
-  wire                          release_old;
-  wire        [            3:0] miss_limit;
-  wire        [            3:0] miss_inc;
-  wire                          uw_end_now;
-  reg         [            1:0] state_new;
-  reg         [   SYMNUM_W-1:0] uw_end_new;
-  reg         [            3:0] miss_new;
-  reg                           tracked_new;
-  reg                           ev_verify_found;
-  reg                           ev_lock_found;
-  reg                           ev_lock_miss;
-  reg                           ev_loss;
-  reg                           ev_track;
-  reg                           ev_verify_miss;
-  reg                           ev_hit;
-  wire                          desc_update;
+  wire        [            1:0] state_new;
+  wire        [   SYMNUM_W-1:0] uw_end_new;
+  wire                          ev_verify_found;
+  wire                          ev_lock_found;
+  wire                          ev_lock_miss;
+  wire                          ev_loss;
+  wire                          ev_track;
+  wire                          ev_verify_miss;
+  wire                          ev_hit;
   wire        [   SYMNUM_W-1:0] frame_offset;
-  wire        [   SYMNUM_W-1:0] payload_len;
   wire                          payload;
-  wire        [    TRACK_W-1:0] track_wr_data;
   reg         [            1:0] state10_reg;
-  reg         [       EV_W-1:0] event_reg          [10:DEPTH-1];
+  reg         [       EV_W-1:0] event_reg        [10:DEPTH-1];
   wire        [       EV_W-1:0] ev15;
   reg         [   2*NUM_CH-1:0] state_vec_reg;
   wire                          live9;
@@ -319,31 +245,7 @@ module ipk_frame_sync #(
     end
   end
 
-  // Take a waiting notice with the first on-time symbol of the current epoch
-  assign take0 = s_sy_valid && s_sy_ontime && notice_reg[s_sy_ch[IDX_W-1:0]] &&
-      (s_sy_epoch == epoch_vec[s_sy_ch[IDX_W-1:0]]);
-
   always @(posedge clk) begin
-    if (!rst_n) begin
-      for (stage = 1; stage <= 9; stage = stage + 1) begin
-        take_reg[stage]  <= 1'b0;
-        apply_reg[stage] <= 1'b0;
-      end
-    end else begin
-      take_reg[1]  <= take0;
-      apply_reg[1] <= s_sy_valid && s_sy_ontime && s_sy_apply;
-      for (stage = 2; stage <= 9; stage = stage + 1) begin
-        take_reg[stage]  <= take_reg[stage-1];
-        apply_reg[stage] <= apply_reg[stage-1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    bank_reg[1] <= s_sy_bank;
-    for (stage = 2; stage <= 9; stage = stage + 1) begin
-      bank_reg[stage] <= bank_reg[stage-1];
-    end
     ch_reg[1]     <= s_sy_ch;
     epoch_reg[1]  <= s_sy_epoch;
     symnum_reg[1] <= s_sy_symnum;
@@ -397,77 +299,33 @@ module ipk_frame_sync #(
 
   assign {epoch15, ch15, symnum15, sym_q15, sym_i15} = side_rd_data;
 
-  // Write MODE, FRAME, UW0, UW1 and THRESH into one row per channel
-  always @(*) begin
-    cfg_wr_valid = cfg_valid;
-    cfg_wr_mask  = {CFG_W{1'b0}};
-    cfg_wr_data  = {CFG_W{1'b0}};
-    case (cfg_word)
-      CFGW_MODE: begin
-        cfg_wr_mask[CFG_MOD+:2]  = 2'b11;
-        cfg_wr_mask[CFG_LLR+:2]  = 2'b11;
-        cfg_wr_mask[CFG_MISS+:4] = 4'hF;
-        cfg_wr_data[CFG_MOD+:2]  = cfg_data[1:0];
-        cfg_wr_data[CFG_LLR+:2]  = cfg_data[9:8];
-        cfg_wr_data[CFG_MISS+:4] = cfg_data[15:12];
-      end
-      CFGW_FRAME: begin
-        cfg_wr_mask[CFG_FLEN+:FRAME_W] = {FRAME_W{1'b1}};
-        cfg_wr_mask[CFG_NLEN+:7]       = 7'h7F;
-        cfg_wr_data[CFG_FLEN+:FRAME_W] = cfg_data[FRAME_W-1:0];
-        cfg_wr_data[CFG_NLEN+:7]       = cfg_data[22:16];
-      end
-      CFGW_UW0: begin
-        cfg_wr_mask[CFG_UW+:32] = 32'hFFFF_FFFF;
-        cfg_wr_data[CFG_UW+:32] = cfg_data;
-      end
-      CFGW_UW1: begin
-        cfg_wr_mask[CFG_UW+32+:32] = 32'hFFFF_FFFF;
-        cfg_wr_data[CFG_UW+32+:32] = cfg_data;
-      end
-      CFGW_THRESH: begin
-        cfg_wr_mask[CFG_STH+:8] = 8'hFF;
-        cfg_wr_mask[CFG_VTH+:8] = 8'hFF;
-        cfg_wr_data[CFG_STH+:8] = cfg_data[7:0];
-        cfg_wr_data[CFG_VTH+:8] = cfg_data[15:8];
-      end
-      default: begin
-        cfg_wr_valid = 1'b0;
-      end
-    endcase
-  end
-
-  // Read the row with the accumulation context, so it arrives in cycle 3
-  ipk_ram_1r1w #(
-      .WIDTH (CFG_W),
-      .DEPTH (2 * NUM_CH),
-      .ADDR_W(IDX_W + 1)
-  ) u_cfg_row (
-      .clk    (clk),
-      .rd_en  (valid_reg[2]),
-      .rd_addr({bank_reg[2], ch_reg[2][IDX_W-1:0]}),
-      .rd_data(cfg_now),
-      .wr_en  (cfg_wr_valid),
-      .wr_addr({cfg_bank, cfg_ch[IDX_W-1:0]}),
-      .wr_mask(cfg_wr_mask),
-      .wr_data(cfg_wr_data)
+  // Keep MODE, FRAME, UW0, UW1 and THRESH in one row per channel and bank
+  ipk_frame_sync_config #(
+      .NUM_CH(NUM_CH)
+  ) u_config (
+      .clk       (clk),
+      .cfg_valid (cfg_valid),
+      .cfg_ch    (cfg_ch),
+      .cfg_word  (cfg_word),
+      .cfg_data  (cfg_data),
+      .cfg_bank  (cfg_bank),
+      .rd_valid  (valid_reg[2]),
+      .rd_ch     (ch_reg[2]),
+      .rd_bank   (slot2_bank),
+      .pattern   (pattern3),
+      .frame_len (frame_len3),
+      .uw_len    (uw_len3),
+      .mod       (mod3),
+      .llr_shift (llr_shift3),
+      .miss_limit(miss_limit3),
+      .search_th (search_th3),
+      .verify_th (verify_th3)
   );
-
-  assign unused_cfg_bits = &{1'b0, cfg_data[31:23], cfg_data[15:13], cfg_data[11:10], cfg_data[7:2]};
-  assign pattern3 = cfg_now[CFG_UW+:UW_MAX];
-  assign uw_len3 = cfg_now[CFG_NLEN+:7];
-  assign frame_len3 = cfg_now[CFG_FLEN+:FRAME_W];
 
   // Keep the fields that the evaluation and the state window use
   always @(posedge clk) begin
-    late4_reg <= {
-      cfg_now[CFG_NLEN+:7],
-      cfg_now[CFG_FLEN+:FRAME_W],
-      cfg_now[CFG_MISS+:4],
-      cfg_now[CFG_LLR+:2],
-      cfg_now[CFG_MOD+:2]
-    };
-    verify_th4_reg <= cfg_now[CFG_VTH+:8];
+    late4_reg <= {uw_len3, frame_len3, miss_limit3, llr_shift3, mod3};
+    verify_th4_reg <= verify_th3;
   end
 
   // Carry the number, the acquired mark and the fields that the state window
@@ -493,121 +351,42 @@ module ipk_frame_sync #(
   assign uw_len9 = late9[LATE_NLEN+:7];
   assign frame_len9 = late9[LATE_FLEN+:FRAME_W];
 
-  // Square the symbol ahead of the accumulation window
-  always @(posedge clk) begin
-    sq_i_reg      <= sym_i_reg[1] * sym_i_reg[1];
-    sq_q_reg      <= sym_q_reg[1] * sym_q_reg[1];
-    sym_power_reg <= {7'd0, sq_i_reg} + {7'd0, sq_q_reg};
-  end
-
-  // Accumulation window: history, quarter sums, power and unique word end
-  ipk_ctx_pipe #(
-      .WIDTH  (ACCUM_W),
-      .NUM_CH (NUM_CH),
-      .CH_W   (CH_W),
-      .FORWARD(0)
-  ) u_accum_ctx (
+  // Accumulate the unique word window of each channel
+  ipk_frame_sync_window #(
+      .NUM_CH(NUM_CH)
+  ) u_window (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_valid     (valid_reg[2]),
-      .rd_ch        (ch_reg[2]),
-      .rd_data      (accum_rd_data),
-      .rd_fresh     (unused_accum_fresh),
-      .wr_valid     (accum_live3),
-      .wr_ch        (ch_reg[3]),
-      .wr_data      (accum_wr_data),
+      .epoch_vec    (epoch_vec),
       .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
+      .restart_ch   (restart_ch),
+      .sym1_i       (sym_i_reg[1]),
+      .sym1_q       (sym_q_reg[1]),
+      .slot2_valid  (valid_reg[2]),
+      .slot2_ch     (ch_reg[2]),
+      .slot3_valid  (valid_reg[3]),
+      .slot3_ch     (ch_reg[3]),
+      .slot3_epoch  (epoch_reg[3]),
+      .slot3_symnum (symnum_reg[3]),
+      .sym3_i       (sym_i_reg[3]),
+      .sym3_q       (sym_q_reg[3]),
+      .slot3_apply  (slot3_apply),
+      .slot4_valid  (valid_reg[4]),
+      .slot4_ch     (ch_reg[4]),
+      .slot4_epoch  (epoch_reg[4]),
+      .pattern      (pattern3),
+      .uw_len       (uw_len3),
+      .frame_len    (frame_len3),
+      .note_full    (note_full),
+      .note_look    (note_look),
+      .hist_i_new   (hist_i_new),
+      .hist_q_new   (hist_q_new),
+      .seen_new     (seen_new),
+      .sums         (sums),
+      .power_reg    (power_sum),
+      .accum_live   (accum_live),
+      .note_take_reg(note_taken)
   );
-
-  assign accum_live3 = valid_reg[3] && (epoch_reg[3] == epoch_vec[ch_reg[3][IDX_W-1:0]]);
-  assign accum_live = valid_reg[4] && (epoch_reg[4] == epoch_vec[ch_reg[4][IDX_W-1:0]]);
-  assign hist_i_old = accum_rd_data[ACCUM_W-1-:UW_MAX];
-  assign hist_q_old = accum_rd_data[ACCUM_W-1-UW_MAX-:UW_MAX];
-  assign seen_old = accum_rd_data[ACCUM_W-1-2*UW_MAX-:SEEN_W];
-  assign power_old = accum_rd_data[SYMNUM_W+:POWER_W];
-  assign win_end_old = accum_rd_data[SYMNUM_W-1:0];
-  assign sym_i_ext = {{(ACC_W - SYM_W) {sym_i_reg[3][SYM_W-1]}}, sym_i_reg[3]};
-  assign sym_q_ext = {{(ACC_W - SYM_W) {sym_q_reg[3][SYM_W-1]}}, sym_q_reg[3]};
-
-  // Locate the symbol in the expected unique word window
-  assign offset = symnum_reg[3] - win_end_old + {9'd0, uw_len3} - 16'd1;
-  assign in_uw = (offset < {9'd0, uw_len3});
-  assign first = (offset == 16'd0);
-  assign quarter = {1'b0, (offset >= {11'd0, uw_len3[6:2]})} +
-                   {1'b0, (offset >= {10'd0, uw_len3[6:1]})} +
-                   {1'b0, (offset >= ({9'd0, uw_len3} - {11'd0, uw_len3[6:2]}))};
-  assign uw_neg = pattern3[offset[5:0]];
-
-  // Add u_i y_i to the quarter sum; a window start clears all sums
-  always @(*) begin
-    for (stage = 0; stage < 8; stage = stage + 1) begin
-      acc_old[stage] = first ? {ACC_W{1'b0}} :
-          accum_rd_data[SYMNUM_W+POWER_W+(7-stage)*ACC_W+:ACC_W];
-      acc_new[stage] = acc_old[stage];
-    end
-    power_new = first ? {POWER_W{1'b0}} : power_old;
-    if (in_uw) begin
-      acc_new[2*quarter]   = acc_old[2*quarter] + (uw_neg ? -sym_i_ext : sym_i_ext);
-      acc_new[2*quarter+1] = acc_old[2*quarter+1] + (uw_neg ? -sym_q_ext : sym_q_ext);
-      power_new            = power_new + sym_power_reg;
-    end else begin
-      power_new = power_old;
-    end
-  end
-
-  // Keep a copy of the unique word end for the window. It advances by itself
-  // at each end, as the state window's does in VERIFY and LOCK, and a search
-  // hit sets it from a note. The note is taken on the fourth symbol after the
-  // hit, the first one sure to see it, so no result depends on slot spacing.
-  // The note carries the end that the state window set at the hit, because a
-  // held commit can switch FRAME_LEN between the hit and the taking symbol.
-  assign {note_end, note_tag} = note_look;
-  assign note_take = note_full && (symnum_reg[3][NOTE_TAG_W-1:0] == note_tag);
-
-  // Form the next window state, write it back in this cycle and keep it for
-  // the search and the evaluation
-  always @(*) begin
-    hist_i_new = {hist_i_old[UW_MAX-2:0], sym_i_reg[3][SYM_W-1]};
-    hist_q_new = {hist_q_old[UW_MAX-2:0], sym_q_reg[3][SYM_W-1]};
-    seen_new   = (seen_old == UW_MAX[SEEN_W-1:0]) ? seen_old : seen_old + 1'b1;
-    for (stage = 0; stage < 8; stage = stage + 1) begin
-      acc_kept[stage] = in_uw ? acc_new[stage] : acc_old[stage];
-    end
-    if (note_take) begin
-      win_end_new = note_end;
-    end else if (apply_reg[3] && armed_reg[ch_reg[3][IDX_W-1:0]]) begin
-      win_end_new = symnum_reg[3] - 16'd1 + {{FRAME_W_EXT{1'b0}}, frame_len3};
-    end else if (symnum_reg[3] == win_end_old) begin
-      win_end_new = win_end_old + {{FRAME_W_EXT{1'b0}}, frame_len3};
-    end else begin
-      win_end_new = win_end_old;
-    end
-  end
-
-  assign accum_wr_data = {
-    hist_i_new,
-    hist_q_new,
-    seen_new,
-    acc_kept[0],
-    acc_kept[1],
-    acc_kept[2],
-    acc_kept[3],
-    acc_kept[4],
-    acc_kept[5],
-    acc_kept[6],
-    acc_kept[7],
-    power_new,
-    win_end_new
-  };
-
-  always @(posedge clk) begin
-    for (stage = 0; stage < 8; stage = stage + 1) begin
-      acc_reg[stage] <= acc_kept[stage];
-    end
-    power_reg     <= power_new;
-    note_take_reg <= note_take;
-  end
 
   // Pass each search hit back to the accumulation window
   ipk_mailbox #(
@@ -624,7 +403,7 @@ module ipk_frame_sync #(
       .look_ch      (ch_reg[2]),
       .look_full    (note_full),
       .look_data    (note_look),
-      .take_valid   (accum_live && note_take_reg),
+      .take_valid   (accum_live && note_taken),
       .take_ch      (ch_reg[4]),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
@@ -643,21 +422,21 @@ module ipk_frame_sync #(
       .seen     (seen_new),
       .pattern  (pattern3),
       .uw_len   (uw_len3),
-      .search_th(cfg_now[CFG_STH+:8]),
+      .search_th(search_th3),
       .hit      (hit8)
   );
 
   ipk_frame_sync_eval u_eval (
       .clk             (clk),
-      .p0_re           (acc_reg[0]),
-      .p0_im           (acc_reg[1]),
-      .p1_re           (acc_reg[2]),
-      .p1_im           (acc_reg[3]),
-      .p2_re           (acc_reg[4]),
-      .p2_im           (acc_reg[5]),
-      .p3_re           (acc_reg[6]),
-      .p3_im           (acc_reg[7]),
-      .power           (power_reg),
+      .p0_re           (sums[0*ACC_W+:ACC_W]),
+      .p0_im           (sums[1*ACC_W+:ACC_W]),
+      .p1_re           (sums[2*ACC_W+:ACC_W]),
+      .p1_im           (sums[3*ACC_W+:ACC_W]),
+      .p2_re           (sums[4*ACC_W+:ACC_W]),
+      .p2_im           (sums[5*ACC_W+:ACC_W]),
+      .p3_re           (sums[6*ACC_W+:ACC_W]),
+      .p3_im           (sums[7*ACC_W+:ACC_W]),
+      .power           (power_sum),
       .uw_len          (late4_reg[LATE_NLEN+:7]),
       .verify_th       (verify_th4_reg),
       .mod             (late4_reg[LATE_MOD+:2]),
@@ -686,180 +465,78 @@ module ipk_frame_sync #(
     locked5_reg <= (state_vec_reg[2*ch_reg[4][IDX_W-1:0]+:2] == FS_LOCK);
   end
 
-  // State window: lock state, next unique word end and the released frame
-  ipk_ctx_pipe #(
-      .WIDTH  (TRACK_W),
-      .NUM_CH (NUM_CH),
-      .CH_W   (CH_W),
-      .FORWARD(0)
-  ) u_track_ctx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_valid     (valid_reg[8]),
-      .rd_ch        (ch_reg[8]),
-      .rd_data      (track_rd_data),
-      .rd_fresh     (unused_track_fresh),
-      .wr_valid     (live9),
-      .wr_ch        (ch_reg[9]),
-      .wr_data      (track_wr_data),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
+  // Run the lock state machine of each channel
+  ipk_frame_sync_lock #(
+      .NUM_CH(NUM_CH)
+  ) u_lock (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .restart_valid  (restart_valid),
+      .restart_ch     (restart_ch),
+      .slot8_valid    (valid_reg[8]),
+      .slot8_ch       (ch_reg[8]),
+      .slot9_live     (live9),
+      .slot9_ch       (ch_reg[9]),
+      .slot9_symnum   (symnum9),
+      .slot9_acq      (acq9),
+      .slot9_apply    (slot9_apply),
+      .frame_len      (frame_len9),
+      .uw_len         (uw_len9),
+      .miss_limit     (late9[LATE_MISS+:4]),
+      .hit            (hit_reg),
+      .found          (found_d9_reg),
+      .state_old      (state_old),
+      .uw_end_old     (uw_end_old),
+      .state_new      (state_new),
+      .uw_end_new     (uw_end_new),
+      .ev_verify_found(ev_verify_found),
+      .ev_lock_found  (ev_lock_found),
+      .ev_lock_miss   (ev_lock_miss),
+      .ev_loss        (ev_loss),
+      .ev_track       (ev_track),
+      .ev_verify_miss (ev_verify_miss),
+      .ev_hit         (ev_hit),
+      .frame_offset   (frame_offset),
+      .payload        (payload)
   );
 
-  assign state_old    = track_rd_data[TRACK_W-1-:2];
-  assign uw_end_old   = track_rd_data[TRACK_W-3-:SYMNUM_W];
-  assign miss_old     = track_rd_data[SYMNUM_W+5-:4];
-  assign tracked_old  = track_rd_data[SYMNUM_W+1];
-  assign desc_end_old = track_rd_data[SYMNUM_W:1];
-  assign release_old  = track_rd_data[0];
-  assign miss_limit   = late9[LATE_MISS+:4];
-  assign miss_inc     = miss_old + 4'd1;
-  assign uw_end_now   = (symnum9 == uw_end_old);
+  // Hold commits and choose their apply points
+  ipk_frame_sync_apply #(
+      .NUM_CH(NUM_CH)
+  ) u_apply (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .epoch_vec    (epoch_vec),
+      .commit_valid (commit_valid),
+      .commit_ch    (commit_ch),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch),
+      .s_sy_valid   (s_sy_valid),
+      .s_sy_ch      (s_sy_ch),
+      .s_sy_epoch   (s_sy_epoch),
+      .s_sy_ontime  (s_sy_ontime),
+      .s_sy_bank    (s_sy_bank),
+      .s_sy_apply   (s_sy_apply),
+      .slot3_ch     (ch_reg[3]),
+      .slot9_live   (live9),
+      .slot9_ch     (ch_reg[9]),
+      .slot9_symnum (symnum9),
+      .state_old    (state_old),
+      .uw_end_old   (uw_end_old),
+      .frame_len    (frame_len9),
+      .fall         (ev_verify_miss || ev_loss),
+      .slot2_bank   (slot2_bank),
+      .slot3_apply  (slot3_apply),
+      .slot9_apply  (slot9_apply),
+      .apost_valid  (apost_valid),
+      .apost_ch     (apost_ch),
+      .apost_symnum (apost_symnum),
+      .apost_bank   (apost_bank),
+      .applied_valid(applied_valid),
+      .applied_ch   (applied_ch)
+  );
 
-  always @(*) begin
-    state_new       = state_old;
-    uw_end_new      = uw_end_old;
-    miss_new        = miss_old;
-    tracked_new     = tracked_old;
-    ev_verify_found = 1'b0;
-    ev_lock_found   = 1'b0;
-    ev_lock_miss    = 1'b0;
-    ev_loss         = 1'b0;
-    ev_track        = 1'b0;
-    ev_verify_miss  = 1'b0;
-    ev_hit          = 1'b0;
-    case (state_old)
-      FS_VERIFY: begin
-        if (uw_end_now) begin
-          if (found_d9_reg) begin
-            state_new       = FS_LOCK;
-            uw_end_new      = uw_end_old + {3'd0, frame_len9};
-            miss_new        = 4'd0;
-            tracked_new     = 1'b0;
-            ev_verify_found = 1'b1;
-          end else begin
-            state_new      = FS_SEARCH;
-            ev_verify_miss = 1'b1;
-          end
-        end
-      end
-      FS_LOCK: begin
-        if (uw_end_now) begin
-          uw_end_new = uw_end_old + {3'd0, frame_len9};
-          if (found_d9_reg) begin
-            miss_new      = 4'd0;
-            tracked_new   = 1'b1;
-            ev_lock_found = 1'b1;
-            ev_track      = !tracked_old;
-          end else if ((miss_inc >= miss_limit) || (miss_inc == 4'd0)) begin
-            state_new = FS_SEARCH;
-            miss_new  = 4'd0;
-            ev_loss   = 1'b1;
-          end else begin
-            miss_new     = miss_inc;
-            ev_lock_miss = 1'b1;
-          end
-        end
-      end
-      default: begin
-        if (hit_reg && acq9) begin
-          state_new  = FS_VERIFY;
-          uw_end_new = symnum9 + {3'd0, frame_len9};
-          ev_hit     = 1'b1;
-        end
-      end
-    endcase
-
-    // The frame after an apply point has the new length
-    if (apply_reg[9] && armed_reg[ch_reg[9][IDX_W-1:0]] && (state_old == FS_LOCK)) begin
-      uw_end_new = symnum9 - 16'd1 + {3'd0, frame_len9};
-    end
-  end
-
-  // Choose the apply point of a held commit and post its on-time output to the
-  // timing front, which is MF_DELAY symbols ahead of the matched filter output
-  assign apply_gap = uw_end_old - symnum9;
-  assign apply_far = !apply_gap[SYMNUM_W-1] && (apply_gap >= APPLY_GAP);
-
-  always @(*) begin
-    if (state_old == FS_SEARCH) begin
-      apply_target = symnum9 + APPLY_NEAR;
-    end else if (apply_far) begin
-      apply_target = uw_end_old + APPLY_NEXT;
-    end else begin
-      apply_target = uw_end_old + {3'd0, frame_len9} + APPLY_NEXT;
-    end
-  end
-
-  // Report the apply symbol of the current epoch to the control unit
-  assign applied_now = s_sy_valid && s_sy_ontime && s_sy_apply &&
-      (s_sy_epoch == epoch_vec[s_sy_ch[IDX_W-1:0]]);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      apost_valid   <= 1'b0;
-      apost_ch      <= {CH_W{1'b0}};
-      apost_symnum  <= {SYMNUM_W{1'b0}};
-      apost_bank    <= 1'b0;
-      applied_valid <= 1'b0;
-      applied_ch    <= {CH_W{1'b0}};
-    end else begin
-      apost_valid   <= live9 && take_reg[9];
-      apost_ch      <= ch_reg[9];
-      apost_symnum  <= apply_target;
-      apost_bank    <= !bank_reg[9];
-      applied_valid <= applied_now;
-      applied_ch    <= s_sy_ch;
-    end
-  end
-
-  // Track notices and armed channels; a restart cancels both
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      notice_reg <= {NUM_CH{1'b0}};
-      armed_reg  <= {NUM_CH{1'b0}};
-    end else begin
-      if (take0) begin
-        notice_reg[s_sy_ch[IDX_W-1:0]] <= 1'b0;
-      end
-      if (commit_valid) begin
-        notice_reg[commit_ch[IDX_W-1:0]] <= 1'b1;
-      end
-      if (live9 && apply_reg[9]) begin
-        armed_reg[ch_reg[9][IDX_W-1:0]] <= 1'b0;
-      end
-      if (live9 && take_reg[9] && (state_old != FS_SEARCH)) begin
-        armed_reg[ch_reg[9][IDX_W-1:0]] <= 1'b1;
-      end
-
-      // Disarm on a fall to SEARCH
-      // A later hit sets both windows' ends, so the apply must then move neither. This clear
-      // wins over an arm by a decision taken at the same unique word end.
-      if (live9 && (ev_verify_miss || ev_loss)) begin
-        armed_reg[ch_reg[9][IDX_W-1:0]] <= 1'b0;
-      end
-      if (restart_valid) begin
-        notice_reg[restart_ch[IDX_W-1:0]] <= 1'b0;
-        armed_reg[restart_ch[IDX_W-1:0]]  <= 1'b0;
-      end
-    end
-  end
-
-  // Release the payload that follows a unique word in LOCK
-  assign desc_update = ev_verify_found || ev_lock_found || ev_lock_miss || ev_loss;
-  assign frame_offset = symnum9 - desc_end_old;
-  assign payload_len = {3'd0, frame_len9} - {9'd0, uw_len9};
-  assign payload = release_old && (frame_offset != 16'd0) && (frame_offset <= payload_len);
-
-  assign track_wr_data = {
-    state_new,
-    uw_end_new,
-    miss_new,
-    tracked_new,
-    desc_update ? symnum9 : desc_end_old,
-    desc_update ? (ev_lock_found || ev_lock_miss) : release_old
-  };
-
+  // Carry the events and release fields to the release stage
   always @(posedge clk) begin
     state10_reg <= state_new;
     event_reg[10] <= {EV_W{1'b0}};
