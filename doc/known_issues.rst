@@ -369,10 +369,9 @@ Weaknesses
        reads. Bound checkers assert that no live read of the timing back meets
        a write of its bank and that the apply sends the carrier words in
        order. The other units have no such checker for the bank.
-   * - The ingress lane rows and the carrier back's mailbox row are built on
-       the RAM wrapper with their own held write and forwarding, not on
-       ``ipk_ctx_pipe``, and the two modules solve the same problem twice. The
-       status mirrors (``ipk_status_mirror``) and the read copies of the
+   * - The ingress lane rows and the carrier back's mailbox row share one lane
+       row module (``ipk_lane_row``), built on the RAM wrapper with its own
+       held write and forwarding, not on ``ipk_ctx_pipe``. The status mirrors (``ipk_status_mirror``) and the read copies of the
        counter RAMs (``ipk_count_bank``) repeat the context pipe's fresh bits
        and its bypass of a write in the read cycle once more.
      - The context pipe has no write mask. Both are checked by bound checkers

@@ -30,12 +30,14 @@ RAM. Both runs must pass, print the same results and write the same files.
        fresh bits after reset and restart, flop and macro mappings, 8 and 64
        channels, and every context width that the large build uses
    * - ``lane_row``
-     - Lane-masked rows of the ingress against a model, with same-channel write
-       bursts, held writes and reads of a held row
+     - Lane-masked rows with lanes of equal width, as the ingress uses them,
+       against a model, with same-channel write bursts, held writes and reads
+       of a held row
    * - ``carrier_mailbox``
-     - The carrier back's combined mailbox row against two separate mailboxes,
-       64 channels, random posts, reads, takes and restarts, with posts to the
-       row being read
+     - The carrier back's combined mailbox row, a lane row with lanes of
+       unequal width, against two separate mailboxes, 64 channels, random
+       posts, reads, takes and restarts, with posts to the row being read and
+       reads of one channel in consecutive cycles
    * - ``ingress``
      - Discard rules, epoch stamping, AGC gain sequence against a NumPy model,
        with the acquisition step of the first two blocks of every session

@@ -182,6 +182,6 @@ bind ipk_carrier_back_mailbox ipk_carrier_back_mailbox_sva #(
     .look_cmd      (look_cmd),
     .look_hold_full(look_hold_full),
     .look_symnum   (look_symnum),
-    .wr_valid      (wr_valid),
-    .wr_ch         (wr_ch)
+    .wr_valid      (u_row.commit_valid),
+    .wr_ch         (u_row.commit_ch)
 );

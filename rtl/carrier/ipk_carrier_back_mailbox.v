@@ -28,83 +28,31 @@ module ipk_carrier_back_mailbox #(
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam integer ROW_W = HOLD_W + CMD_W;
-  localparam [ROW_W-1:0] CMD_MASK = {{HOLD_W{1'b0}}, {CMD_W{1'b1}}};
-  localparam [ROW_W-1:0] HOLD_MASK = {{HOLD_W{1'b1}}, {CMD_W{1'b0}}};
+  localparam [63:0] FIELD_WIDTHS = {HOLD_W[31:0], CMD_W[31:0]};
 
-  reg [NUM_CH-1:0] cmd_full_reg;
-  reg [NUM_CH-1:0] hold_full_reg;
-  reg [CH_W-1:0] look_ch_reg;
-  reg queue_valid_reg;
-  reg [CH_W-1:0] queue_ch_reg;
-  reg [ROW_W-1:0] queue_mask_reg;
-  reg [ROW_W-1:0] queue_data_reg;
-  reg wr_valid;
-  reg [CH_W-1:0] wr_ch;
-  reg [ROW_W-1:0] wr_mask;
-  reg [ROW_W-1:0] wr_data;
-  wire [ROW_W-1:0] ram_data;
-  wire [ROW_W-1:0] row_data;
+  reg  [NUM_CH-1:0] cmd_full_reg;
+  reg  [NUM_CH-1:0] hold_full_reg;
+  reg  [  CH_W-1:0] look_ch_reg;
+  wire [ ROW_W-1:0] row_data;
 
-  // Shape the post as a masked row write
-  wire [ROW_W-1:0] post_mask = post_hold ? HOLD_MASK : CMD_MASK;
-  wire [ROW_W-1:0] post_data = post_hold ? {post_symnum, {CMD_W{1'b0}}} : {{HOLD_W{1'b0}}, post_cmd};
-
-  // A masked write to the row being read would leave the other field
-  // undefined, so such a write waits in a one-entry queue. The queue entry
-  // goes first when its row is free, and a post to the queued channel merges
-  // into it, so one entry is always enough.
-  wire queue_blocked = look_valid && (queue_ch_reg[IDX_W-1:0] == look_ch[IDX_W-1:0]);
-  wire post_blocked = look_valid && (post_ch[IDX_W-1:0] == look_ch[IDX_W-1:0]);
-  wire queue_write = queue_valid_reg && !queue_blocked;
-  wire post_merge = queue_valid_reg && queue_blocked && post_valid && (post_ch[IDX_W-1:0] == queue_ch_reg[IDX_W-1:0]);
-  wire post_write = post_valid && !queue_write && !post_merge && !post_blocked;
-
-  always @(*) begin
-    wr_valid = queue_write || post_write;
-    if (queue_write) begin
-      wr_ch   = queue_ch_reg;
-      wr_mask = queue_mask_reg;
-      wr_data = queue_data_reg;
-    end else begin
-      wr_ch   = post_ch;
-      wr_mask = post_mask;
-      wr_data = post_data;
-    end
-  end
-
-  // Update the queue
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_valid_reg <= 1'b0;
-      queue_ch_reg    <= {CH_W{1'b0}};
-      queue_mask_reg  <= {ROW_W{1'b0}};
-      queue_data_reg  <= {ROW_W{1'b0}};
-    end else if (post_merge) begin
-      queue_mask_reg <= queue_mask_reg | post_mask;
-      queue_data_reg <= (queue_data_reg & ~post_mask) | post_data;
-    end else if (post_valid && !post_write) begin
-      queue_valid_reg <= 1'b1;
-      queue_ch_reg    <= post_ch;
-      queue_mask_reg  <= post_mask;
-      queue_data_reg  <= post_data;
-    end else if (queue_write) begin
-      queue_valid_reg <= 1'b0;
-    end
-  end
-
-  ipk_ram_1r1w #(
-      .WIDTH (ROW_W),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_ram (
-      .clk    (clk),
-      .rd_en  (look_valid),
-      .rd_addr(look_ch[IDX_W-1:0]),
-      .rd_data(ram_data),
-      .wr_en  (wr_valid),
-      .wr_addr(wr_ch[IDX_W-1:0]),
-      .wr_mask(wr_mask),
-      .wr_data(wr_data)
+  // Keep both fields in one row, the command in lane 0 and the hold in lane 1
+  ipk_lane_row #(
+      .LANES      (2),
+      .WIDTH      (ROW_W),
+      .LANE_WIDTHS(FIELD_WIDTHS),
+      .NUM_CH     (NUM_CH),
+      .CH_W       (CH_W),
+      .HAS_RESET  (0)
+  ) u_row (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rd_valid(look_valid),
+      .rd_ch   (look_ch),
+      .rd_data (row_data),
+      .wr_valid(post_valid),
+      .wr_ch   (post_ch),
+      .wr_lanes({post_hold, !post_hold}),
+      .wr_data ({post_symnum, post_cmd})
   );
 
   always @(posedge clk) begin
@@ -114,11 +62,6 @@ module ipk_carrier_back_mailbox #(
       look_ch_reg <= look_ch;
     end
   end
-
-  // Forward the queued fields of the channel read. Nothing of that channel
-  // was written in the read cycle, so the queue holds every newer field.
-  wire queue_hit = queue_valid_reg && (queue_ch_reg[IDX_W-1:0] == look_ch_reg[IDX_W-1:0]);
-  assign row_data = queue_hit ? ((ram_data & ~queue_mask_reg) | queue_data_reg) : ram_data;
 
   // Update full flags; restart beats post, post beats take
   integer ch;

@@ -6,6 +6,8 @@ rtl/carrier/ipk_carrier_back_square.v
 rtl/carrier/ipk_carrier_back_cross.v
 rtl/carrier/ipk_carrier_back_phase_det.v
 rtl/carrier/ipk_carrier_back_gain.v
+rtl/common/ipk_lane_row.v
 rtl/carrier/ipk_carrier_back_mailbox.v
 rtl/carrier/ipk_carrier_back.v
+dv/sva/ipk_lane_row_sva.sv
 dv/sva/ipk_carrier_back_sva.sv

@@ -104,7 +104,7 @@ module tb_carrier_mailbox;
   int   errors = 0;
   int   compared = 0;
   int   collisions = 0;
-  int   queued = 0;
+  int   held = 0;
   logic look_reg = 1'b0;
 
   // Pick a channel, mostly from a few hot ones so that posts meet reads
@@ -141,7 +141,7 @@ module tb_carrier_mailbox;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       if (look_reg) compare(cycle);
-      if (dut.queue_valid_reg) queued++;
+      if (dut.u_row.held_valid_reg) held++;
 
       // Drive the next cycle
       look_valid    = ($urandom_range(0, 9) < 8);
@@ -167,9 +167,9 @@ module tb_carrier_mailbox;
     if (look_reg) compare(CYCLES);
 
     $display(
-        "tb_carrier_mailbox: %0d reads compared, %0d post and read collisions, %0d cycles with a queued post",
-        compared, collisions, queued);
-    if (errors != 0 || compared < CYCLES / 2 || collisions < 1000 || queued < 1000)
+        "tb_carrier_mailbox: %0d reads compared, %0d post and read collisions, %0d cycles with a held post",
+        compared, collisions, held);
+    if (errors != 0 || compared < CYCLES / 2 || collisions < 1000 || held < 1000)
       $fatal(1, "FAIL tb_carrier_mailbox: %0d errors", errors);
     $display("PASS tb_carrier_mailbox");
     $finish;

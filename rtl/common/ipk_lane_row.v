@@ -1,25 +1,26 @@
 // Per-channel row with lane writes
 
 module ipk_lane_row #(
-    parameter integer                    LANE_W      = 12,
-    parameter integer                    LANES       = 2,
-    parameter integer                    NUM_CH      = 64,
-    parameter integer                    CH_W        = 6,
-    parameter integer                    HAS_RESET   = 1,
-    parameter         [LANE_W*LANES-1:0] RESET_VALUE = {(LANE_W * LANES) {1'b0}}
+    parameter integer                LANE_W      = 12,
+    parameter integer                LANES       = 2,
+    parameter integer                WIDTH       = LANE_W * LANES,
+    parameter         [32*LANES-1:0] LANE_WIDTHS = {LANES{LANE_W}},
+    parameter integer                NUM_CH      = 64,
+    parameter integer                CH_W        = 6,
+    parameter integer                HAS_RESET   = 1,
+    parameter         [   WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    rd_valid,
-    input  wire [        CH_W-1:0] rd_ch,
-    output wire [LANE_W*LANES-1:0] rd_data,
-    input  wire                    wr_valid,
-    input  wire [        CH_W-1:0] wr_ch,
-    input  wire [       LANES-1:0] wr_lanes,
-    input  wire [LANE_W*LANES-1:0] wr_data
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             rd_valid,
+    input  wire [ CH_W-1:0] rd_ch,
+    output wire [WIDTH-1:0] rd_data,
+    input  wire             wr_valid,
+    input  wire [ CH_W-1:0] wr_ch,
+    input  wire [LANES-1:0] wr_lanes,
+    input  wire [WIDTH-1:0] wr_data
 );
 
-  localparam integer WIDTH = LANE_W * LANES;
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
   // Write held back from a read of its own row
@@ -57,14 +58,23 @@ module ipk_lane_row #(
   wire [ WIDTH-1:0] fwd_bits;
   wire [ WIDTH-1:0] base_data;
 
-  // Expand a lane mask to bits
+  // Expand a lane mask to bits. Lane 0 takes the low bits, and lanes may
+  // differ in width.
   function [WIDTH-1:0] lane_bits;
     input [LANES-1:0] lanes;
     integer lane;
+    integer bit_idx;
+    integer base;
     begin
       lane_bits = {WIDTH{1'b0}};
+      base = 0;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        lane_bits[lane*LANE_W+:LANE_W] = {LANE_W{lanes[lane]}};
+        for (bit_idx = 0; bit_idx < WIDTH; bit_idx = bit_idx + 1) begin
+          if ((bit_idx >= base) && (bit_idx < base + LANE_WIDTHS[32*lane+:32])) begin
+            lane_bits[bit_idx] = lanes[lane];
+          end
+        end
+        base = base + LANE_WIDTHS[32*lane+:32];
       end
     end
   endfunction
