@@ -241,19 +241,21 @@ module ipk_timing_back #(
   // The control unit writes a channel's row in bank 0 during its apply, when
   // every slot of the channel in the pipeline is of the old epoch, or in the
   // bank that no slot of the channel reads while a commit is held
-  ipk_ram_1r1w #(
+  ipk_cfg_store #(
       .WIDTH (CFG_W),
-      .DEPTH (2 * NUM_CH),
-      .ADDR_W(IDX_W + 1)
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
   ) u_cfg (
-      .clk    (clk),
-      .rd_en  (b1_valid_reg),
-      .rd_addr({b1_bank_reg, b1_ch_reg[IDX_W-1:0]}),
-      .rd_data(cfg_rd_data),
-      .wr_en  (cfg_wr_en),
-      .wr_addr({cfg_bank, cfg_ch[IDX_W-1:0]}),
-      .wr_mask(cfg_wr_mask),
-      .wr_data(cfg_wr_data)
+      .clk     (clk),
+      .wr_valid(cfg_wr_en),
+      .wr_bank (cfg_bank),
+      .wr_ch   (cfg_ch),
+      .wr_mask (cfg_wr_mask),
+      .wr_data (cfg_wr_data),
+      .rd_valid(b1_valid_reg),
+      .rd_bank (b1_bank_reg),
+      .rd_ch   (b1_ch_reg),
+      .rd_data (cfg_rd_data)
   );
 
   reg b2_valid_reg;
