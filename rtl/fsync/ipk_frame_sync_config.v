@@ -27,8 +27,6 @@ module ipk_frame_sync_config #(
   `include "ipk_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-
   // Row fields
   localparam integer CFG_UW = 0;
   localparam integer CFG_FLEN = 64;
@@ -87,19 +85,21 @@ module ipk_frame_sync_config #(
   end
 
   // Read the row with the accumulation context, so it arrives in cycle 3
-  ipk_ram_1r1w #(
+  ipk_cfg_store #(
       .WIDTH (CFG_W),
-      .DEPTH (2 * NUM_CH),
-      .ADDR_W(IDX_W + 1)
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
   ) u_cfg_row (
-      .clk    (clk),
-      .rd_en  (rd_valid),
-      .rd_addr({rd_bank, rd_ch[IDX_W-1:0]}),
-      .rd_data(cfg_now),
-      .wr_en  (cfg_wr_valid),
-      .wr_addr({cfg_bank, cfg_ch[IDX_W-1:0]}),
-      .wr_mask(cfg_wr_mask),
-      .wr_data(cfg_wr_data)
+      .clk     (clk),
+      .wr_valid(cfg_wr_valid),
+      .wr_bank (cfg_bank),
+      .wr_ch   (cfg_ch),
+      .wr_mask (cfg_wr_mask),
+      .wr_data (cfg_wr_data),
+      .rd_valid(rd_valid),
+      .rd_bank (rd_bank),
+      .rd_ch   (rd_ch),
+      .rd_data (cfg_now)
   );
 
   assign unused_cfg_bits = &{1'b0, cfg_data[31:23], cfg_data[15:13], cfg_data[11:10], cfg_data[7:2]};
