@@ -371,12 +371,14 @@ Weaknesses
        order. The other units have no such checker for the bank.
    * - The ingress lane rows and the carrier back's mailbox row share one lane
        row module (``ipk_lane_row``), built on the RAM wrapper with its own
-       held write and forwarding, not on ``ipk_ctx_pipe``. The status mirrors (``ipk_status_mirror``) and the read copies of the
-       counter RAMs (``ipk_count_bank``) repeat the context pipe's fresh bits
-       and its bypass of a write in the read cycle once more.
-     - The context pipe has no write mask. Both are checked by bound checkers
-       and unit tests of their own (``lane_row``, ``carrier_mailbox``) but
-       have no formal proof.
+       held write and forwarding, not on ``ipk_ctx_pipe``. The status mirrors
+       (``ipk_status_mirror``) and the read copies of the counter RAMs
+       (``ipk_count_bank``) repeat the context pipe's fresh bits and its
+       bypass of a write in the read cycle.
+     - The context pipe has no write mask. The lane row is checked by a bound
+       checker and by two unit tests (``lane_row`` with lanes of equal width,
+       ``carrier_mailbox`` with lanes of unequal width) but has no formal
+       proof.
    * - The matched filter's delay line, gain and power contexts and the frame
        sync's window, state and estimate contexts are built without
        forwarding.
