@@ -304,6 +304,7 @@ module ipk_frame_sync #(
       .NUM_CH(NUM_CH)
   ) u_config (
       .clk       (clk),
+      .rst_n     (rst_n),
       .cfg_valid (cfg_valid),
       .cfg_ch    (cfg_ch),
       .cfg_word  (cfg_word),

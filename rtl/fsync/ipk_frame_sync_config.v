@@ -4,6 +4,7 @@ module ipk_frame_sync_config #(
     parameter integer NUM_CH = 64
 ) (
     input  wire        clk,
+    input  wire        rst_n,
     input  wire        cfg_valid,
     input  wire [ 5:0] cfg_ch,
     input  wire [ 4:0] cfg_word,
@@ -91,6 +92,7 @@ module ipk_frame_sync_config #(
       .CH_W  (CH_W)
   ) u_cfg_row (
       .clk     (clk),
+      .rst_n   (rst_n),
       .wr_valid(cfg_wr_valid),
       .wr_bank (cfg_bank),
       .wr_ch   (cfg_ch),

@@ -247,6 +247,7 @@ module ipk_timing_back #(
       .CH_W  (CH_W)
   ) u_cfg (
       .clk     (clk),
+      .rst_n   (rst_n),
       .wr_valid(cfg_wr_en),
       .wr_bank (cfg_bank),
       .wr_ch   (cfg_ch),
