@@ -113,22 +113,31 @@ module ipk_matched_filter #(
 
   integer tap;
   integer set;
-  integer ch;
   integer node;
 
   // Per-channel coefficient set in two banks, written by the configuration
   // broadcast and chosen by the bank that the slot carries
-  reg [SET_W-1:0] rrc_set_reg[0:2*NUM_CH-1];
+  wire [SET_W-1:0] s1_set;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (ch = 0; ch < 2 * NUM_CH; ch = ch + 1) begin
-        rrc_set_reg[ch] <= RST_MODE[RRC_SET_LSB+:SET_W];
-      end
-    end else if (cfg_valid && (cfg_word == CFGW_MODE)) begin
-      rrc_set_reg[{cfg_bank, cfg_ch[IDX_W-1:0]}] <= cfg_data[RRC_SET_LSB+:SET_W];
-    end
-  end
+  ipk_cfg_store #(
+      .WIDTH      (SET_W),
+      .NUM_CH     (NUM_CH),
+      .CH_W       (CH_W),
+      .HAS_RESET  (1),
+      .RESET_VALUE(RST_MODE[RRC_SET_LSB+:SET_W])
+  ) u_rrc_set (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(cfg_valid && (cfg_word == CFGW_MODE)),
+      .wr_bank (cfg_bank),
+      .wr_ch   (cfg_ch),
+      .wr_mask ({SET_W{1'b1}}),
+      .wr_data (cfg_data[RRC_SET_LSB+:SET_W]),
+      .rd_valid(1'b1),
+      .rd_bank (s_ip_bank),
+      .rd_ch   (s_ip_ch),
+      .rd_data (s1_set)
+  );
 
   // Four global coefficient sets of 17 unique taps
   localparam [4:0] COEF_IDX_END = MF_UNIQUE[4:0];
@@ -167,7 +176,6 @@ module ipk_matched_filter #(
   reg [SAMP_W-1:0] s1_i1_reg;
   reg [SAMP_W-1:0] s1_q1_reg;
   reg [SYMNUM_W-1:0] s1_symnum_reg;
-  reg [SET_W-1:0] s1_set_reg;
   reg s1_bank_reg;
   reg s1_apply_reg;
 
@@ -189,7 +197,6 @@ module ipk_matched_filter #(
     s1_i1_reg     <= s_ip_i1;
     s1_q1_reg     <= s_ip_q1;
     s1_symnum_reg <= s_ip_symnum;
-    s1_set_reg    <= rrc_set_reg[{s_ip_bank, s_ip_ch[IDX_W-1:0]}];
     s1_bank_reg   <= s_ip_bank;
     s1_apply_reg  <= s_ip_apply;
   end
@@ -271,7 +278,7 @@ module ipk_matched_filter #(
     pair_i_reg[CENTRE] <= {window[CENTRE*ENTRY_W+SAMP_W-1], window[CENTRE*ENTRY_W+:SAMP_W]};
     pair_q_reg[CENTRE] <= {window[CENTRE*ENTRY_W+ENTRY_W-1], window[CENTRE*ENTRY_W+SAMP_W+:SAMP_W]};
     for (tap = 0; tap < MF_UNIQUE; tap = tap + 1) begin
-      s2_coef_reg[tap] <= coef_reg[s1_set_reg][tap];
+      s2_coef_reg[tap] <= coef_reg[s1_set][tap];
     end
   end
 

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/common/ipk_ram_1r1w.v
+rtl/common/ipk_cfg_store.v
 rtl/common/ipk_ctx_pipe.v
 rtl/common/ipk_mailbox.v
 rtl/macros/fakeregfile_64x64.v
