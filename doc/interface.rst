@@ -138,10 +138,28 @@ Input stream
 ``s_axis_tvalid`` is high. The channelizer ahead of the block must keep one rule:
 a channel never has beats in two consecutive cycles. A single channel may
 therefore use every second cycle, and any mix of channels may fill every cycle.
-A beat is discarded, and counted in ``IN_DISCARDED``, when its channel is not
-below ``NUM_CH``, when the channel is disabled, or while the channel is being
-applied (see Configuration). Every other beat is accepted and counted in
-``IN_ACCEPTED``. Nothing accepted is ever lost before the output FIFOs.
+
+A beat is discarded, and counted in ``IN_DISCARDED``, when any of these holds:
+
+* its channel is not below ``NUM_CH``,
+* the channel is disabled,
+* the channel is being applied (see Configuration),
+* its channel is the channel of the beat accepted in the previous cycle.
+
+Every other beat is accepted and counted in ``IN_ACCEPTED``. Nothing accepted
+is ever lost before the output FIFOs.
+
+The last case enforces the input rule, so no unit behind the ingress ever sees
+one channel in two consecutive cycles. The rule looks at the beat accepted in
+the previous cycle, not at the beat sent. In a run of beats of one channel in
+consecutive cycles, a beat is discarded by the rule exactly when the beat before
+it was accepted. While the channel stays enabled and is not being applied, beats
+1, 3, 5 and every later odd beat of the run are accepted and the even beats are
+discarded. A beat discarded by the rule also sets the ``SPACING``
+event of its channel (see Counters and interrupts), even when the channel is
+disabled or being applied in that cycle. The ingress reports such a beat to the
+control unit on ``spacing_valid``, with the channel on ``spacing_ch`` (6 bits),
+in the cycle after the beat, which is the cycle of its ``IN_DISCARDED`` count.
 
 Output stream
 -------------
@@ -798,6 +816,10 @@ decimated sample ``x[n]`` arrives. That sample was completed by the channel's
 input beat ``s = (n + 1) 2^k - 1`` of the session, beats counted from 0 and
 ``k`` taken from the old ``SPS``. The switch beat is ``s_A = s + 64``. The
 margin of 64 beats covers the latency from the ingress to the timing front.
+The timing front posts ``s_A`` to the ingress, which stores each post in a row
+of its own channel in the cycle it arrives. Posts of any number of channels in
+consecutive cycles therefore all take effect, whatever configuration words or
+beats meet them.
 ``AGC_TARGET`` and ``AGC_SHIFT`` are new for every gain computed from a block
 whose last beat is ``s_A`` or later.
 
@@ -1031,12 +1053,12 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
      - ``CH_IRQ_STATUS``
      - W1C
      - 0
-     - ``[0]`` LOCK, ``[1]`` LOSS, ``[2]`` SLIP, ``[3]`` DROP
+     - ``[0]`` LOCK, ``[1]`` LOSS, ``[2]`` SLIP, ``[3]`` DROP, ``[4]`` SPACING
    * - 0x6C
      - ``CH_IRQ_ENABLE``
      - RW
      - 0
-     - ``[0]`` LOCK, ``[1]`` LOSS, ``[2]`` SLIP, ``[3]`` DROP
+     - ``[0]`` LOCK, ``[1]`` LOSS, ``[2]`` SLIP, ``[3]`` DROP, ``[4]`` SPACING
 
 Shadow registers read back what was written. Reserved bits read as written.
 
@@ -1086,6 +1108,9 @@ The channel's events set these bits of ``CH_IRQ_STATUS``:
    * - DROP
      - The output FIFO is full and a symbol is dropped, which starts a cut frame
      - ``DROP_FRAMES``
+   * - SPACING
+     - An input beat of the channel is discarded by the input rule (see Input stream)
+     - ``IN_DISCARDED``, shared by every channel
 
 ``UW_MISSES`` counts every unique word missed in LOCK, ``DROP_SYMBOLS`` every
 symbol dropped while a frame is cut and every symbol flushed by a restart, and
@@ -1107,6 +1132,12 @@ Requests that meet
      - Outcome
    * - Input beat of a channel in the cycle of its restart write, or in the 16 cycles after
      - Discarded and counted
+   * - Input beats of one channel in consecutive cycles
+     - A beat that follows an accepted beat of its channel is discarded, counted and raises
+       ``SPACING`` (see Input stream)
+   * - Switch posts of several channels in consecutive cycles, meeting configuration words of
+       bank 1 or beats of their own channels
+     - Each post is stored in the cycle it arrives and none is lost
    * - Two restarts of one channel within 256 cycles
      - The second is refused with ``PSLVERR``
    * - Restart while symbols of the channel wait in its output FIFO and ``m_axis_tready`` is low

@@ -156,6 +156,7 @@
 #define IPK_CH_IRQ_LOSS        (1u << 1)
 #define IPK_CH_IRQ_SLIP        (1u << 2)
 #define IPK_CH_IRQ_DROP        (1u << 3)
+#define IPK_CH_IRQ_SPACING     (1u << 4)
 
 /* Fixed reset values; TLOOP, CLOOP and ACQ follow the reference model */
 #define IPK_MODE_RESET         0x00003301u
