@@ -54,6 +54,8 @@ module ipk_demod #(
   // Events and status for registers
   wire                  in_accept;
   wire                  in_discard;
+  wire                  in_spacing_valid;
+  wire [      CH_W-1:0] in_spacing_ch;
   wire                  out_symbol;
   wire                  drop_symbol_valid;
   wire [      CH_W-1:0] drop_symbol_ch;
@@ -318,6 +320,8 @@ module ipk_demod #(
       .session_ch       (session_ch),
       .in_accept        (in_accept),
       .in_discard       (in_discard),
+      .spacing_valid    (in_spacing_valid),
+      .spacing_ch       (in_spacing_ch),
       .m_smp_valid      (smp0_valid),
       .m_smp_ch         (smp0_ch),
       .m_smp_epoch      (smp0_epoch),

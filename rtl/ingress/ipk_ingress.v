@@ -32,6 +32,8 @@ module ipk_ingress #(
     output wire [       5:0] session_ch,
     output wire              in_accept,
     output wire              in_discard,
+    output wire              spacing_valid,
+    output wire [       5:0] spacing_ch,
     output wire              m_smp_valid,
     output wire [       5:0] m_smp_ch,
     output wire              m_smp_epoch,
@@ -81,12 +83,12 @@ module ipk_ingress #(
   localparam [CFG_LANES-1:0] CFG_AGC_LANES = 11'b111_0000_0000;
   localparam [CFG_W-1:0] CFG_RESET = {RST_AGC[AGC_W-1:0], RST_SPS};
 
-  // Bank 1 row: the configuration fields, then the switch beat and bank posted by the timing front
+  // Bank 1 row holds the configuration fields only
+  localparam [CFG_W-1:0] BANK1_SPS_MASK = {{(AGC_W) {1'b0}}, {(SPS_W) {1'b1}}};
+  localparam [CFG_W-1:0] BANK1_AGC_MASK = {{(AGC_W) {1'b1}}, {(SPS_W) {1'b0}}};
+
+  // Post row: the switch beat and bank posted by the timing front
   localparam integer POST_W = BEAT_W + 1;
-  localparam integer BANK1_W = CFG_W + POST_W;
-  localparam [BANK1_W-1:0] BANK1_SPS_MASK = {{(POST_W + AGC_W) {1'b0}}, {(SPS_W) {1'b1}}};
-  localparam [BANK1_W-1:0] BANK1_AGC_MASK = {{(POST_W) {1'b0}}, {(AGC_W) {1'b1}}, {(SPS_W) {1'b0}}};
-  localparam [BANK1_W-1:0] BANK1_POST_MASK = {{(POST_W) {1'b1}}, {(CFG_W) {1'b0}}};
 
   // The product holds 15 mantissa and 4 input format bits below the output LSB
   localparam signed [SHIFT_W:0] RSHIFT_ZERO = 19;
@@ -127,6 +129,7 @@ module ipk_ingress #(
   // Intake stage
   reg                          accept_reg;
   reg                          discard_reg;
+  reg                          spacing_reg;
   reg                          intake_valid_reg;
   reg         [      CH_W-1:0] intake_ch_reg;
   reg                          intake_epoch_reg;
@@ -135,29 +138,22 @@ module ipk_ingress #(
   wire                         beat_in_range;
   wire                         unused_fresh;
   wire        [     IDX_W-1:0] beat_index;
+  wire                         beat_repeat;
   wire                         beat_accept;
   wire                         cfg_in_range;
   wire                         cfg_write;
   wire        [ CFG_LANES-1:0] cfg_lanes;
 
-  // Switch beat posts, held for a cycle when the bank 1 row is busy
+  // Switch beat posts and bank 1
   reg         [    NUM_CH-1:0] armed_reg;
   reg         [    NUM_CH-1:0] switch_reg;
-  reg                          post_held_valid_reg;
-  reg         [      CH_W-1:0] post_held_ch_reg;
-  reg         [    POST_W-1:0] post_held_data_reg;
-  wire                         post_new_valid;
-  wire                         post_cand_valid;
-  wire        [      CH_W-1:0] post_cand_ch;
-  wire        [    POST_W-1:0] post_cand_data;
-  wire                         post_blocked;
   wire                         post_write;
+  wire        [    POST_W-1:0] post_wr_data;
+  wire        [    POST_W-1:0] post_rd;
+  wire                         post_meets_read;
   wire                         cfg1_write;
-  wire                         bank1_wr_en;
-  wire        [     IDX_W-1:0] bank1_wr_index;
-  wire        [   BANK1_W-1:0] bank1_wr_mask;
-  wire        [   BANK1_W-1:0] bank1_wr_data;
-  wire        [   BANK1_W-1:0] bank1_rd;
+  wire        [     CFG_W-1:0] bank1_wr_mask;
+  wire        [     CFG_W-1:0] bank1_rd;
   wire                         beat_switch;
   wire                         beat_restart;
   wire                         beat_session;
@@ -295,11 +291,13 @@ module ipk_ingress #(
   wire                         post_parity;
   wire        [   DELTA_W-1:0] post_delta;
 
-  // Classify the beat
+  // Classify the beat. A beat of the channel accepted in the previous cycle is refused, so a run
+  // of one channel keeps its first, third and fifth beats.
   assign beat_in_range = ({1'b0, s_axis_tuser} < CH_LIMIT);
   assign beat_index = s_axis_tuser[IDX_W-1:0];
+  assign beat_repeat = s_axis_tvalid && intake_valid_reg && (s_axis_tuser == intake_ch_reg);
   assign beat_accept = s_axis_tvalid && beat_in_range && enable_vec[beat_index]
-      && !apply_vec[beat_index];
+      && !apply_vec[beat_index] && !beat_repeat;
 
   // Mark the switch beat. Its flag is set by the beat before it, which can reach the gain stage
   // in this very cycle. A committed SPS starts the new session with this beat, in the new
@@ -313,6 +311,7 @@ module ipk_ingress #(
     if (!rst_n) begin
       accept_reg        <= 1'b0;
       discard_reg       <= 1'b0;
+      spacing_reg       <= 1'b0;
       intake_valid_reg  <= 1'b0;
       intake_ch_reg     <= {CH_W{1'b0}};
       intake_epoch_reg  <= 1'b0;
@@ -320,6 +319,7 @@ module ipk_ingress #(
     end else begin
       accept_reg        <= beat_accept;
       discard_reg       <= s_axis_tvalid && !beat_accept;
+      spacing_reg       <= beat_repeat;
       intake_valid_reg  <= beat_accept;
       intake_ch_reg     <= s_axis_tuser;
       intake_epoch_reg  <= epoch_vec[beat_index] ^ beat_session;
@@ -376,42 +376,33 @@ module ipk_ingress #(
       .wr_data ({cfg_data[AGC_W-1:0], cfg_data})
   );
 
-  // Take the switch beat posts. A post waits a cycle when a configuration word or a read of
-  // its own channel meets it on the bank 1 row, and a restart of its channel drops it.
-  assign post_new_valid = spost_valid && !(restart_valid && (restart_ch == spost_ch));
-  assign post_cand_valid = post_held_valid_reg || post_new_valid;
-  assign post_cand_ch = post_held_valid_reg ? post_held_ch_reg : spost_ch;
-  assign post_cand_data = post_held_valid_reg ? post_held_data_reg : {spost_bank, spost_last};
-  assign post_blocked = cfg1_write || (intake_valid_reg && (intake_ch_reg == post_cand_ch));
-  assign post_write = post_cand_valid && !post_blocked
-      && !(restart_valid && (restart_ch == post_cand_ch));
+  // Write every switch beat post at once into its own row, unless a restart of its channel meets it
+  assign post_write = spost_valid && !(restart_valid && (restart_ch == spost_ch));
+  assign post_wr_data = {spost_bank, spost_last};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      post_held_valid_reg <= 1'b0;
-      post_held_ch_reg    <= {CH_W{1'b0}};
-      post_held_data_reg  <= {POST_W{1'b0}};
-    end else begin
-      if (post_held_valid_reg && !post_write) begin
-        post_held_valid_reg <= !(restart_valid && (restart_ch == post_held_ch_reg));
-      end else begin
-        post_held_valid_reg <= post_new_valid && (post_held_valid_reg || post_blocked);
-        post_held_ch_reg    <= spost_ch;
-        post_held_data_reg  <= {spost_bank, spost_last};
-      end
-    end
-  end
-
-  assign bank1_wr_en = cfg1_write || post_write;
-  assign bank1_wr_index = cfg1_write ? cfg_ch[IDX_W-1:0] : post_cand_ch[IDX_W-1:0];
-  assign bank1_wr_mask = cfg1_write ? ((cfg_word == CFGW_AGC) ? BANK1_AGC_MASK : BANK1_SPS_MASK)
-      : BANK1_POST_MASK;
-  assign bank1_wr_data = {post_cand_data, cfg_data[AGC_W-1:0], cfg_data};
-
-  // Bank 1 is read only after a commit has written it, and no read meets a write of its own row
-  // that it uses, so it needs neither reset nor forwarding
+  // The armed flag of a channel rises the cycle after its post is written, so a read that meets
+  // the write never uses the post row
   ipk_ram_1r1w #(
-      .WIDTH (BANK1_W),
+      .WIDTH (POST_W),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_post_row (
+      .clk    (clk),
+      .rd_en  (intake_valid_reg),
+      .rd_addr(intake_ch_reg[IDX_W-1:0]),
+      .rd_data(post_rd),
+      .wr_en  (post_write),
+      .wr_addr(spost_ch[IDX_W-1:0]),
+      .wr_mask({POST_W{1'b1}}),
+      .wr_data(post_wr_data)
+  );
+
+  assign bank1_wr_mask = (cfg_word == CFGW_AGC) ? BANK1_AGC_MASK : BANK1_SPS_MASK;
+
+  // Bank 1 is written only while it is the inactive bank of its channel, and its fields are used
+  // only from the switch beat on, so it needs neither reset nor forwarding
+  ipk_ram_1r1w #(
+      .WIDTH (CFG_W),
       .DEPTH (NUM_CH),
       .ADDR_W(IDX_W)
   ) u_bank1_row (
@@ -419,10 +410,10 @@ module ipk_ingress #(
       .rd_en  (intake_valid_reg),
       .rd_addr(intake_ch_reg[IDX_W-1:0]),
       .rd_data(bank1_rd),
-      .wr_en  (bank1_wr_en),
-      .wr_addr(bank1_wr_index),
+      .wr_en  (cfg1_write),
+      .wr_addr(cfg_ch[IDX_W-1:0]),
       .wr_mask(bank1_wr_mask),
-      .wr_data(bank1_wr_data)
+      .wr_data({cfg_data[AGC_W-1:0], cfg_data})
   );
 
   // Arm a channel by its post, flag the beat after the one that precedes the switch beat, and
@@ -437,7 +428,7 @@ module ipk_ingress #(
           armed_reg[ch]  <= 1'b0;
           switch_reg[ch] <= 1'b0;
         end else begin
-          if (post_write && (post_cand_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
+          if (post_write && (spost_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
             armed_reg[ch] <= 1'b1;
           end
           if (switch_detect && (gain_index == ch[IDX_W-1:0])) begin
@@ -498,7 +489,9 @@ module ipk_ingress #(
     end
   end
 
-  // Sample the armed flag with the bank 1 read, dropping a read that meets a write of its row
+  // Sample the armed flag with the post row read, dropping a read that meets a post of its row
+  assign post_meets_read = post_write && (spost_ch == intake_ch_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       gain_valid_reg  <= 1'b0;
@@ -511,8 +504,7 @@ module ipk_ingress #(
       gain_ch_reg <= intake_ch_reg;
       gain_epoch_reg <= intake_epoch_reg;
       gain_switch_reg <= intake_switch_reg;
-      gain_armed_reg  <= armed_reg[intake_ch_reg[IDX_W-1:0]] &&
-          !(cfg1_write && (cfg_ch == intake_ch_reg));
+      gain_armed_reg  <= armed_reg[intake_ch_reg[IDX_W-1:0]] && !post_meets_read;
     end
   end
 
@@ -570,12 +562,12 @@ module ipk_ingress #(
   // Switch to the posted bank at the switch beat. The beat before it is found by its index in
   // the session, modulo 512, which the block position holds.
   assign gain_beat = {gain_parity, gain_count};
-  assign post_last = bank1_rd[CFG_W+:BEAT_W];
-  assign post_bank = bank1_rd[BANK1_W-1];
+  assign post_last = post_rd[BEAT_W-1:0];
+  assign post_bank = post_rd[POST_W-1];
   assign bank_now = gain_switch_reg ? post_bank : gain_bank;
   assign switch_detect = gain_live && gain_armed_reg && (gain_beat == post_last)
       && (gain_bank != post_bank);
-  assign cfg_sel = bank_now ? bank1_rd[CFG_W-1:0] : cfg_rd;
+  assign cfg_sel = bank_now ? bank1_rd : cfg_rd;
 
   // Tag the decimator's stage count and anti-alias enable, and carry the AGC fields
   assign cfg_sps = cfg_sel[SPS_W-1:0];
@@ -761,6 +753,8 @@ module ipk_ingress #(
   assign session_ch    = s_axis_tuser;
   assign in_accept     = accept_reg;
   assign in_discard    = discard_reg;
+  assign spacing_valid = spacing_reg;
+  assign spacing_ch    = intake_ch_reg;
   assign m_smp_valid   = out_valid_reg;
   assign m_smp_ch      = out_ch_reg;
   assign m_smp_epoch   = out_epoch_reg;
