@@ -38,7 +38,13 @@ RAM. Both runs must pass, print the same results and write the same files.
        row being read
    * - ``ingress``
      - Discard rules, epoch stamping, AGC gain sequence against a NumPy model,
-       with the acquisition step of the first two blocks of every session
+       with the acquisition step of the first two blocks of every session.
+       Runs of one channel in consecutive cycles of 2 to 9 beats, on enabled,
+       disabled and out-of-range channels and across restarts, with the
+       accepted samples and the ``SPACING`` events of every channel against the
+       model. Switch posts of eight channels in eight consecutive cycles, each
+       meeting a read of its own channel and two meeting bank 1 words, and a
+       second round back to bank 0, with every switch beat on its posted beat
    * - ``decimator``
      - Halfband and anti-alias outputs bit-exact against an integer model for
        every stage count

@@ -7,7 +7,9 @@ import numpy as np
 
 SEED = 31
 NUM_CH = {"large": 64, "small": 8}
+CFGW_SPS = 2
 CFGW_AGC = 9
+RST_SPS = 0x10000000
 RST_AGC = 0x270
 APPLY_CYCLES = 17
 BLOCK = 256
@@ -103,7 +105,13 @@ def waveform(rng, count, level_db, step_at=None, step_db=0.0, zeros=0):
     return data
 
 
-def build_run(slots, agc_words, enabled, restarts, disables, data):
+def build_run(slots, agc_words, enabled, restarts, disables, data, posts=None, bank1_words=None):
+    """One stimulus line per cycle. A beat of the channel accepted in the previous cycle is
+    discarded and raises a spacing event. A switch post (ch, ahead, bank) names the channel's
+    beat that many accepted beats ahead, and bank 1 words (cycle: (ch, word, data)) are written
+    in that cycle."""
+    posts = posts or {}
+    bank1_words = bank1_words or {}
     lines = []
     session = {ch: 0 for ch in range(64)}
     words = {ch: agc_words.get(ch, RST_AGC) for ch in range(64)}
@@ -111,21 +119,30 @@ def build_run(slots, agc_words, enabled, restarts, disables, data):
     enable = set(enabled)
     inputs = {build: {} for build in NUM_CH}
     counts = {build: [0, 0] for build in NUM_CH}
+    spacing = {build: {} for build in NUM_CH}
+    switches = {build: [] for build in NUM_CH}
+    previous = {build: -1 for build in NUM_CH}
+    beats = {build: {} for build in NUM_CH}
+    due = {build: {} for build in NUM_CH}
     position = {ch: 0 for ch in range(64)}
     session_words = {}
 
-    def line(ch=-1, sample=(0, 0), restart=-1, cfg=None):
-        cfg_ch, cfg_data = cfg if cfg else (0, 0)
+    def line(ch=-1, sample=(0, 0), restart=-1, cfg=None, post=None):
+        cfg_ch, cfg_word, cfg_data, cfg_bank = cfg if cfg else (0, CFGW_AGC, 0, 0)
+        post_ch, post_last, post_bank = post if post else (0, 0, 0)
         enable_mask = sum(1 << c for c in enable)
         apply_mask = sum(1 << c for c, until in apply_until.items() if until >= cycle)
         lines.append(
             f"{int(ch >= 0)} {max(ch, 0)} {sample[0]} {sample[1]} {int(restart >= 0)} {max(restart, 0)} "
-            f"{int(cfg is not None)} {cfg_ch} {CFGW_AGC} {cfg_data:08x} {enable_mask:016x} {apply_mask:016x}"
+            f"{int(cfg is not None)} {cfg_ch} {cfg_word} {cfg_data:08x} {enable_mask:016x} {apply_mask:016x} "
+            f"{cfg_bank} {int(post is not None)} {post_ch} {post_last} {post_bank}"
         )
 
     cycle = -1
     for ch, word in agc_words.items():
-        line(cfg=(ch, word))
+        line(cfg=(ch, CFGW_AGC, word, 0))
+    for ch, word, value in bank1_words.get(-1, []):
+        line(cfg=(ch, word, value, 1))
     pending = []
     for cycle, ch in enumerate(slots):
         restart = -1
@@ -137,28 +154,55 @@ def build_run(slots, agc_words, enabled, restarts, disables, data):
             pending.append((restart, word))
         if cycle in disables:
             enable.discard(disables[cycle])
-        cfg = pending.pop(0) if pending and restart < 0 else None
+        cfg = None
+        if pending and restart < 0:
+            cfg_ch, cfg_value = pending.pop(0)
+            cfg = (cfg_ch, CFGW_AGC, cfg_value, 0)
+        if cycle in bank1_words:
+            assert cfg is None
+            cfg = (*bank1_words[cycle], 1)
+        post = None
+        if cycle in posts:
+            post_ch, ahead, post_bank = posts[cycle]
+            target = beats["large"].get((post_ch, session[post_ch]), 0) + ahead
+            post = (post_ch, (target - 1) % 512, post_bank)
+            for build in NUM_CH:
+                count = beats[build].get((post_ch, session[post_ch]), 0)
+                assert beats["large"].get((post_ch, session[post_ch]), 0) == count
+                due[build][(post_ch, session[post_ch])] = target
         sample = (0, 0)
+        accepted_ch = {build: -1 for build in NUM_CH}
         if ch >= 0:
             sample = (int(data[ch][0][position[ch]]), int(data[ch][1][position[ch]]))
             position[ch] += 1
             for build, limit in NUM_CH.items():
-                accepted = ch < limit and ch in enable and apply_until.get(ch, -1) < cycle
+                repeat = ch == previous[build]
+                accepted = ch < limit and ch in enable and apply_until.get(ch, -1) < cycle and not repeat
                 counts[build][0 if accepted else 1] += 1
+                if repeat:
+                    spacing[build][ch] = spacing[build].get(ch, 0) + 1
                 if accepted:
+                    accepted_ch[build] = ch
                     key = (ch, session[ch])
                     session_words[key] = words[ch]
                     inputs[build].setdefault(key, ([], []))
                     inputs[build][key][0].append(sample[0])
                     inputs[build][key][1].append(sample[1])
-        line(ch, sample, restart, cfg)
+                    if due[build].get(key) == beats[build].get(key, 0):
+                        switches[build].append((len(lines), ch))
+                        del due[build][key]
+                    beats[build][key] = beats[build].get(key, 0) + 1
+        previous = accepted_ch
+        line(ch, sample, restart, cfg, post)
     for _ in range(60):
         cycle += 1
         line()
-    return lines, inputs, counts, session_words
+    for build in NUM_CH:
+        assert not due[build], f"switch beats not reached: {due[build]}"
+    return lines, inputs, counts, session_words, spacing, switches
 
 
-def write_run(out, index, lines, inputs, counts, session_words):
+def write_run(out, index, lines, inputs, counts, session_words, spacing, switches):
     (out / f"stim_{index}.txt").write_text("\n".join(lines) + "\n")
     for build in NUM_CH:
         rows = []
@@ -170,8 +214,13 @@ def write_run(out, index, lines, inputs, counts, session_words):
                       f"gains {gains[0]} .. {gains[-1]} (min {min(gains)}, max {max(gains)})")
         (out / f"expect_{index}_{build}.txt").write_text("\n".join(rows) + "\n")
         (out / f"counts_{index}_{build}.txt").write_text(f"{counts[build][0]} {counts[build][1]}\n")
+        total = sum(spacing[build].values())
+        (out / f"spacing_{index}_{build}.txt").write_text(
+            f"{total}\n" + "".join(f"{ch} {n}\n" for ch, n in sorted(spacing[build].items())))
+        (out / f"switches_{index}_{build}.txt").write_text(
+            f"{len(switches[build])}\n" + "".join(f"{at} {ch}\n" for at, ch in switches[build]))
         print(f"run {index} {build}: {len(rows)} samples, {counts[build][0]} accepted, "
-              f"{counts[build][1]} discarded")
+              f"{counts[build][1]} discarded, {total} spacing events, {len(switches[build])} switches")
 
 
 def main():
@@ -242,7 +291,48 @@ def main():
     slots3 = [2 if cycle % 2 == 0 else 4 for cycle in range(cycles3)]
     run3 = build_run(slots3, {}, [2, 4], restarts3, {}, data3)
     write_run(out, 3, *run3)
-    (out / "runs.txt").write_text("4\n")
+
+    # Runs of one channel in consecutive cycles, on enabled, disabled and, in the small build,
+    # out-of-range channels, and across restarts
+    print("run 4: input rule")
+    cycles4 = 20000
+    channels4 = [0, 3, 6, 9, 20, 63]
+    data4 = {ch: waveform(rng, cycles4, -20) for ch in channels4}
+    slots4 = []
+    while len(slots4) < cycles4:
+        if rng.random() < 0.08:
+            slots4.append(-1)
+        else:
+            slots4 += [int(rng.choice(channels4))] * int(rng.choice([1, 1, 2, 3, 4, 5, 9]))
+    slots4 = slots4[:cycles4]
+    restarts4 = {}
+    for cycle in range(400, cycles4 - 400, 997):
+        if slots4[cycle] in (0, 3, 20) and slots4[cycle + 1] == slots4[cycle]:
+            restarts4[cycle] = (slots4[cycle], RST_AGC)
+    print(f"run 4: {len(restarts4)} restarts inside a run of one channel")
+    run4 = build_run(slots4, {}, [0, 3, 6, 20, 63], restarts4, {}, data4)
+    write_run(out, 4, *run4)
+
+    # Switch posts of eight channels in eight consecutive cycles, each meeting a read of its own
+    # channel and two meeting bank 1 words, then a second round back to bank 0
+    print("run 5: switch posts")
+    cycles5 = 6000
+    channels5 = list(range(8))
+    data5 = {ch: waveform(rng, cycles5, -20) for ch in channels5}
+    slots5 = [cycle % 8 for cycle in range(cycles5)]
+    bank1 = {-1: []}
+    for ch in channels5:
+        bank1[-1] += [(ch, CFGW_SPS, RST_SPS), (ch, CFGW_AGC, RST_AGC)]
+    posts5 = {}
+    for first, bank in ((1001, 1), (3001, 0)):
+        for offset in range(8):
+            cycle = first + offset
+            posts5[cycle] = (slots5[cycle - 1], 20 + offset, bank)
+    bank1[1002] = (6, CFGW_AGC, RST_AGC)
+    bank1[1004] = (7, CFGW_AGC, RST_AGC)
+    run5 = build_run(slots5, {}, channels5, {}, {}, data5, posts5, bank1)
+    write_run(out, 5, *run5)
+    (out / "runs.txt").write_text("6\n")
 
 
 if __name__ == "__main__":

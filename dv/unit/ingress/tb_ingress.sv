@@ -21,11 +21,20 @@ module tb_ingress;
   logic  [ 5:0] cfg_ch;
   logic  [ 4:0] cfg_word;
   logic  [31:0] cfg_data;
+  logic         cfg_bank;
+  logic         spost_valid;
+  logic  [ 5:0] spost_ch;
+  logic  [ 8:0] spost_last;
+  logic         spost_bank;
   logic         restart_valid;
   logic  [ 5:0] restart_ch;
   logic         small_restart;
   logic  [ 1:0] accept;
   logic  [ 1:0] discard;
+  logic  [ 1:0] spacing_valid;
+  logic  [ 5:0] spacing_ch    [2];
+  logic  [ 1:0] switch_valid;
+  logic  [ 5:0] switch_ch     [2];
   logic  [ 1:0] out_valid;
   logic  [ 5:0] out_ch        [2];
   logic  [ 1:0] out_epoch;
@@ -33,6 +42,10 @@ module tb_ingress;
   logic  [11:0] out_q         [2];
   int           accepted      [2];
   int           discarded     [2];
+  int           spacing_count [2] [64];
+  int           line_index;
+  int           switch_line   [2] [$];
+  int           switch_at_ch  [2] [$];
   logic  [31:0] log2_in;
   logic  [11:0] log2_out;
   logic  [11:0] exp2_in;
@@ -62,22 +75,24 @@ module tb_ingress;
       .cfg_ch       (cfg_ch),
       .cfg_word     (cfg_word),
       .cfg_data     (cfg_data),
-      .cfg_bank     (1'b0),
+      .cfg_bank     (cfg_bank),
       .restart_now_valid(1'b0),
       .restart_now_ch(6'd0),
       .sps_change_vec('0),
-      .spost_valid  (1'b0),
-      .spost_ch     (6'd0),
-      .spost_last   (9'd0),
-      .spost_bank   (1'b0),
-      .switch_valid (),
-      .switch_ch    (),
+      .spost_valid  (spost_valid),
+      .spost_ch     (spost_ch),
+      .spost_last   (spost_last),
+      .spost_bank   (spost_bank),
+      .switch_valid (switch_valid[0]),
+      .switch_ch    (switch_ch[0]),
       .session_valid(),
       .session_ch   (),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch),
       .in_accept    (accept[0]),
       .in_discard   (discard[0]),
+      .spacing_valid(spacing_valid[0]),
+      .spacing_ch   (spacing_ch[0]),
       .m_smp_valid  (out_valid[0]),
       .m_smp_ch     (out_ch[0]),
       .m_smp_epoch  (out_epoch[0]),
@@ -101,22 +116,24 @@ module tb_ingress;
       .cfg_ch       (cfg_ch),
       .cfg_word     (cfg_word),
       .cfg_data     (cfg_data),
-      .cfg_bank     (1'b0),
+      .cfg_bank     (cfg_bank),
       .restart_now_valid(1'b0),
       .restart_now_ch(6'd0),
       .sps_change_vec('0),
-      .spost_valid  (1'b0),
-      .spost_ch     (6'd0),
-      .spost_last   (9'd0),
-      .spost_bank   (1'b0),
-      .switch_valid (),
-      .switch_ch    (),
+      .spost_valid  (spost_valid),
+      .spost_ch     (spost_ch),
+      .spost_last   (spost_last),
+      .spost_bank   (spost_bank),
+      .switch_valid (switch_valid[1]),
+      .switch_ch    (switch_ch[1]),
       .session_valid(),
       .session_ch   (),
       .restart_valid(small_restart),
       .restart_ch   (restart_ch),
       .in_accept    (accept[1]),
       .in_discard   (discard[1]),
+      .spacing_valid(spacing_valid[1]),
+      .spacing_ch   (spacing_ch[1]),
       .m_smp_valid  (out_valid[1]),
       .m_smp_ch     (out_ch[1]),
       .m_smp_epoch  (out_epoch[1]),
@@ -182,8 +199,20 @@ module tb_ingress;
   always @(posedge clk) begin
     if (rst_n) for (int b = 0; b < 2; b++) begin
       if (accept[b] && discard[b]) $fatal(1, "tb_ingress: accept and discard in one cycle");
+      if (spacing_valid[b] && !discard[b]) $fatal(1, "tb_ingress: spacing event without a discard");
       if (accept[b]) accepted[b]++;
       if (discard[b]) discarded[b]++;
+      if (spacing_valid[b]) spacing_count[b][spacing_ch[b]]++;
+    end
+  end
+
+  // Note each switch beat by its stimulus line
+  always @(posedge clk) begin
+    if (rst_n) for (int b = 0; b < 2; b++) begin
+      if (switch_valid[b]) begin
+        switch_line[b].push_back(line_index);
+        switch_at_ch[b].push_back(int'(switch_ch[b]));
+      end
     end
   end
 
@@ -255,6 +284,11 @@ module tb_ingress;
     cfg_ch        <= '0;
     cfg_word      <= '0;
     cfg_data      <= '0;
+    cfg_bank      <= 1'b0;
+    spost_valid   <= 1'b0;
+    spost_ch      <= '0;
+    spost_last    <= '0;
+    spost_bank    <= 1'b0;
   endtask
 
   // Replay one stimulus file, one line per cycle
@@ -272,6 +306,11 @@ module tb_ingress;
     logic  [31:0] data;
     logic  [63:0] enables;
     logic  [63:0] applies;
+    int           bank;
+    int           post;
+    int           post_target;
+    int           post_last;
+    int           post_bank;
     int           cycles;
     string        path;
     path = $sformatf("%s/stim_%0d.txt", dir, run);
@@ -280,7 +319,7 @@ module tb_ingress;
     cycles = 0;
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %h %h %h",
+        "%d %d %d %d %d %d %d %d %d %h %h %h %d %d %d %d %d",
         valid,
         ch,
         sample_i,
@@ -292,9 +331,15 @@ module tb_ingress;
         word,
         data,
         enables,
-        applies
-    ) == 12) begin
+        applies,
+        bank,
+        post,
+        post_target,
+        post_last,
+        post_bank
+    ) == 17) begin
       @(negedge clk);
+      line_index = cycles;
       if (restart != 0) epoch_vec[restart_target] = ~epoch_vec[restart_target];
       s_valid       <= valid[0];
       s_ch          <= ch[5:0];
@@ -307,6 +352,11 @@ module tb_ingress;
       cfg_data      <= data;
       enable_vec    <= enables;
       apply_vec     <= applies;
+      cfg_bank      <= bank[0];
+      spost_valid   <= post[0];
+      spost_ch      <= post_target[5:0];
+      spost_last    <= post_last[8:0];
+      spost_bank    <= post_bank[0];
       cycles++;
     end
     $fclose(fd);
@@ -343,6 +393,67 @@ module tb_ingress;
     end
   endtask
 
+  // Compare spacing events per channel with the model
+  task automatic check_spacing(input int run);
+    int    fd;
+    int    total;
+    int    ch;
+    int    count;
+    int    seen;
+    int    expect_count [64];
+    string build;
+    for (int b = 0; b < 2; b++) begin
+      build = (b == 0) ? "large" : "small";
+      expect_count = '{default: 0};
+      fd = $fopen($sformatf("%s/spacing_%0d_%s.txt", dir, run, build), "r");
+      if (fd == 0 || $fscanf(fd, "%d", total) != 1)
+        $fatal(1, "tb_ingress: no spacing events for run %0d", run);
+      while ($fscanf(fd, "%d %d", ch, count) == 2) expect_count[ch] = count;
+      $fclose(fd);
+      seen = 0;
+      for (int c = 0; c < 64; c++) begin
+        if (spacing_count[b][c] != expect_count[c])
+          $fatal(1, "tb_ingress: %s run %0d channel %0d raised %0d spacing events, expected %0d",
+                 build, run, c, spacing_count[b][c], expect_count[c]);
+        seen += spacing_count[b][c];
+      end
+      if (seen != total)
+        $fatal(1, "tb_ingress: %s run %0d spacing events %0d, expected %0d", build, run, seen, total);
+      $display("tb_ingress: %s run %0d spacing events %0d", build, run, seen);
+    end
+  endtask
+
+  // Compare switch beats with the model, line and channel
+  task automatic check_switches(input int run);
+    int    fd;
+    int    total;
+    int    at;
+    int    ch;
+    int    index;
+    string build;
+    for (int b = 0; b < 2; b++) begin
+      build = (b == 0) ? "large" : "small";
+      fd = $fopen($sformatf("%s/switches_%0d_%s.txt", dir, run, build), "r");
+      if (fd == 0 || $fscanf(fd, "%d", total) != 1)
+        $fatal(1, "tb_ingress: no switch beats for run %0d", run);
+      index = 0;
+      while ($fscanf(fd, "%d %d", at, ch) == 2) begin
+        if (index >= switch_line[b].size())
+          $fatal(1, "tb_ingress: %s run %0d missed the switch of channel %0d at line %0d", build,
+                 run, ch, at);
+        if (switch_line[b][index] != at || switch_at_ch[b][index] != ch)
+          $fatal(1, "tb_ingress: %s run %0d switched channel %0d at line %0d, expected %0d at %0d",
+                 build, run, switch_at_ch[b][index], switch_line[b][index], ch, at);
+        index++;
+      end
+      $fclose(fd);
+      if (index != total || switch_line[b].size() != total)
+        $fatal(1, "tb_ingress: %s run %0d made %0d switches, expected %0d", build, run,
+               switch_line[b].size(), total);
+      $display("tb_ingress: %s run %0d switches %0d", build, run, total);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("out=%s", dir)) dir = ".";
     idle();
@@ -366,14 +477,21 @@ module tb_ingress;
       repeat (4) @(negedge clk);
       u_check_large.load(run, $sformatf("%s/expect_%0d_large.txt", dir, run));
       u_check_small.load(run, $sformatf("%s/expect_%0d_small.txt", dir, run));
-      accepted  = '{0, 0};
-      discarded = '{0, 0};
-      rst_n     = 1'b1;
+      accepted      = '{0, 0};
+      discarded     = '{0, 0};
+      spacing_count = '{default: 0};
+      for (int b = 0; b < 2; b++) begin
+        switch_line[b].delete();
+        switch_at_ch[b].delete();
+      end
+      rst_n = 1'b1;
       replay(run);
       repeat (20) @(negedge clk);
       u_check_large.finish();
       u_check_small.finish();
       check_counts(run);
+      check_spacing(run);
+      check_switches(run);
     end
     u_check_large.compare_watch();
     u_check_small.compare_watch();
