@@ -367,8 +367,10 @@ Weaknesses
        when every slot of the channel still in the pipeline is of the old
        epoch, or during a held commit into the bank that no slot of the channel
        reads. Bound checkers assert that no live read of the timing back meets
-       a write of its bank and that the apply sends the carrier words in
-       order. The other units have no such checker for the bank.
+       a write of its bank, that no live slot of the ingress takes bank 1 from
+       a read that met a write of its row, and that the apply sends the carrier
+       words in order. The frame sync and timing front have no such checker
+       for the bank, and no proof covers any of them.
    * - The ingress lane rows and the carrier back's mailbox row are built on
        the RAM wrapper with their own held write and forwarding, not on
        ``ipk_ctx_pipe``, and the two modules solve the same problem twice. The
@@ -383,10 +385,10 @@ Weaknesses
        forwarding.
      - Their write follows their read by one stage, so a read can only meet a
        write of its channel if the channel has beats in two consecutive
-       cycles, which the input rule forbids. The context pipe checker asserts
-       this in every simulation and the ``ctx_pipe`` unit test runs these
-       widths under the rule, but the forwarding proof covers only pipes with
-       forwarding.
+       cycles, which the ingress refuses by the input rule. The context pipe
+       checker asserts this in every simulation and the ``ctx_pipe`` unit test
+       runs these widths under the rule, but the forwarding proof covers only
+       pipes with forwarding.
    * - The comparison with the model can fail on a channel whose timing NCO
        stays near its wrap, as at exactly 2.0 decimated samples per symbol with
        a small rate offset.
@@ -435,11 +437,12 @@ Weaknesses
        session from the early writes of symbols -8 to -1.
      - The ring write ports carry no session symbol count. A ring index off
        by one is caught only by the output comparison.
-   * - Held commits add about 990 flip-flops to the large build, counted from
+   * - Held commits add about 1,610 flip-flops to the large build, counted from
        the RTL: pending, bank and ``SPS`` change flags, the session and restart
        bus registers and the pending coefficient set in the control unit
-       (about 350), the armed and switch flags and the held switch post of the
-       ingress (about 150), the sample count and stage count of the timing
+       (about 350), the armed and switch flags and the switch post row of the
+       ingress (about 770, counted from the RTL, of which 640 are the post
+       row), the sample count and stage count of the timing
        front's slot (13), notice and
        armed flags and the post in the frame sync (about 190), the second bank
        of ``RRC_SET`` in the matched filter (128), the apply flags of the timing
@@ -606,13 +609,6 @@ Weaknesses
        switch beat cuts, and ``sps_change`` (5.0 against 3.0 samples per
        symbol) still passes on channel 0. A change of ``SPS`` from the
        nominal interval of the slot's session, not its bank, is not built.
-   * - The ingress holds a switch post for one cycle when a configuration word
-       or a read of the post's channel meets it on the bank 1 row, and has
-       room for one post only.
-     - Posts of different channels in eight consecutive cycles, one of them
-       meeting a configuration word, would lose one. Each post needs a held
-       commit, so this is not expected. The ingress switch checker asserts
-       that no post is lost.
    * - A session at a switch beat is not entered in the table of recent
        restarts when the table is full, and the 256-cycle rule then does not
        guard it (design review row R9).
@@ -632,9 +628,11 @@ Weaknesses
      - A wrong post is caught only by the output comparison. A switch beat
        two beats early, planted by hand and removed again, failed the
        isolation check of ``commit_sps``.
-   * - The unit tests of the ingress and the timing front drive no held
-       commit, so the switch post, the bank 1 row and the session at the
-       switch beat are tested in the top-level tests only.
+   * - The unit test of the timing front drives no held commit. The ingress
+       unit test drives switch posts and bank 1 words, but with the same
+       ``AGC`` and ``SPS`` values in both banks and no change of ``SPS``, so
+       the switched fields and the session at the switch beat are tested in
+       the top-level tests only.
      - The control unit test drives the switch and session reports by hand.
        ``commit_sps``, ``commit_uw``, ``commit_pending`` and ``commit_lock``
        run the whole path.
