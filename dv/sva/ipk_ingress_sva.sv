@@ -25,7 +25,9 @@ module ipk_ingress_sva #(
     input wire        cfg1_write,
     input wire [ 5:0] cfg_ch,
     input wire        bank_now,
+    input wire        gain_switch,
     input wire        switch_post_write,
+    input wire [ 5:0] switch_post_ch,
     input wire        switch_post_armed,
     input wire        switch_post_switching
 );
@@ -110,6 +112,11 @@ module ipk_ingress_sva #(
       switch_post_write |-> !switch_post_armed && !switch_post_switching)
   else $error("ingress: switch post for a channel already armed or switching");
 
+  a_post_read_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      switch_post_write && intake_valid && switch_post_ch == intake_ch |=> !gain_switch)
+  else $error("ingress: switch beat of channel %0d read its post row while posted", $past(intake_ch));
+
   c_take :
   cover property (@(posedge clk) disable iff (!rst_n) box_take);
   c_repeat :
@@ -152,7 +159,9 @@ bind ipk_ingress ipk_ingress_sva #(
     .cfg1_write(cfg1_write),
     .cfg_ch(cfg_ch),
     .bank_now(bank_now),
+    .gain_switch(gain_switch_reg),
     .switch_post_write(post_write),
+    .switch_post_ch(spost_ch),
     .switch_post_armed(armed_reg[spost_ch[$clog2(NUM_CH)-1:0]]),
     .switch_post_switching(switch_reg[spost_ch[$clog2(NUM_CH)-1:0]])
 );
