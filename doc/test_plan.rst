@@ -43,8 +43,9 @@ RAM. Both runs must pass, print the same results and write the same files.
        disabled and out-of-range channels and across restarts, with the
        accepted samples and the ``SPACING`` events of every channel against the
        model. Switch posts of eight channels in eight consecutive cycles, each
-       meeting a read of its own channel and two meeting bank 1 words, and a
-       second round back to bank 0, with every switch beat on its posted beat
+       meeting a read of its own channel and two also meeting a bank 1 word of
+       that channel, and a second round back to bank 0, with every switch beat
+       on its posted beat
    * - ``decimator``
      - Halfband and anti-alias outputs bit-exact against an integer model for
        every stage count

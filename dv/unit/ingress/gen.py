@@ -314,7 +314,7 @@ def main():
     write_run(out, 4, *run4)
 
     # Switch posts of eight channels in eight consecutive cycles, each meeting a read of its own
-    # channel and two meeting bank 1 words, then a second round back to bank 0
+    # channel and two meeting a bank 1 word of that channel too, then a second round back to bank 0
     print("run 5: switch posts")
     cycles5 = 6000
     channels5 = list(range(8))
@@ -328,8 +328,8 @@ def main():
         for offset in range(8):
             cycle = first + offset
             posts5[cycle] = (slots5[cycle - 1], 20 + offset, bank)
-    bank1[1002] = (6, CFGW_AGC, RST_AGC)
-    bank1[1004] = (7, CFGW_AGC, RST_AGC)
+    bank1[1002] = (1, CFGW_AGC, RST_AGC)
+    bank1[1004] = (3, CFGW_AGC, RST_AGC)
     run5 = build_run(slots5, {}, channels5, {}, {}, data5, posts5, bank1)
     write_run(out, 5, *run5)
     (out / "runs.txt").write_text("6\n")
