@@ -2,4 +2,5 @@ rtl/ingress/ipk_log2.v
 rtl/ingress/ipk_exp2.v
 rtl/ingress/ipk_lane_row.v
 rtl/ingress/ipk_agc_meter.v
+rtl/ingress/ipk_ingress_scale.v
 rtl/ingress/ipk_ingress.v

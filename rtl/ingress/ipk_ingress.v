@@ -55,12 +55,8 @@ module ipk_ingress #(
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
   localparam integer GAIN_W = 12;
-  localparam integer SHIFT_W = GAIN_W - 6;
   localparam integer DELTA_W = 12;
   localparam integer COUNT_W = 8;
-  localparam integer MANT_W = 16;
-  localparam integer PROD_W = IN_W + MANT_W + 1;
-  localparam integer RSHIFT_W = 5;
   localparam integer BEAT_W = COUNT_W + 1;
   localparam integer GAIN_CTX_W = 3 + COUNT_W + GAIN_W;
   localparam signed [GAIN_W:0] GAIN_MIN = -13'sd512;
@@ -89,12 +85,6 @@ module ipk_ingress #(
 
   // Post row: the switch beat and bank posted by the timing front
   localparam integer POST_W = BEAT_W + 1;
-
-  // The product holds 15 mantissa and 4 input format bits below the output LSB
-  localparam signed [SHIFT_W:0] RSHIFT_ZERO = 19;
-
-  localparam signed [PROD_W:0] SAMP_MAX = (1 << (SAMP_W - 1)) - 1;
-  localparam signed [PROD_W:0] SAMP_MIN = -(1 << (SAMP_W - 1));
 
   // Count the decimator's halfband stages for a Q6.26 samples-per-symbol
   // word; the small build has no stage A, so 16.0 there takes two stages and
@@ -208,82 +198,17 @@ module ipk_ingress #(
   wire                         parity_next;
   wire        [   COUNT_W-1:0] count_next;
 
-  // Exponent stage
-  reg                          scale_valid_reg;
-  reg         [      CH_W-1:0] scale_ch_reg;
-  reg                          scale_epoch_reg;
-  reg         [    GAIN_W-1:0] scale_gain_reg;
-  reg         [      IN_W-1:0] scale_i_reg;
-  reg         [      IN_W-1:0] scale_q_reg;
-  reg                          scale_first_reg;
-  reg                          scale_last_reg;
-  reg                          scale_parity_reg;
-  reg         [     TAG_W-1:0] scale_tag_reg;
-  reg         [     AGC_W-1:0] scale_agc_reg;
-
-  // Multiply stage
-  wire        [   SHIFT_W-1:0] exp_shift;
-  wire        [    MANT_W-1:0] exp_mant;
-  reg                          mant_valid_reg;
-  reg         [      CH_W-1:0] mant_ch_reg;
-  reg                          mant_epoch_reg;
-  reg signed  [      IN_W-1:0] mant_i_reg;
-  reg signed  [      IN_W-1:0] mant_q_reg;
-  reg                          mant_first_reg;
-  reg                          mant_last_reg;
-  reg                          mant_parity_reg;
-  reg         [     TAG_W-1:0] mant_tag_reg;
-  reg         [     AGC_W-1:0] mant_agc_reg;
-  wire signed [    PROD_W-1:0] prod_i_next;
-  wire signed [    PROD_W-1:0] prod_q_next;
-
-  // The gain range -8 to +16 keeps the right shift within 3 to 27
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [     SHIFT_W:0] rshift_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Rounding stage
-  reg                          prod_valid_reg;
-  reg         [      CH_W-1:0] prod_ch_reg;
-  reg                          prod_epoch_reg;
-  reg signed  [    PROD_W-1:0] prod_i_reg;
-  reg signed  [    PROD_W-1:0] prod_q_reg;
-  reg         [  RSHIFT_W-1:0] prod_rshift_reg;
-  reg                          prod_first_reg;
-  reg                          prod_last_reg;
-  reg                          prod_parity_reg;
-  reg         [     TAG_W-1:0] prod_tag_reg;
-  reg         [     AGC_W-1:0] prod_agc_reg;
-  wire signed [      PROD_W:0] round_half;
-
-  // Saturation stage
-  reg                          round_valid_reg;
-  reg         [      CH_W-1:0] round_ch_reg;
-  reg                          round_epoch_reg;
-  reg signed  [      PROD_W:0] round_i_reg;
-  reg signed  [      PROD_W:0] round_q_reg;
-  reg         [  RSHIFT_W-1:0] round_rshift_reg;
-  reg                          round_first_reg;
-  reg                          round_last_reg;
-  reg                          round_parity_reg;
-  reg         [     TAG_W-1:0] round_tag_reg;
-  reg         [     AGC_W-1:0] round_agc_reg;
-  wire signed [      PROD_W:0] shifted_i;
-  wire signed [      PROD_W:0] shifted_q;
-  wire        [    SAMP_W-1:0] sat_i_next;
-  wire        [    SAMP_W-1:0] sat_q_next;
-
-  // Output stage
-  reg                          out_valid_reg;
-  reg         [      CH_W-1:0] out_ch_reg;
-  reg                          out_epoch_reg;
-  reg         [    SAMP_W-1:0] out_i_reg;
-  reg         [    SAMP_W-1:0] out_q_reg;
-  reg                          out_first_reg;
-  reg                          out_last_reg;
-  reg                          out_parity_reg;
-  reg         [     TAG_W-1:0] out_tag_reg;
-  reg         [     AGC_W-1:0] out_agc_reg;
+  // Scaled samples
+  wire                         scaled_valid;
+  wire        [      CH_W-1:0] scaled_ch;
+  wire                         scaled_epoch;
+  wire        [    SAMP_W-1:0] scaled_i;
+  wire        [    SAMP_W-1:0] scaled_q;
+  wire                         scaled_first;
+  wire                         scaled_last;
+  wire                         scaled_parity;
+  wire        [     TAG_W-1:0] scaled_tag;
+  wire        [     AGC_W-1:0] scaled_agc;
 
   // Meter posts
   wire                         post_valid;
@@ -581,145 +506,36 @@ module ipk_ingress #(
   assign gain_ashift = gain_settled ? cfg_ashift : (gain_parity ? {ASHIFT_W{1'b1}} : {ASHIFT_W{1'b0}});
   assign gain_agc = {gain_ashift, cfg_sel[SPS_W+:TARGET_W]};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scale_valid_reg <= 1'b0;
-      scale_ch_reg    <= {CH_W{1'b0}};
-      scale_epoch_reg <= 1'b0;
-    end else begin
-      scale_valid_reg <= gain_live;
-      scale_ch_reg    <= gain_ch_reg;
-      scale_epoch_reg <= gain_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    scale_gain_reg   <= gain_next;
-    scale_i_reg      <= gain_i_reg;
-    scale_q_reg      <= gain_q_reg;
-    scale_first_reg  <= gain_first;
-    scale_last_reg   <= gain_last;
-    scale_parity_reg <= gain_parity;
-    scale_tag_reg    <= gain_tag;
-    scale_agc_reg    <= gain_agc;
-  end
-
-  // Convert the gain to shift and mantissa
-  ipk_exp2 #(
-      .GAIN_W (GAIN_W),
-      .SHIFT_W(SHIFT_W)
-  ) u_exp2 (
-      .clk      (clk),
-      .in_gain  (scale_gain_reg),
-      .out_shift(exp_shift),
-      .out_mant (exp_mant)
+  // Apply the gain to the sample
+  ipk_ingress_scale #(
+      .GAIN_W(GAIN_W),
+      .TAG_W (TAG_W),
+      .AGC_W (AGC_W)
+  ) u_scale (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_valid (gain_live),
+      .s_ch    (gain_ch_reg),
+      .s_epoch (gain_epoch_reg),
+      .s_gain  (gain_next),
+      .s_i     (gain_i_reg),
+      .s_q     (gain_q_reg),
+      .s_first (gain_first),
+      .s_last  (gain_last),
+      .s_parity(gain_parity),
+      .s_tag   (gain_tag),
+      .s_agc   (gain_agc),
+      .m_valid (scaled_valid),
+      .m_ch    (scaled_ch),
+      .m_epoch (scaled_epoch),
+      .m_i     (scaled_i),
+      .m_q     (scaled_q),
+      .m_first (scaled_first),
+      .m_last  (scaled_last),
+      .m_parity(scaled_parity),
+      .m_tag   (scaled_tag),
+      .m_agc   (scaled_agc)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mant_valid_reg <= 1'b0;
-      mant_ch_reg    <= {CH_W{1'b0}};
-      mant_epoch_reg <= 1'b0;
-    end else begin
-      mant_valid_reg <= scale_valid_reg;
-      mant_ch_reg    <= scale_ch_reg;
-      mant_epoch_reg <= scale_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    mant_i_reg      <= scale_i_reg;
-    mant_q_reg      <= scale_q_reg;
-    mant_first_reg  <= scale_first_reg;
-    mant_last_reg   <= scale_last_reg;
-    mant_parity_reg <= scale_parity_reg;
-    mant_tag_reg    <= scale_tag_reg;
-    mant_agc_reg    <= scale_agc_reg;
-  end
-
-  // Multiply by the mantissa
-  assign prod_i_next = mant_i_reg * $signed({1'b0, exp_mant});
-  assign prod_q_next = mant_q_reg * $signed({1'b0, exp_mant});
-  assign rshift_next = RSHIFT_ZERO - $signed(exp_shift);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prod_valid_reg <= 1'b0;
-      prod_ch_reg    <= {CH_W{1'b0}};
-      prod_epoch_reg <= 1'b0;
-    end else begin
-      prod_valid_reg <= mant_valid_reg;
-      prod_ch_reg    <= mant_ch_reg;
-      prod_epoch_reg <= mant_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    prod_i_reg      <= prod_i_next;
-    prod_q_reg      <= prod_q_next;
-    prod_rshift_reg <= rshift_next[RSHIFT_W-1:0];
-    prod_first_reg  <= mant_first_reg;
-    prod_last_reg   <= mant_last_reg;
-    prod_parity_reg <= mant_parity_reg;
-    prod_tag_reg    <= mant_tag_reg;
-    prod_agc_reg    <= mant_agc_reg;
-  end
-
-  // Add half an output LSB
-  assign round_half = $signed({{PROD_W{1'b0}}, 1'b1} << (prod_rshift_reg - 1'b1));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      round_valid_reg <= 1'b0;
-      round_ch_reg    <= {CH_W{1'b0}};
-      round_epoch_reg <= 1'b0;
-    end else begin
-      round_valid_reg <= prod_valid_reg;
-      round_ch_reg    <= prod_ch_reg;
-      round_epoch_reg <= prod_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    round_i_reg      <= {prod_i_reg[PROD_W-1], prod_i_reg} + round_half;
-    round_q_reg      <= {prod_q_reg[PROD_W-1], prod_q_reg} + round_half;
-    round_rshift_reg <= prod_rshift_reg;
-    round_first_reg  <= prod_first_reg;
-    round_last_reg   <= prod_last_reg;
-    round_parity_reg <= prod_parity_reg;
-    round_tag_reg    <= prod_tag_reg;
-    round_agc_reg    <= prod_agc_reg;
-  end
-
-  // Shift down and saturate to the sample width
-  assign shifted_i = round_i_reg >>> round_rshift_reg;
-  assign shifted_q = round_q_reg >>> round_rshift_reg;
-  assign sat_i_next = (shifted_i > SAMP_MAX) ? SAMP_MAX[SAMP_W-1:0]
-      : (shifted_i < SAMP_MIN) ? SAMP_MIN[SAMP_W-1:0] : shifted_i[SAMP_W-1:0];
-  assign sat_q_next = (shifted_q > SAMP_MAX) ? SAMP_MAX[SAMP_W-1:0]
-      : (shifted_q < SAMP_MIN) ? SAMP_MIN[SAMP_W-1:0] : shifted_q[SAMP_W-1:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      out_ch_reg    <= {CH_W{1'b0}};
-      out_epoch_reg <= 1'b0;
-    end else begin
-      out_valid_reg <= round_valid_reg;
-      out_ch_reg    <= round_ch_reg;
-      out_epoch_reg <= round_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    out_i_reg      <= sat_i_next;
-    out_q_reg      <= sat_q_next;
-    out_first_reg  <= round_first_reg;
-    out_last_reg   <= round_last_reg;
-    out_parity_reg <= round_parity_reg;
-    out_tag_reg    <= round_tag_reg;
-    out_agc_reg    <= round_agc_reg;
-  end
 
   // Measure block power and post gain updates
   ipk_agc_meter #(
@@ -731,16 +547,16 @@ module ipk_ingress #(
       .epoch_vec    (epoch_vec),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch),
-      .s_valid      (out_valid_reg),
-      .s_ch         (out_ch_reg),
-      .s_epoch      (out_epoch_reg),
-      .s_i          (out_i_reg),
-      .s_q          (out_q_reg),
-      .s_first      (out_first_reg),
-      .s_last       (out_last_reg),
-      .s_parity     (out_parity_reg),
-      .s_target     (out_agc_reg[TARGET_W-1:0]),
-      .s_ashift     (out_agc_reg[AGC_W-1:TARGET_W]),
+      .s_valid      (scaled_valid),
+      .s_ch         (scaled_ch),
+      .s_epoch      (scaled_epoch),
+      .s_i          (scaled_i),
+      .s_q          (scaled_q),
+      .s_first      (scaled_first),
+      .s_last       (scaled_last),
+      .s_parity     (scaled_parity),
+      .s_target     (scaled_agc[TARGET_W-1:0]),
+      .s_ashift     (scaled_agc[AGC_W-1:TARGET_W]),
       .post_valid   (post_valid),
       .post_ch      (post_ch),
       .post_parity  (post_parity),
@@ -755,11 +571,11 @@ module ipk_ingress #(
   assign in_discard    = discard_reg;
   assign spacing_valid = spacing_reg;
   assign spacing_ch    = intake_ch_reg;
-  assign m_smp_valid   = out_valid_reg;
-  assign m_smp_ch      = out_ch_reg;
-  assign m_smp_epoch   = out_epoch_reg;
-  assign m_smp_tag     = out_tag_reg;
-  assign m_smp_i       = out_i_reg;
-  assign m_smp_q       = out_q_reg;
+  assign m_smp_valid   = scaled_valid;
+  assign m_smp_ch      = scaled_ch;
+  assign m_smp_epoch   = scaled_epoch;
+  assign m_smp_tag     = scaled_tag;
+  assign m_smp_i       = scaled_i;
+  assign m_smp_q       = scaled_q;
 
 endmodule

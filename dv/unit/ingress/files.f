@@ -9,6 +9,7 @@ rtl/ingress/ipk_log2.v
 rtl/ingress/ipk_exp2.v
 rtl/ingress/ipk_lane_row.v
 rtl/ingress/ipk_agc_meter.v
+rtl/ingress/ipk_ingress_scale.v
 rtl/ingress/ipk_ingress.v
 dv/sva/ipk_ctx_pipe_sva.sv
 dv/unit/decimator/smp_checker.sv
