@@ -441,8 +441,8 @@ Weaknesses
        the RTL: pending, bank and ``SPS`` change flags, the session and restart
        bus registers and the pending coefficient set in the control unit
        (about 350), the armed and switch flags and the switch post row of the
-       ingress (about 770, counted from the RTL, of which 640 are the post
-       row), the sample count and stage count of the timing
+       ingress (about 770, of which 640 are the post row, small enough for the
+       RAM wrapper to keep in flip-flops), the sample count and stage count of the timing
        front's slot (13), notice and
        armed flags and the post in the frame sync (about 190), the second bank
        of ``RRC_SET`` in the matched filter (128), the apply flags of the timing
@@ -450,7 +450,7 @@ Weaknesses
        tag and bank bits of the slot pipelines. The timing front's apply row
        (17 bits per channel) takes one more register-file tile, and the
        control's copy of the applied ``SPS`` and the ingress's bank 1 row take
-       two more (``make elab`` counts 111 in the large build).
+       two more (``make elab`` counts 112 in the large build).
      - The budget of 20,000 was already exceeded. ``make synth`` counts the
        whole block (see the missed targets).
    * - While the samples clip, as after a level step up, the RTL and the model
