@@ -366,11 +366,11 @@ Weaknesses
      - The control unit writes a channel's configuration during its apply,
        when every slot of the channel still in the pipeline is of the old
        epoch, or during a held commit into the bank that no slot of the channel
-       reads. Bound checkers assert that no live read of the timing back meets
-       a write of its bank, that no live slot of the ingress takes bank 1 from
-       a read that met a write of its row, and that the apply sends the carrier
-       words in order. The frame sync and timing front have no such checker
-       for the bank, and no proof covers any of them.
+       reads. Bound checkers assert that no live read of the timing front or
+       the timing back meets a write of its row, that no live slot of the
+       ingress takes bank 1 from a read that met a write of its row, and that
+       the apply sends the carrier words in order. The frame sync has no such
+       checker, and no proof covers any of these rows.
    * - The ingress lane rows and the carrier back's mailbox row are built on
        the RAM wrapper with their own held write and forwarding, not on
        ``ipk_ctx_pipe``, and the two modules solve the same problem twice. The
