@@ -59,7 +59,9 @@ module ipk_ingress_sva #(
   // Refuse a beat of the channel accepted in the previous cycle, and report its channel
   a_repeat_discarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_repeat |=> in_discard && spacing_valid && spacing_ch == $past(s_axis_tuser))
+      beat_repeat |=> in_discard && spacing_valid && spacing_ch == $past(
+      s_axis_tuser
+  ))
   else $error("ingress: channel %0d accepted in two consecutive cycles", $past(s_axis_tuser));
 
   a_spacing_only_on_repeat :
@@ -103,7 +105,8 @@ module ipk_ingress_sva #(
   a_bank1_read_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
       intake_valid && cfg1_write && cfg_ch == intake_ch |=> !(gain_live && bank_now))
-  else $error("ingress: live read of channel %0d used bank 1 while it was written", $past(intake_ch));
+  else
+    $error("ingress: live read of channel %0d used bank 1 while it was written", $past(intake_ch));
 
   // A switch post lands only on a channel with no switch under way, so the read that meets it
   // can drop its armed flag
@@ -115,7 +118,8 @@ module ipk_ingress_sva #(
   a_post_read_unused :
   assert property (@(posedge clk) disable iff (!rst_n)
       switch_post_write && intake_valid && switch_post_ch == intake_ch |=> !gain_switch)
-  else $error("ingress: switch beat of channel %0d read its post row while posted", $past(intake_ch));
+  else
+    $error("ingress: switch beat of channel %0d read its post row while posted", $past(intake_ch));
 
   c_take :
   cover property (@(posedge clk) disable iff (!rst_n) box_take);

@@ -302,7 +302,7 @@ module ipk_ingress #(
   );
 
   // Write every switch beat post at once into its own row, unless a restart of its channel meets it
-  assign post_write = spost_valid && !(restart_valid && (restart_ch == spost_ch));
+  assign post_write   = spost_valid && !(restart_valid && (restart_ch == spost_ch));
   assign post_wr_data = {spost_bank, spost_last};
 
   // The armed flag of a channel rises the cycle after its post is written, so a read that meets
@@ -429,7 +429,7 @@ module ipk_ingress #(
       gain_ch_reg <= intake_ch_reg;
       gain_epoch_reg <= intake_epoch_reg;
       gain_switch_reg <= intake_switch_reg;
-      gain_armed_reg  <= armed_reg[intake_ch_reg[IDX_W-1:0]] && !post_meets_read;
+      gain_armed_reg <= armed_reg[intake_ch_reg[IDX_W-1:0]] && !post_meets_read;
     end
   end
 

@@ -47,81 +47,81 @@ module ipk_ingress_scale #(
   localparam signed [PROD_W:0] SAMP_MIN = -(1 << (SAMP_W - 1));
 
   // Exponent stage
-  reg                          scale_valid_reg;
-  reg         [      CH_W-1:0] scale_ch_reg;
-  reg                          scale_epoch_reg;
-  reg         [    GAIN_W-1:0] scale_gain_reg;
-  reg         [      IN_W-1:0] scale_i_reg;
-  reg         [      IN_W-1:0] scale_q_reg;
-  reg                          scale_first_reg;
-  reg                          scale_last_reg;
-  reg                          scale_parity_reg;
-  reg         [     TAG_W-1:0] scale_tag_reg;
-  reg         [     AGC_W-1:0] scale_agc_reg;
+  reg                        scale_valid_reg;
+  reg         [    CH_W-1:0] scale_ch_reg;
+  reg                        scale_epoch_reg;
+  reg         [  GAIN_W-1:0] scale_gain_reg;
+  reg         [    IN_W-1:0] scale_i_reg;
+  reg         [    IN_W-1:0] scale_q_reg;
+  reg                        scale_first_reg;
+  reg                        scale_last_reg;
+  reg                        scale_parity_reg;
+  reg         [   TAG_W-1:0] scale_tag_reg;
+  reg         [   AGC_W-1:0] scale_agc_reg;
 
   // Multiply stage
-  wire        [   SHIFT_W-1:0] exp_shift;
-  wire        [    MANT_W-1:0] exp_mant;
-  reg                          mant_valid_reg;
-  reg         [      CH_W-1:0] mant_ch_reg;
-  reg                          mant_epoch_reg;
-  reg signed  [      IN_W-1:0] mant_i_reg;
-  reg signed  [      IN_W-1:0] mant_q_reg;
-  reg                          mant_first_reg;
-  reg                          mant_last_reg;
-  reg                          mant_parity_reg;
-  reg         [     TAG_W-1:0] mant_tag_reg;
-  reg         [     AGC_W-1:0] mant_agc_reg;
-  wire signed [    PROD_W-1:0] prod_i_next;
-  wire signed [    PROD_W-1:0] prod_q_next;
+  wire        [ SHIFT_W-1:0] exp_shift;
+  wire        [  MANT_W-1:0] exp_mant;
+  reg                        mant_valid_reg;
+  reg         [    CH_W-1:0] mant_ch_reg;
+  reg                        mant_epoch_reg;
+  reg signed  [    IN_W-1:0] mant_i_reg;
+  reg signed  [    IN_W-1:0] mant_q_reg;
+  reg                        mant_first_reg;
+  reg                        mant_last_reg;
+  reg                        mant_parity_reg;
+  reg         [   TAG_W-1:0] mant_tag_reg;
+  reg         [   AGC_W-1:0] mant_agc_reg;
+  wire signed [  PROD_W-1:0] prod_i_next;
+  wire signed [  PROD_W-1:0] prod_q_next;
 
   // The gain range -8 to +16 keeps the right shift within 3 to 27
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [     SHIFT_W:0] rshift_next;
+  wire signed [   SHIFT_W:0] rshift_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Rounding stage
-  reg                          prod_valid_reg;
-  reg         [      CH_W-1:0] prod_ch_reg;
-  reg                          prod_epoch_reg;
-  reg signed  [    PROD_W-1:0] prod_i_reg;
-  reg signed  [    PROD_W-1:0] prod_q_reg;
-  reg         [  RSHIFT_W-1:0] prod_rshift_reg;
-  reg                          prod_first_reg;
-  reg                          prod_last_reg;
-  reg                          prod_parity_reg;
-  reg         [     TAG_W-1:0] prod_tag_reg;
-  reg         [     AGC_W-1:0] prod_agc_reg;
-  wire signed [      PROD_W:0] round_half;
+  reg                        prod_valid_reg;
+  reg         [    CH_W-1:0] prod_ch_reg;
+  reg                        prod_epoch_reg;
+  reg signed  [  PROD_W-1:0] prod_i_reg;
+  reg signed  [  PROD_W-1:0] prod_q_reg;
+  reg         [RSHIFT_W-1:0] prod_rshift_reg;
+  reg                        prod_first_reg;
+  reg                        prod_last_reg;
+  reg                        prod_parity_reg;
+  reg         [   TAG_W-1:0] prod_tag_reg;
+  reg         [   AGC_W-1:0] prod_agc_reg;
+  wire signed [    PROD_W:0] round_half;
 
   // Saturation stage
-  reg                          round_valid_reg;
-  reg         [      CH_W-1:0] round_ch_reg;
-  reg                          round_epoch_reg;
-  reg signed  [      PROD_W:0] round_i_reg;
-  reg signed  [      PROD_W:0] round_q_reg;
-  reg         [  RSHIFT_W-1:0] round_rshift_reg;
-  reg                          round_first_reg;
-  reg                          round_last_reg;
-  reg                          round_parity_reg;
-  reg         [     TAG_W-1:0] round_tag_reg;
-  reg         [     AGC_W-1:0] round_agc_reg;
-  wire signed [      PROD_W:0] shifted_i;
-  wire signed [      PROD_W:0] shifted_q;
-  wire        [    SAMP_W-1:0] sat_i_next;
-  wire        [    SAMP_W-1:0] sat_q_next;
+  reg                        round_valid_reg;
+  reg         [    CH_W-1:0] round_ch_reg;
+  reg                        round_epoch_reg;
+  reg signed  [    PROD_W:0] round_i_reg;
+  reg signed  [    PROD_W:0] round_q_reg;
+  reg         [RSHIFT_W-1:0] round_rshift_reg;
+  reg                        round_first_reg;
+  reg                        round_last_reg;
+  reg                        round_parity_reg;
+  reg         [   TAG_W-1:0] round_tag_reg;
+  reg         [   AGC_W-1:0] round_agc_reg;
+  wire signed [    PROD_W:0] shifted_i;
+  wire signed [    PROD_W:0] shifted_q;
+  wire        [  SAMP_W-1:0] sat_i_next;
+  wire        [  SAMP_W-1:0] sat_q_next;
 
   // Output stage
-  reg                          out_valid_reg;
-  reg         [      CH_W-1:0] out_ch_reg;
-  reg                          out_epoch_reg;
-  reg         [    SAMP_W-1:0] out_i_reg;
-  reg         [    SAMP_W-1:0] out_q_reg;
-  reg                          out_first_reg;
-  reg                          out_last_reg;
-  reg                          out_parity_reg;
-  reg         [     TAG_W-1:0] out_tag_reg;
-  reg         [     AGC_W-1:0] out_agc_reg;
+  reg                        out_valid_reg;
+  reg         [    CH_W-1:0] out_ch_reg;
+  reg                        out_epoch_reg;
+  reg         [  SAMP_W-1:0] out_i_reg;
+  reg         [  SAMP_W-1:0] out_q_reg;
+  reg                        out_first_reg;
+  reg                        out_last_reg;
+  reg                        out_parity_reg;
+  reg         [   TAG_W-1:0] out_tag_reg;
+  reg         [   AGC_W-1:0] out_agc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
