@@ -32,6 +32,8 @@ module ipk_ingress #(
     output wire [       5:0] session_ch,
     output wire              in_accept,
     output wire              in_discard,
+    output wire              spacing_valid,
+    output wire [       5:0] spacing_ch,
     output wire              m_smp_valid,
     output wire [       5:0] m_smp_ch,
     output wire              m_smp_epoch,
@@ -53,12 +55,8 @@ module ipk_ingress #(
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
   localparam integer GAIN_W = 12;
-  localparam integer SHIFT_W = GAIN_W - 6;
   localparam integer DELTA_W = 12;
   localparam integer COUNT_W = 8;
-  localparam integer MANT_W = 16;
-  localparam integer PROD_W = IN_W + MANT_W + 1;
-  localparam integer RSHIFT_W = 5;
   localparam integer BEAT_W = COUNT_W + 1;
   localparam integer GAIN_CTX_W = 3 + COUNT_W + GAIN_W;
   localparam signed [GAIN_W:0] GAIN_MIN = -13'sd512;
@@ -81,18 +79,12 @@ module ipk_ingress #(
   localparam [CFG_LANES-1:0] CFG_AGC_LANES = 11'b111_0000_0000;
   localparam [CFG_W-1:0] CFG_RESET = {RST_AGC[AGC_W-1:0], RST_SPS};
 
-  // Bank 1 row: the configuration fields, then the switch beat and bank posted by the timing front
+  // Bank 1 row holds the configuration fields only
+  localparam [CFG_W-1:0] BANK1_SPS_MASK = {{(AGC_W) {1'b0}}, {(SPS_W) {1'b1}}};
+  localparam [CFG_W-1:0] BANK1_AGC_MASK = {{(AGC_W) {1'b1}}, {(SPS_W) {1'b0}}};
+
+  // Post row: the switch beat and bank posted by the timing front
   localparam integer POST_W = BEAT_W + 1;
-  localparam integer BANK1_W = CFG_W + POST_W;
-  localparam [BANK1_W-1:0] BANK1_SPS_MASK = {{(POST_W + AGC_W) {1'b0}}, {(SPS_W) {1'b1}}};
-  localparam [BANK1_W-1:0] BANK1_AGC_MASK = {{(POST_W) {1'b0}}, {(AGC_W) {1'b1}}, {(SPS_W) {1'b0}}};
-  localparam [BANK1_W-1:0] BANK1_POST_MASK = {{(POST_W) {1'b1}}, {(CFG_W) {1'b0}}};
-
-  // The product holds 15 mantissa and 4 input format bits below the output LSB
-  localparam signed [SHIFT_W:0] RSHIFT_ZERO = 19;
-
-  localparam signed [PROD_W:0] SAMP_MAX = (1 << (SAMP_W - 1)) - 1;
-  localparam signed [PROD_W:0] SAMP_MIN = -(1 << (SAMP_W - 1));
 
   // Count the decimator's halfband stages for a Q6.26 samples-per-symbol
   // word; the small build has no stage A, so 16.0 there takes two stages and
@@ -127,6 +119,7 @@ module ipk_ingress #(
   // Intake stage
   reg                          accept_reg;
   reg                          discard_reg;
+  reg                          spacing_reg;
   reg                          intake_valid_reg;
   reg         [      CH_W-1:0] intake_ch_reg;
   reg                          intake_epoch_reg;
@@ -135,29 +128,22 @@ module ipk_ingress #(
   wire                         beat_in_range;
   wire                         unused_fresh;
   wire        [     IDX_W-1:0] beat_index;
+  wire                         beat_repeat;
   wire                         beat_accept;
   wire                         cfg_in_range;
   wire                         cfg_write;
   wire        [ CFG_LANES-1:0] cfg_lanes;
 
-  // Switch beat posts, held for a cycle when the bank 1 row is busy
+  // Switch beat posts and bank 1
   reg         [    NUM_CH-1:0] armed_reg;
   reg         [    NUM_CH-1:0] switch_reg;
-  reg                          post_held_valid_reg;
-  reg         [      CH_W-1:0] post_held_ch_reg;
-  reg         [    POST_W-1:0] post_held_data_reg;
-  wire                         post_new_valid;
-  wire                         post_cand_valid;
-  wire        [      CH_W-1:0] post_cand_ch;
-  wire        [    POST_W-1:0] post_cand_data;
-  wire                         post_blocked;
   wire                         post_write;
+  wire        [    POST_W-1:0] post_wr_data;
+  wire        [    POST_W-1:0] post_rd;
+  wire                         post_meets_read;
   wire                         cfg1_write;
-  wire                         bank1_wr_en;
-  wire        [     IDX_W-1:0] bank1_wr_index;
-  wire        [   BANK1_W-1:0] bank1_wr_mask;
-  wire        [   BANK1_W-1:0] bank1_wr_data;
-  wire        [   BANK1_W-1:0] bank1_rd;
+  wire        [     CFG_W-1:0] bank1_wr_mask;
+  wire        [     CFG_W-1:0] bank1_rd;
   wire                         beat_switch;
   wire                         beat_restart;
   wire                         beat_session;
@@ -212,82 +198,17 @@ module ipk_ingress #(
   wire                         parity_next;
   wire        [   COUNT_W-1:0] count_next;
 
-  // Exponent stage
-  reg                          scale_valid_reg;
-  reg         [      CH_W-1:0] scale_ch_reg;
-  reg                          scale_epoch_reg;
-  reg         [    GAIN_W-1:0] scale_gain_reg;
-  reg         [      IN_W-1:0] scale_i_reg;
-  reg         [      IN_W-1:0] scale_q_reg;
-  reg                          scale_first_reg;
-  reg                          scale_last_reg;
-  reg                          scale_parity_reg;
-  reg         [     TAG_W-1:0] scale_tag_reg;
-  reg         [     AGC_W-1:0] scale_agc_reg;
-
-  // Multiply stage
-  wire        [   SHIFT_W-1:0] exp_shift;
-  wire        [    MANT_W-1:0] exp_mant;
-  reg                          mant_valid_reg;
-  reg         [      CH_W-1:0] mant_ch_reg;
-  reg                          mant_epoch_reg;
-  reg signed  [      IN_W-1:0] mant_i_reg;
-  reg signed  [      IN_W-1:0] mant_q_reg;
-  reg                          mant_first_reg;
-  reg                          mant_last_reg;
-  reg                          mant_parity_reg;
-  reg         [     TAG_W-1:0] mant_tag_reg;
-  reg         [     AGC_W-1:0] mant_agc_reg;
-  wire signed [    PROD_W-1:0] prod_i_next;
-  wire signed [    PROD_W-1:0] prod_q_next;
-
-  // The gain range -8 to +16 keeps the right shift within 3 to 27
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [     SHIFT_W:0] rshift_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Rounding stage
-  reg                          prod_valid_reg;
-  reg         [      CH_W-1:0] prod_ch_reg;
-  reg                          prod_epoch_reg;
-  reg signed  [    PROD_W-1:0] prod_i_reg;
-  reg signed  [    PROD_W-1:0] prod_q_reg;
-  reg         [  RSHIFT_W-1:0] prod_rshift_reg;
-  reg                          prod_first_reg;
-  reg                          prod_last_reg;
-  reg                          prod_parity_reg;
-  reg         [     TAG_W-1:0] prod_tag_reg;
-  reg         [     AGC_W-1:0] prod_agc_reg;
-  wire signed [      PROD_W:0] round_half;
-
-  // Saturation stage
-  reg                          round_valid_reg;
-  reg         [      CH_W-1:0] round_ch_reg;
-  reg                          round_epoch_reg;
-  reg signed  [      PROD_W:0] round_i_reg;
-  reg signed  [      PROD_W:0] round_q_reg;
-  reg         [  RSHIFT_W-1:0] round_rshift_reg;
-  reg                          round_first_reg;
-  reg                          round_last_reg;
-  reg                          round_parity_reg;
-  reg         [     TAG_W-1:0] round_tag_reg;
-  reg         [     AGC_W-1:0] round_agc_reg;
-  wire signed [      PROD_W:0] shifted_i;
-  wire signed [      PROD_W:0] shifted_q;
-  wire        [    SAMP_W-1:0] sat_i_next;
-  wire        [    SAMP_W-1:0] sat_q_next;
-
-  // Output stage
-  reg                          out_valid_reg;
-  reg         [      CH_W-1:0] out_ch_reg;
-  reg                          out_epoch_reg;
-  reg         [    SAMP_W-1:0] out_i_reg;
-  reg         [    SAMP_W-1:0] out_q_reg;
-  reg                          out_first_reg;
-  reg                          out_last_reg;
-  reg                          out_parity_reg;
-  reg         [     TAG_W-1:0] out_tag_reg;
-  reg         [     AGC_W-1:0] out_agc_reg;
+  // Scaled samples
+  wire                         scaled_valid;
+  wire        [      CH_W-1:0] scaled_ch;
+  wire                         scaled_epoch;
+  wire        [    SAMP_W-1:0] scaled_i;
+  wire        [    SAMP_W-1:0] scaled_q;
+  wire                         scaled_first;
+  wire                         scaled_last;
+  wire                         scaled_parity;
+  wire        [     TAG_W-1:0] scaled_tag;
+  wire        [     AGC_W-1:0] scaled_agc;
 
   // Meter posts
   wire                         post_valid;
@@ -295,11 +216,13 @@ module ipk_ingress #(
   wire                         post_parity;
   wire        [   DELTA_W-1:0] post_delta;
 
-  // Classify the beat
+  // Classify the beat. A beat of the channel accepted in the previous cycle is refused, so a run
+  // of one channel keeps its first, third and fifth beats.
   assign beat_in_range = ({1'b0, s_axis_tuser} < CH_LIMIT);
   assign beat_index = s_axis_tuser[IDX_W-1:0];
+  assign beat_repeat = s_axis_tvalid && intake_valid_reg && (s_axis_tuser == intake_ch_reg);
   assign beat_accept = s_axis_tvalid && beat_in_range && enable_vec[beat_index]
-      && !apply_vec[beat_index];
+      && !apply_vec[beat_index] && !beat_repeat;
 
   // Mark the switch beat. Its flag is set by the beat before it, which can reach the gain stage
   // in this very cycle. A committed SPS starts the new session with this beat, in the new
@@ -313,6 +236,7 @@ module ipk_ingress #(
     if (!rst_n) begin
       accept_reg        <= 1'b0;
       discard_reg       <= 1'b0;
+      spacing_reg       <= 1'b0;
       intake_valid_reg  <= 1'b0;
       intake_ch_reg     <= {CH_W{1'b0}};
       intake_epoch_reg  <= 1'b0;
@@ -320,6 +244,7 @@ module ipk_ingress #(
     end else begin
       accept_reg        <= beat_accept;
       discard_reg       <= s_axis_tvalid && !beat_accept;
+      spacing_reg       <= beat_repeat;
       intake_valid_reg  <= beat_accept;
       intake_ch_reg     <= s_axis_tuser;
       intake_epoch_reg  <= epoch_vec[beat_index] ^ beat_session;
@@ -376,42 +301,33 @@ module ipk_ingress #(
       .wr_data ({cfg_data[AGC_W-1:0], cfg_data})
   );
 
-  // Take the switch beat posts. A post waits a cycle when a configuration word or a read of
-  // its own channel meets it on the bank 1 row, and a restart of its channel drops it.
-  assign post_new_valid = spost_valid && !(restart_valid && (restart_ch == spost_ch));
-  assign post_cand_valid = post_held_valid_reg || post_new_valid;
-  assign post_cand_ch = post_held_valid_reg ? post_held_ch_reg : spost_ch;
-  assign post_cand_data = post_held_valid_reg ? post_held_data_reg : {spost_bank, spost_last};
-  assign post_blocked = cfg1_write || (intake_valid_reg && (intake_ch_reg == post_cand_ch));
-  assign post_write = post_cand_valid && !post_blocked
-      && !(restart_valid && (restart_ch == post_cand_ch));
+  // Write every switch beat post at once into its own row, unless a restart of its channel meets it
+  assign post_write   = spost_valid && !(restart_valid && (restart_ch == spost_ch));
+  assign post_wr_data = {spost_bank, spost_last};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      post_held_valid_reg <= 1'b0;
-      post_held_ch_reg    <= {CH_W{1'b0}};
-      post_held_data_reg  <= {POST_W{1'b0}};
-    end else begin
-      if (post_held_valid_reg && !post_write) begin
-        post_held_valid_reg <= !(restart_valid && (restart_ch == post_held_ch_reg));
-      end else begin
-        post_held_valid_reg <= post_new_valid && (post_held_valid_reg || post_blocked);
-        post_held_ch_reg    <= spost_ch;
-        post_held_data_reg  <= {spost_bank, spost_last};
-      end
-    end
-  end
-
-  assign bank1_wr_en = cfg1_write || post_write;
-  assign bank1_wr_index = cfg1_write ? cfg_ch[IDX_W-1:0] : post_cand_ch[IDX_W-1:0];
-  assign bank1_wr_mask = cfg1_write ? ((cfg_word == CFGW_AGC) ? BANK1_AGC_MASK : BANK1_SPS_MASK)
-      : BANK1_POST_MASK;
-  assign bank1_wr_data = {post_cand_data, cfg_data[AGC_W-1:0], cfg_data};
-
-  // Bank 1 is read only after a commit has written it, and no read meets a write of its own row
-  // that it uses, so it needs neither reset nor forwarding
+  // The armed flag of a channel rises the cycle after its post is written, so a read that meets
+  // the write never uses the post row
   ipk_ram_1r1w #(
-      .WIDTH (BANK1_W),
+      .WIDTH (POST_W),
+      .DEPTH (NUM_CH),
+      .ADDR_W(IDX_W)
+  ) u_post_row (
+      .clk    (clk),
+      .rd_en  (intake_valid_reg),
+      .rd_addr(intake_ch_reg[IDX_W-1:0]),
+      .rd_data(post_rd),
+      .wr_en  (post_write),
+      .wr_addr(spost_ch[IDX_W-1:0]),
+      .wr_mask({POST_W{1'b1}}),
+      .wr_data(post_wr_data)
+  );
+
+  assign bank1_wr_mask = (cfg_word == CFGW_AGC) ? BANK1_AGC_MASK : BANK1_SPS_MASK;
+
+  // Bank 1 is written only while it is the inactive bank of its channel, and its fields are used
+  // only from the switch beat on, so it needs neither reset nor forwarding
+  ipk_ram_1r1w #(
+      .WIDTH (CFG_W),
       .DEPTH (NUM_CH),
       .ADDR_W(IDX_W)
   ) u_bank1_row (
@@ -419,10 +335,10 @@ module ipk_ingress #(
       .rd_en  (intake_valid_reg),
       .rd_addr(intake_ch_reg[IDX_W-1:0]),
       .rd_data(bank1_rd),
-      .wr_en  (bank1_wr_en),
-      .wr_addr(bank1_wr_index),
+      .wr_en  (cfg1_write),
+      .wr_addr(cfg_ch[IDX_W-1:0]),
       .wr_mask(bank1_wr_mask),
-      .wr_data(bank1_wr_data)
+      .wr_data({cfg_data[AGC_W-1:0], cfg_data})
   );
 
   // Arm a channel by its post, flag the beat after the one that precedes the switch beat, and
@@ -437,7 +353,7 @@ module ipk_ingress #(
           armed_reg[ch]  <= 1'b0;
           switch_reg[ch] <= 1'b0;
         end else begin
-          if (post_write && (post_cand_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
+          if (post_write && (spost_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
             armed_reg[ch] <= 1'b1;
           end
           if (switch_detect && (gain_index == ch[IDX_W-1:0])) begin
@@ -498,7 +414,9 @@ module ipk_ingress #(
     end
   end
 
-  // Sample the armed flag with the bank 1 read, dropping a read that meets a write of its row
+  // Sample the armed flag with the post row read, dropping a read that meets a post of its row
+  assign post_meets_read = post_write && (spost_ch == intake_ch_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       gain_valid_reg  <= 1'b0;
@@ -511,8 +429,7 @@ module ipk_ingress #(
       gain_ch_reg <= intake_ch_reg;
       gain_epoch_reg <= intake_epoch_reg;
       gain_switch_reg <= intake_switch_reg;
-      gain_armed_reg  <= armed_reg[intake_ch_reg[IDX_W-1:0]] &&
-          !(cfg1_write && (cfg_ch == intake_ch_reg));
+      gain_armed_reg <= armed_reg[intake_ch_reg[IDX_W-1:0]] && !post_meets_read;
     end
   end
 
@@ -570,12 +487,12 @@ module ipk_ingress #(
   // Switch to the posted bank at the switch beat. The beat before it is found by its index in
   // the session, modulo 512, which the block position holds.
   assign gain_beat = {gain_parity, gain_count};
-  assign post_last = bank1_rd[CFG_W+:BEAT_W];
-  assign post_bank = bank1_rd[BANK1_W-1];
+  assign post_last = post_rd[BEAT_W-1:0];
+  assign post_bank = post_rd[POST_W-1];
   assign bank_now = gain_switch_reg ? post_bank : gain_bank;
   assign switch_detect = gain_live && gain_armed_reg && (gain_beat == post_last)
       && (gain_bank != post_bank);
-  assign cfg_sel = bank_now ? bank1_rd[CFG_W-1:0] : cfg_rd;
+  assign cfg_sel = bank_now ? bank1_rd : cfg_rd;
 
   // Tag the decimator's stage count and anti-alias enable, and carry the AGC fields
   assign cfg_sps = cfg_sel[SPS_W-1:0];
@@ -589,145 +506,36 @@ module ipk_ingress #(
   assign gain_ashift = gain_settled ? cfg_ashift : (gain_parity ? {ASHIFT_W{1'b1}} : {ASHIFT_W{1'b0}});
   assign gain_agc = {gain_ashift, cfg_sel[SPS_W+:TARGET_W]};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scale_valid_reg <= 1'b0;
-      scale_ch_reg    <= {CH_W{1'b0}};
-      scale_epoch_reg <= 1'b0;
-    end else begin
-      scale_valid_reg <= gain_live;
-      scale_ch_reg    <= gain_ch_reg;
-      scale_epoch_reg <= gain_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    scale_gain_reg   <= gain_next;
-    scale_i_reg      <= gain_i_reg;
-    scale_q_reg      <= gain_q_reg;
-    scale_first_reg  <= gain_first;
-    scale_last_reg   <= gain_last;
-    scale_parity_reg <= gain_parity;
-    scale_tag_reg    <= gain_tag;
-    scale_agc_reg    <= gain_agc;
-  end
-
-  // Convert the gain to shift and mantissa
-  ipk_exp2 #(
-      .GAIN_W (GAIN_W),
-      .SHIFT_W(SHIFT_W)
-  ) u_exp2 (
-      .clk      (clk),
-      .in_gain  (scale_gain_reg),
-      .out_shift(exp_shift),
-      .out_mant (exp_mant)
+  // Apply the gain to the sample
+  ipk_ingress_scale #(
+      .GAIN_W(GAIN_W),
+      .TAG_W (TAG_W),
+      .AGC_W (AGC_W)
+  ) u_scale (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_valid (gain_live),
+      .s_ch    (gain_ch_reg),
+      .s_epoch (gain_epoch_reg),
+      .s_gain  (gain_next),
+      .s_i     (gain_i_reg),
+      .s_q     (gain_q_reg),
+      .s_first (gain_first),
+      .s_last  (gain_last),
+      .s_parity(gain_parity),
+      .s_tag   (gain_tag),
+      .s_agc   (gain_agc),
+      .m_valid (scaled_valid),
+      .m_ch    (scaled_ch),
+      .m_epoch (scaled_epoch),
+      .m_i     (scaled_i),
+      .m_q     (scaled_q),
+      .m_first (scaled_first),
+      .m_last  (scaled_last),
+      .m_parity(scaled_parity),
+      .m_tag   (scaled_tag),
+      .m_agc   (scaled_agc)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mant_valid_reg <= 1'b0;
-      mant_ch_reg    <= {CH_W{1'b0}};
-      mant_epoch_reg <= 1'b0;
-    end else begin
-      mant_valid_reg <= scale_valid_reg;
-      mant_ch_reg    <= scale_ch_reg;
-      mant_epoch_reg <= scale_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    mant_i_reg      <= scale_i_reg;
-    mant_q_reg      <= scale_q_reg;
-    mant_first_reg  <= scale_first_reg;
-    mant_last_reg   <= scale_last_reg;
-    mant_parity_reg <= scale_parity_reg;
-    mant_tag_reg    <= scale_tag_reg;
-    mant_agc_reg    <= scale_agc_reg;
-  end
-
-  // Multiply by the mantissa
-  assign prod_i_next = mant_i_reg * $signed({1'b0, exp_mant});
-  assign prod_q_next = mant_q_reg * $signed({1'b0, exp_mant});
-  assign rshift_next = RSHIFT_ZERO - $signed(exp_shift);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prod_valid_reg <= 1'b0;
-      prod_ch_reg    <= {CH_W{1'b0}};
-      prod_epoch_reg <= 1'b0;
-    end else begin
-      prod_valid_reg <= mant_valid_reg;
-      prod_ch_reg    <= mant_ch_reg;
-      prod_epoch_reg <= mant_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    prod_i_reg      <= prod_i_next;
-    prod_q_reg      <= prod_q_next;
-    prod_rshift_reg <= rshift_next[RSHIFT_W-1:0];
-    prod_first_reg  <= mant_first_reg;
-    prod_last_reg   <= mant_last_reg;
-    prod_parity_reg <= mant_parity_reg;
-    prod_tag_reg    <= mant_tag_reg;
-    prod_agc_reg    <= mant_agc_reg;
-  end
-
-  // Add half an output LSB
-  assign round_half = $signed({{PROD_W{1'b0}}, 1'b1} << (prod_rshift_reg - 1'b1));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      round_valid_reg <= 1'b0;
-      round_ch_reg    <= {CH_W{1'b0}};
-      round_epoch_reg <= 1'b0;
-    end else begin
-      round_valid_reg <= prod_valid_reg;
-      round_ch_reg    <= prod_ch_reg;
-      round_epoch_reg <= prod_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    round_i_reg      <= {prod_i_reg[PROD_W-1], prod_i_reg} + round_half;
-    round_q_reg      <= {prod_q_reg[PROD_W-1], prod_q_reg} + round_half;
-    round_rshift_reg <= prod_rshift_reg;
-    round_first_reg  <= prod_first_reg;
-    round_last_reg   <= prod_last_reg;
-    round_parity_reg <= prod_parity_reg;
-    round_tag_reg    <= prod_tag_reg;
-    round_agc_reg    <= prod_agc_reg;
-  end
-
-  // Shift down and saturate to the sample width
-  assign shifted_i = round_i_reg >>> round_rshift_reg;
-  assign shifted_q = round_q_reg >>> round_rshift_reg;
-  assign sat_i_next = (shifted_i > SAMP_MAX) ? SAMP_MAX[SAMP_W-1:0]
-      : (shifted_i < SAMP_MIN) ? SAMP_MIN[SAMP_W-1:0] : shifted_i[SAMP_W-1:0];
-  assign sat_q_next = (shifted_q > SAMP_MAX) ? SAMP_MAX[SAMP_W-1:0]
-      : (shifted_q < SAMP_MIN) ? SAMP_MIN[SAMP_W-1:0] : shifted_q[SAMP_W-1:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      out_ch_reg    <= {CH_W{1'b0}};
-      out_epoch_reg <= 1'b0;
-    end else begin
-      out_valid_reg <= round_valid_reg;
-      out_ch_reg    <= round_ch_reg;
-      out_epoch_reg <= round_epoch_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    out_i_reg      <= sat_i_next;
-    out_q_reg      <= sat_q_next;
-    out_first_reg  <= round_first_reg;
-    out_last_reg   <= round_last_reg;
-    out_parity_reg <= round_parity_reg;
-    out_tag_reg    <= round_tag_reg;
-    out_agc_reg    <= round_agc_reg;
-  end
 
   // Measure block power and post gain updates
   ipk_agc_meter #(
@@ -739,16 +547,16 @@ module ipk_ingress #(
       .epoch_vec    (epoch_vec),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch),
-      .s_valid      (out_valid_reg),
-      .s_ch         (out_ch_reg),
-      .s_epoch      (out_epoch_reg),
-      .s_i          (out_i_reg),
-      .s_q          (out_q_reg),
-      .s_first      (out_first_reg),
-      .s_last       (out_last_reg),
-      .s_parity     (out_parity_reg),
-      .s_target     (out_agc_reg[TARGET_W-1:0]),
-      .s_ashift     (out_agc_reg[AGC_W-1:TARGET_W]),
+      .s_valid      (scaled_valid),
+      .s_ch         (scaled_ch),
+      .s_epoch      (scaled_epoch),
+      .s_i          (scaled_i),
+      .s_q          (scaled_q),
+      .s_first      (scaled_first),
+      .s_last       (scaled_last),
+      .s_parity     (scaled_parity),
+      .s_target     (scaled_agc[TARGET_W-1:0]),
+      .s_ashift     (scaled_agc[AGC_W-1:TARGET_W]),
       .post_valid   (post_valid),
       .post_ch      (post_ch),
       .post_parity  (post_parity),
@@ -761,11 +569,13 @@ module ipk_ingress #(
   assign session_ch    = s_axis_tuser;
   assign in_accept     = accept_reg;
   assign in_discard    = discard_reg;
-  assign m_smp_valid   = out_valid_reg;
-  assign m_smp_ch      = out_ch_reg;
-  assign m_smp_epoch   = out_epoch_reg;
-  assign m_smp_tag     = out_tag_reg;
-  assign m_smp_i       = out_i_reg;
-  assign m_smp_q       = out_q_reg;
+  assign spacing_valid = spacing_reg;
+  assign spacing_ch    = intake_ch_reg;
+  assign m_smp_valid   = scaled_valid;
+  assign m_smp_ch      = scaled_ch;
+  assign m_smp_epoch   = scaled_epoch;
+  assign m_smp_tag     = scaled_tag;
+  assign m_smp_i       = scaled_i;
+  assign m_smp_q       = scaled_q;
 
 endmodule
