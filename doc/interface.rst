@@ -693,20 +693,38 @@ frame sync is in SEARCH all apply the shadow by a restart of the channel:
 2. Every context of the channel is reset, its mailboxes are emptied and its
    output FIFO is flushed. The flushed symbols are counted as dropped.
 3. The shadow registers are copied to the active copy.
-4. Let cycle ``t`` be the first cycle of the write's access phase (``PSEL`` and
-   ``PENABLE`` high). Beats of the channel in cycles ``t + 1`` to ``t + 16`` are
-   discarded and counted, and the new session starts with the channel's first
-   beat in cycle ``t + 17`` or later. A beat in cycle ``t`` itself still belongs
-   to the old session.
+4. Let cycle ``t`` be the cycle in which the apply starts (defined below).
+   Beats of the channel in cycles ``t + 1`` to ``t + 16`` are discarded and
+   counted, and the new session starts with the channel's first beat in cycle
+   ``t + 17`` or later. A beat in cycle ``t`` itself still belongs to the old
+   session.
 
-The write that starts an apply holds ``s_apb_pready`` low for 16 cycles.
+The apply starts in the first cycle of the write's access phase (``PSEL`` and
+``PENABLE`` high) in which the ingress does not take the switch beat ``s_A``
+of another channel whose pending commit changes ``SPS`` (see Apply at the
+unique word). Such a beat starts a session, and a restart and a session never
+start in the same cycle. In the usual case ``t`` is the first cycle of the
+access phase. While the apply waits, no other write can reach the block, so
+only commits that are already pending can delay it, and ``t`` is at most
+``NUM_CH - 1`` cycles after the first cycle of the access phase. The write holds
+``s_apb_pready`` low from its first access cycle to ``t + 15`` and completes in
+cycle ``t + 16``, so it waits 16 cycles when the apply starts at once.
+
+The reset of step 2 reaches every unit in cycle ``t + 1`` for a restart and in
+the cycle after beat ``s_A`` for a session, whatever the order of other
+restarts and sessions, so the first beat of every new session finds its
+contexts reset.
+
 Clearing ``CTRL.ENABLE`` stops the channel's input at the ingress. Symbols
 already in the pipeline and in the output FIFO still leave.
 
 A restart, commit in SEARCH or enable rise of a channel is refused when its
-access phase starts less than 256 cycles after the access phase of the previous
-restart of the same channel, because samples of the old epoch may still be in
-the pipeline.
+access phase starts less than 256 cycles after cycle ``t`` of the previous
+restart of the same channel, or 1 to 255 cycles after beat ``s_A`` of a
+session of the channel, because samples of the old epoch may still be in the
+pipeline. The rule holds for any number of restarts and sessions of any
+channels, because the control unit keeps the age of the last restart or
+session of every channel.
 
 Apply at the unique word
 ------------------------
@@ -1050,9 +1068,9 @@ read 0.
 
 ``RESTART_BUSY`` reads 1 exactly while a restart, a commit in SEARCH or an
 enable rise of the channel would be refused by the 256-cycle rule (see Apply by
-restart). A read whose access phase starts less than 256 cycles after the
-access phase of the channel's last apply by restart (a restart, a commit in
-SEARCH or an enable rise), or after the cycle of beat ``s_A`` of a commit that
+restart). A read whose access phase starts less than 256 cycles after cycle
+``t`` of the channel's last apply by restart (a restart, a commit in SEARCH or
+an enable rise), or 1 to 255 cycles after beat ``s_A`` of a commit that
 changed ``SPS``, returns 1. A read whose access phase starts 256 cycles or more
 after it returns 0, and so does every read before the channel's first apply
 after reset.
@@ -1109,6 +1127,12 @@ Requests that meet
      - Discarded and counted
    * - Two restarts of one channel within 256 cycles
      - The second is refused with ``PSLVERR``
+   * - A restart of one channel whose access phase meets beat ``s_A`` of other channels'
+       commits that change ``SPS``, in one or more consecutive cycles
+     - The apply starts in the first access cycle without such a beat, at most ``NUM_CH - 1``
+       cycles late, and each session starts at its beat
+   * - Restarts and sessions of 17 or more channels within 256 cycles
+     - Each one counts for the 256-cycle rule of its own channel
    * - Restart while symbols of the channel wait in its output FIFO and ``m_axis_tready`` is low
      - The beat on ``m_axis`` stays until taken; the other waiting symbols are flushed and counted
    * - Coefficient write to a set that an enabled channel selects
@@ -1130,8 +1154,10 @@ Requests that meet
    * - A commit pending and a restart of the channel in the cycle in which the frame sync
        takes ``j`` or symbol ``A``
      - The restart wins, the commit is cancelled
-   * - A restart of the channel whose access phase starts in the cycle of beat ``s_A``
-     - The restart wins, the commit is cancelled and the beat belongs to the old session. For a
+   * - A restart of the channel whose access phase starts in the cycle of beat ``s_A``, or
+       whose apply waits for other channels' sessions up to that cycle
+     - The restart wins and starts in that cycle, the commit is cancelled and the beat belongs
+       to the old session. For a
        commit that changes ``SPS``, a restart whose access phase starts 1 to 255 cycles after
        that beat is refused
    * - Coefficient write to the set that a pending commit selects
