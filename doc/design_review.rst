@@ -9,7 +9,7 @@ that covers the fix, or says plainly that none does yet. Later changes to the
 architecture get the same review and add rows here. Rows R5 to R7 come from a
 review of the RTL of the held commit, and the fixes of all three are made. Rows
 R8 and R9 come from a reading of the switch beat and its sessions, worked
-through by hand on the RTL, and are not fixed.
+through by hand on the RTL, and both are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -276,12 +276,18 @@ through by hand on the RTL, and are not fixed.
        would come after the first beat of channel 3's new session has passed
        the ingress, and that beat would read the old session's context.
      - Data corruption, only with 16 or more sessions in consecutive cycles
-     - Not fixed. A restart bus that carries a session and an APB restart in
-       the same cycle, or a fresh bit set by the ingress at the session's
-       first beat, would remove the wait.
-     - The control checker asserts that an APB restart goes out within two
-       cycles of its apply, so a third cycle fails any simulation that meets
-       it. No test drives sessions in consecutive cycles.
+     - An APB restart and a session never start in the same cycle. The apply
+       waits in the write's access phase while the ingress takes the switch
+       beat of another channel's session, and ``t`` of the specification is
+       the cycle in which it starts. Each pulse then goes out in the cycle
+       after its restart or session starts. No write can reach the block while
+       the apply waits, so only commits already pending can delay it, at most
+       ``NUM_CH - 1`` cycles.
+     - Unit test ``control``, case of a restart among sessions in consecutive
+       cycles (17 in the large build, 7 in the small build): the pulses, the
+       hold-off and the stall of the write. The case fails without the fix.
+       The control checker asserts the pulse in the cycle after every apply
+       and a wait of at most ``NUM_CH - 1`` cycles.
    * - R9
      - The table of recent restarts holds 16 entries. After 16 restarts or
        sessions within 256 cycles, channel 5 reaches its switch beat with a
@@ -290,6 +296,10 @@ through by hand on the RTL, and are not fixed.
        to the value it had before the switch beat, and samples from before the
        switch beat that are still in the pipeline count as current.
      - Data corruption, only with 17 restarts or sessions within 256 cycles
-     - Not fixed. A table entry per channel, or a session refused by the
-       commit that would need a full table, would close it.
-     - Not covered. Nothing asserts that a session finds room in the table.
+     - The table keeps one down-counter per channel, reloaded by a restart or
+       session of that channel, so it has no full state.
+     - Unit test ``control``, 18 restarts and sessions within 18 cycles in the
+       large build, then restarts of the session channels refused within 256
+       cycles and accepted at 256, with ``RESTART_BUSY`` read. The case fails
+       without the fix. The control checker asserts 255 cycles between two
+       pulses of one channel.

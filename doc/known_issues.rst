@@ -613,20 +613,16 @@ Weaknesses
        meeting a configuration word, would lose one. Each post needs a held
        commit, so this is not expected. The ingress switch checker asserts
        that no post is lost.
-   * - A session at a switch beat is not entered in the table of recent
-       restarts when the table is full, and the 256-cycle rule then does not
-       guard it (design review row R9).
-     - The table holds 16 entries and APB restarts come at least 17 cycles
-       apart, so it is full only when 16 restarts fall within 256 cycles.
-       Nothing asserts it.
-   * - Sessions at switch beats take the restart bus ahead of an APB restart,
-       so sessions in consecutive cycles delay the restart pulse of another
-       channel by one cycle each (design review row R8).
-     - With 16 or more such sessions in a row the pulse would reach the units
-       after the first beat of the restarted channel's new session. The
-       control checker fails any simulation where the pulse comes later than
-       two cycles after the apply. No test drives sessions in consecutive
-       cycles.
+   * - An APB restart waits in its access phase while the ingress takes the
+       switch beat of another channel's session, up to ``NUM_CH - 1``
+       cycles. The session report now feeds the apply start and the restart
+       table, a path from ``s_axis_tuser`` through the ingress's switch flags.
+     - No test at the top level drives a restart into a switch beat of another
+       channel, and ``make synth`` has not been run since this path was added.
+       The unit test ``control`` drives the session reports by hand.
+   * - The table of recent restarts keeps an 8-bit counter for every channel
+       (512 flip-flops in the large build, 224 before).
+     - The 256-cycle rule must hold for any number of restarts and sessions.
    * - The switch checker of the ingress compares the switch beat with the
        beat that the timing front posted, not with a beat it computes itself.
      - A wrong post is caught only by the output comparison. A switch beat

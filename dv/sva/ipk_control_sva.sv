@@ -26,7 +26,7 @@ module ipk_control_sva #(
     input logic [NUM_CH-1:0] epoch_vec,
     input logic restart_valid,
     input logic [5:0] restart_ch,
-    input logic table_full,
+    input logic apply_ready,
     input logic start_apply,
     input logic [5:0] start_ch,
     input logic switch_valid,
@@ -34,7 +34,8 @@ module ipk_control_sva #(
     input logic session_valid,
     input logic [5:0] session_ch,
     input logic [NUM_CH-1:0] sps_change_vec,
-    input logic bus_hold_valid
+    input logic restart_now_valid,
+    input logic [5:0] restart_now_ch
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -82,15 +83,19 @@ module ipk_control_sva #(
   a_apply_with_restart :
   assert property ($rose(|apply_vec) |-> $past(start_apply));
 
-  // An APB restart goes out on the restart bus in the next cycle, or one later when a session
-  // takes the bus
+  // An APB restart goes out on the restart bus in the next cycle, whatever the sessions do
   a_restart_broadcast :
-  assert property (start_apply && !session_valid |->
-                   ##1 restart_valid && restart_ch == $past(start_ch));
+  assert property (start_apply |-> ##1 restart_valid && restart_ch == $past(start_ch));
 
-  a_restart_broadcast_late :
-  assert property (start_apply && session_valid |->
-                   ##2 restart_valid && restart_ch == $past(start_ch, 2));
+  // An apply waits only for a session of another channel, and at most NUM_CH - 1 cycles
+  a_apply_wait :
+  assert property (apply_ready && !start_apply |-> session_valid && session_ch != start_ch);
+
+  a_apply_wait_bound :
+  assert property (apply_ready |-> ##[0:NUM_CH-1] start_apply);
+
+  a_restart_now :
+  assert property (restart_now_valid == apply_ready && (!apply_ready || restart_now_ch == start_ch));
 
   // A session is taken only for a held commit that changes SPS, never together with an APB
   // restart of its channel, and goes out on the restart bus in the next cycle
@@ -107,8 +112,8 @@ module ipk_control_sva #(
   a_session_broadcast :
   assert property (session_valid |-> ##1 restart_valid && restart_ch == $past(session_ch));
 
-  a_bus_hold_room :
-  assert property (!(session_valid && bus_hold_valid && start_apply));
+  a_bus_one_pulse :
+  assert property (!(session_valid && start_apply));
 
   a_cfg_in_apply :
   assert property (cfg_valid |-> (|apply_vec) || cfg_commit);
@@ -124,9 +129,6 @@ module ipk_control_sva #(
   // Only a held commit is ever reported applied
   a_applied_pending :
   assert property (applied_valid |-> pending_vec[applied_ch[IDX_W-1:0]]);
-
-  a_table_room :
-  assert property (start_apply |-> !table_full);
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
     logic [8:0] since;
@@ -181,7 +183,7 @@ bind ipk_control ipk_control_sva #(
     .epoch_vec    (epoch_vec),
     .restart_valid(restart_valid),
     .restart_ch   (restart_ch),
-    .table_full   (table_full),
+    .apply_ready  (apply_ready),
     .start_apply  (start_apply),
     .start_ch     (dec_ch_reg),
     .switch_valid (switch_valid),
@@ -189,5 +191,6 @@ bind ipk_control ipk_control_sva #(
     .session_valid(session_valid),
     .session_ch   (session_ch),
     .sps_change_vec(sps_change_reg),
-    .bus_hold_valid(bus_hold_valid_reg)
+    .restart_now_valid(restart_now_valid),
+    .restart_now_ch(restart_now_ch)
 );

@@ -93,7 +93,6 @@ module ipk_control #(
   localparam integer STALL_CYCLES = 16;
   localparam integer COUNT_W = 5;
   localparam integer RESTART_HOLD = 256;
-  localparam integer RESTART_SLOTS = 16;
   localparam integer SPS_LSB = 32;
 
   localparam [31:0] ID_VALUE = 32'h4950_4B31;
@@ -285,13 +284,11 @@ module ipk_control #(
   // Sessions that a committed SPS starts at the switch beat
   wire [IDX_W-1:0] switch_index;
   wire [IDX_W-1:0] session_index;
-  reg session_prev_valid_reg;
-  reg [CH_W-1:0] session_prev_ch_reg;
-  wire session_veto;
+  wire session_here;
+  wire bus_next_valid;
+  wire [CH_W-1:0] bus_next_ch;
   reg bus_valid_reg;
   reg [CH_W-1:0] bus_ch_reg;
-  reg bus_hold_valid_reg;
-  reg [CH_W-1:0] bus_hold_ch_reg;
 
   // Access checks
   reg read_only;
@@ -300,7 +297,8 @@ module ipk_control #(
   wire ctrl_write;
   wire shadow_write;
   wire restart_busy;
-  wire table_full;
+  wire lookup_busy;
+  wire apply_ready;
   wire start_apply;
   wire complete;
   wire commit_write;
@@ -352,7 +350,7 @@ module ipk_control #(
       dec_strb_reg  <= &s_apb_pstrb;
       dec_apply_reg <= apply_next;
       dec_go_reg    <= go_next;
-      dec_busy_reg  <= restart_busy;
+      dec_busy_reg  <= lookup_busy;
       dec_defer_reg <= defer_next;
       dec_locked_reg <= locked_next;
       dec_pending_reg <= pending_reg[addr_ch[IDX_W-1:0]];
@@ -447,22 +445,24 @@ module ipk_control #(
   assign locked_next = pending_reg[addr_ch[IDX_W-1:0]] && (commit_next ||
       ((kind_next == KIND_CHAN) && (addr_word >= CFGW_MODE) && (addr_word <= CFGW_THRESH)));
   assign apply_next = restart_next || (commit_next && !hold_next && !locked_next);
-  assign go_next = apply_next && (&s_apb_pstrb) && !restart_busy && !table_full;
+  assign go_next = apply_next && (&s_apb_pstrb) && !lookup_busy;
   assign defer_next = hold_next && !locked_next && (&s_apb_pstrb);
 
+  // A session in the setup cycle has not reached the table yet, so it is matched here
+  assign session_here = session_valid && (session_ch == addr_ch);
+  assign lookup_busy  = restart_busy || session_here;
+
+  // Enter every restart and session; the two never share a cycle
   ipk_restart_table #(
-      .SLOTS(RESTART_SLOTS),
-      .HOLD (RESTART_HOLD)
+      .NUM_CH(NUM_CH),
+      .HOLD  (RESTART_HOLD)
   ) u_restart_table (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lookup_ch    (addr_ch),
-      .busy         (restart_busy),
-      .alloc_valid  (start_apply),
-      .alloc_ch     (dec_ch_reg),
-      .session_valid(session_valid),
-      .session_ch   (session_ch),
-      .full         (table_full)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lookup_ch  (addr_ch),
+      .busy       (restart_busy),
+      .entry_valid(bus_next_valid),
+      .entry_ch   (bus_next_ch)
   );
 
   always @(*) begin
@@ -481,17 +481,19 @@ module ipk_control #(
     refused = (dec_kind_reg == KIND_NONE) ||
         (dec_write_reg && (!dec_strb_reg || read_only ||
                            ((dec_kind_reg == KIND_COEF) && set_used_reg[dec_coef[TAP_W+:SET_W]]) ||
-                           (dec_apply_reg && (!dec_go_reg || session_veto)) || dec_locked_reg));
+                           (dec_apply_reg && !dec_go_reg) || dec_locked_reg));
   end
 
-  // An accepted apply or held commit stalls the transfer; anything else completes at once
-  // A session in the cycle before the access missed the setup-phase lookup, so refuse here
-  assign session_veto = session_prev_valid_reg && (session_prev_ch_reg == dec_ch_reg);
-  assign start_apply = rst_n && access && !apply_active_reg && dec_go_reg && !session_veto;
+  // An accepted apply or held commit stalls the transfer; anything else completes at once.
+  // An apply waits while the ingress starts another channel's session, so that the restart bus
+  // never has two pulses for one cycle. No commit can be written meanwhile, so every session
+  // that it waits for was already pending and the wait ends within NUM_CH - 1 cycles.
+  assign apply_ready = rst_n && access && !apply_active_reg && dec_go_reg;
+  assign start_apply = apply_ready && !session_valid;
   assign start_defer = rst_n && access && !apply_active_reg && dec_defer_reg;
   assign complete = access && (apply_active_reg ? (apply_count_reg == READY_COUNT) :
-      !(start_apply || start_defer));
-  assign commit_write = rst_n && access && !apply_active_reg && !start_apply && !start_defer &&
+      !(apply_ready || start_defer));
+  assign commit_write = rst_n && access && !apply_active_reg && !apply_ready && !start_defer &&
       !refused && dec_write_reg;
 
   // Read data
@@ -617,33 +619,17 @@ module ipk_control #(
     end
   end
 
-  // Broadcast restarts and sessions one at a time. A session goes out in the cycle after its
-  // beat, ahead of an APB restart, whose pulse waits a cycle because its beats are held off.
+  // Broadcast a restart or a session in the cycle after it starts
+  assign bus_next_valid = start_apply || session_valid;
+  assign bus_next_ch    = session_valid ? session_ch : dec_ch_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      session_prev_valid_reg <= 1'b0;
-      session_prev_ch_reg    <= {CH_W{1'b0}};
-      bus_valid_reg          <= 1'b0;
-      bus_ch_reg             <= {CH_W{1'b0}};
-      bus_hold_valid_reg     <= 1'b0;
-      bus_hold_ch_reg        <= {CH_W{1'b0}};
+      bus_valid_reg <= 1'b0;
+      bus_ch_reg    <= {CH_W{1'b0}};
     end else begin
-      session_prev_valid_reg <= session_valid;
-      session_prev_ch_reg    <= session_ch;
-      bus_valid_reg          <= session_valid || bus_hold_valid_reg || start_apply;
-      if (session_valid) begin
-        bus_ch_reg <= session_ch;
-        if (!bus_hold_valid_reg) begin
-          bus_hold_valid_reg <= start_apply;
-          bus_hold_ch_reg    <= dec_ch_reg;
-        end
-      end else if (bus_hold_valid_reg) begin
-        bus_ch_reg         <= bus_hold_ch_reg;
-        bus_hold_valid_reg <= start_apply;
-        bus_hold_ch_reg    <= dec_ch_reg;
-      end else begin
-        bus_ch_reg <= dec_ch_reg;
-      end
+      bus_valid_reg <= bus_next_valid;
+      bus_ch_reg    <= bus_next_ch;
     end
   end
 
@@ -851,7 +837,7 @@ module ipk_control #(
   assign restart_ch = bus_ch_reg;
   assign epoch_vec = epoch_reg;
   assign restart_valid = bus_valid_reg;
-  assign restart_now_valid = start_apply;
+  assign restart_now_valid = apply_ready;
   assign restart_now_ch = dec_ch_reg;
   assign sps_change_vec = sps_change_reg;
   assign bank_vec = bank_reg;

@@ -814,6 +814,119 @@ module control_env #(
     session_checks++;
   endtask
 
+  // Drive sessions of the listed channels in consecutive cycles from a given cycle
+  task automatic drive_sessions(int at, int chs[$]);
+    while (cycle != at) @(posedge clk);
+    foreach (chs[k]) begin
+      switch_valid  <= 1'b1;
+      switch_ch     <= 6'(chs[k]);
+      session_valid <= 1'b1;
+      session_ch    <= 6'(chs[k]);
+      last_apply[chs[k]] = cycle;
+      @(posedge clk);
+    end
+    switch_valid  <= 1'b0;
+    session_valid <= 1'b0;
+  endtask
+
+  // Hold a commit of a new SPS on each listed channel, restarting it first
+  task automatic hold_sps_commits(int chs[$]);
+    foreach (chs[k]) model_applied(chs[k]);
+    access_at(cycle + 300);
+    foreach (chs[k]) model_write(chan_addr(chs[k], 0), 32'h3);
+    foreach (chs[k]) begin
+      fs_state_vec[2*chs[k]+:2] <= 2'd2;
+      model_write(chan_addr(chs[k], 2), active_sps[chs[k]] ^ 32'h0010_0000);
+    end
+    foreach (chs[k]) begin
+      model_write(chan_addr(chs[k], 0), 32'h5);
+      if (!pending[chs[k]] || !sps_change[chs[k]]) begin
+        $error("%s: commit of a new SPS on ch %0d was not held", NAME, chs[k]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Restart one channel while the listed channels start sessions in the first access cycles.
+  // The apply waits for them, its pulse still comes in the cycle after it starts, and every
+  // session keeps its own pulse in the cycle after its beat.
+  task automatic restart_among_sessions(int ch, int chs[$]);
+    logic [31:0] unused;
+    bit err;
+    int waits;
+    int at;
+    int start;
+    int want_idx[$];
+    int want_chs[$];
+    restart_idx.delete();
+    restart_chs.delete();
+    cfg_events.delete();
+    apply_first[ch] = -1;
+    apply_last[ch] = -1;
+    at = cycle + 10;
+    access_at(at);
+    fork
+      drive_sessions(at, chs);
+    join_none
+    apb(1'b1, chan_addr(ch, 0), 32'h3, 4'hF, unused, err, waits);
+    repeat (3) @(posedge clk);
+    if (access_cycle != at) begin
+      $error("%s: restart among sessions began its access at %0d, not %0d", NAME, access_cycle, at);
+      errors++;
+    end
+    start = at + chs.size();
+    foreach (chs[k]) begin
+      want_idx.push_back(at + k + 1);
+      want_chs.push_back(chs[k]);
+    end
+    want_idx.push_back(start + 1);
+    want_chs.push_back(ch);
+    if (err || waits != STALL + chs.size()) begin
+      $error("%s: restart of ch %0d among %0d sessions: err %0d, %0d waits", NAME, ch, chs.size(),
+             err, waits);
+      errors++;
+    end
+    if (restart_idx != want_idx || restart_chs != want_chs) begin
+      $error("%s: restart of ch %0d among %0d sessions: pulses %p on channels %p, expected %p on %p",
+             NAME, ch, chs.size(), restart_idx, restart_chs, want_idx, want_chs);
+      errors++;
+    end
+    if (apply_first[ch] != start + 1 || apply_last[ch] != start + HOLD_OFF) begin
+      $error("%s: apply_vec of ch %0d high %0d..%0d among sessions, expected %0d..%0d", NAME, ch,
+             apply_first[ch], apply_last[ch], start + 1, start + HOLD_OFF);
+      errors++;
+    end
+
+    // Update the model for the sessions and the restart
+    foreach (chs[k]) begin
+      epoch[chs[k]] = !epoch[chs[k]];
+      pending[chs[k]] = 1'b0;
+      sps_change[chs[k]] = 1'b0;
+      active_set[chs[k]] = pending_set[chs[k]];
+    end
+    enable[ch] = 1'b1;
+    epoch[ch] = !epoch[ch];
+    active_set[ch] = shadow[ch][1][5:4];
+    last_apply[ch] = start;
+    pending[ch] = 1'b0;
+    bank[ch] = 1'b0;
+    sps_change[ch] = 1'b0;
+    active_sps[ch] = shadow[ch][2];
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (epoch_vec[c] !== epoch[c] || u_dut.pending_reg[c] !== pending[c]) begin
+        $error("%s: ch %0d epoch %0d pending %0d after the restart among sessions, model %0d %0d",
+               NAME, c, epoch_vec[c], u_dut.pending_reg[c], epoch[c], pending[c]);
+        errors++;
+      end
+    end
+    restart_idx.delete();
+    restart_chs.delete();
+    cfg_events.delete();
+    apply_first[ch] = -1;
+    apply_last[ch] = -1;
+    session_checks += chs.size();
+  endtask
+
   // Write through the model: decide refusal, side effects and the apply
   task automatic model_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic [31:0] unused;
@@ -1195,6 +1308,40 @@ module control_env #(
     model_write(coef_addr(held_set, 0), 32'h0053);
     check_read(coef_addr(held_set, 0));
     fs_state_vec[2*ch+:2] <= 2'd0;
+
+    $display("tb %s: a restart among sessions in consecutive cycles", NAME);
+    events_mode = 0;
+    begin
+      int others[$];
+      for (int c = 1; c < NUM_CH && c <= 17; c++) others.push_back(c);
+      hold_sps_commits(others);
+      access_at(cycle + 300);
+      restart_among_sessions(0, others);
+
+      // Every session within 256 cycles still counts for the 256-cycle rule
+      $display("tb %s: %0d restarts and sessions within 256 cycles", NAME, others.size() + 1);
+      at = last_apply[others[$]];
+      foreach (others[k]) begin
+        if (k % 4 == 3 || k == others.size() - 1) begin
+          model_write(chan_addr(others[k], 0), 32'h3);
+          check_read(chan_addr(others[k], 16));
+        end
+      end
+      access_at(last_apply[others[0]] + RESTART_GAP - 1);
+      model_write(chan_addr(others[0], 0), 32'h3);
+      if (access_cycle != last_apply[others[0]] + RESTART_GAP - 1) begin
+        $error("%s: restart 255 cycles after a session was accepted", NAME);
+        errors++;
+      end
+      access_at(at + RESTART_GAP);
+      model_write(chan_addr(others[$], 0), 32'h3);
+      if (access_cycle != at + RESTART_GAP || last_apply[others[$]] != at + RESTART_GAP) begin
+        $error("%s: restart 256 cycles after a session was refused", NAME);
+        errors++;
+      end
+      foreach (others[k]) fs_state_vec[2*others[k]+:2] <= 2'd0;
+    end
+    events_mode = 1;
 
     $display("tb %s: reset during an apply", NAME);
     events_mode = 0;
