@@ -4,7 +4,7 @@ set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
 out="$root/build/formal"
-jobs=(forward:flops forward:macros forward:cover_flops isolation:flops isolation:macros order:order order:count progress:)
+jobs=(forward:flops forward:macros forward:cover_flops forward:rule_flops forward:rule_macros forward:cover_rule isolation:flops isolation:macros isolation:nofwd_flops isolation:nofwd_macros order:order order:count progress:)
 failed=0
 
 # Check the tools first, a missing one fails the run

@@ -3,7 +3,8 @@
 module ipk_isolation_fv #(
     parameter integer WIDTH  = 8,
     parameter integer NUM_CH = 4,
-    parameter integer CH_W   = 6
+    parameter integer CH_W   = 6,
+    parameter integer FORWARD = 1
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -35,10 +36,12 @@ module ipk_isolation_fv #(
   wire             look_full;
   wire [WIDTH-1:0] look_data;
 
+  // Isolation needs no input rule, so a pipe without forwarding is checked with any traffic
   ipk_ctx_pipe #(
-      .WIDTH (WIDTH),
-      .NUM_CH(NUM_CH),
-      .CH_W  (CH_W)
+      .WIDTH  (WIDTH),
+      .NUM_CH (NUM_CH),
+      .CH_W   (CH_W),
+      .FORWARD(FORWARD)
   ) u_ctx (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -25,7 +25,10 @@ timeout or missing tool. Work directories and logs are placed in
 | --- | --- | --- | --- | --- | --- |
 | `ipk_forward_fv` | `flops` | `ipk_ctx_pipe`, 8 bits | A read returns the last write, or the reset value when fresh | smtbmc yices | proved, k-induction depth 3 |
 | `ipk_forward_fv` | `macros` | `ipk_ctx_pipe`, 1025 bits | Same, on 17 `fakeregfile_64x64` tiles | smtbmc yices | proved, k-induction depth 3 |
+| `ipk_forward_fv` | `rule_flops` | `ipk_ctx_pipe` without forwarding, 8 bits | Same, with the input rule assumed at the ingress output | smtbmc yices | proved, k-induction depth 5 |
+| `ipk_forward_fv` | `rule_macros` | `ipk_ctx_pipe` without forwarding, 1025 bits | Same, on 17 tiles | smtbmc yices | proved, k-induction depth 5 |
 | `ipk_isolation_fv` | `flops`, `macros` | `ipk_ctx_pipe`, `ipk_mailbox` | Traffic on other channels never changes the watched channel's fresh flag, full flag or stored word | smtbmc yices | proved, k-induction depth 2 |
+| `ipk_isolation_fv` | `nofwd_flops`, `nofwd_macros` | `ipk_ctx_pipe` without forwarding, `ipk_mailbox` | Same, with any traffic | smtbmc yices | proved, k-induction depth 2 |
 | `ipk_order_fv` | `order` | `ipk_output` | Beats of the watched channel leave in write order, each once, and flushed symbols never leave | smtbmc bitwuzla | proved, k-induction depth 2 |
 | `ipk_order_fv` | `count` | `ipk_output` | Accepted symbols equal delivered beats plus drop pulses plus flush counts plus symbols still held | smtbmc yices | proved, k-induction depth 4 |
 | `ipk_progress_fv` | none | `ipk_output` | With `m_axis_tready` high, a symbol written to its FIFO is taken on `m_axis` within 66 cycles | smtbmc bitwuzla | proved, k-induction depth 2 |
@@ -33,7 +36,21 @@ timeout or missing tool. Work directories and logs are placed in
 The forwarding proof allows any pattern of reads, writes and restarts, which
 contains the write-back 1 or 2 cycles after the read that the units use. Its
 `cover_flops` task reaches a same-cycle forward and write-backs at distance 1
-and 2. The ordering proof tags two symbols of the watched channel in the LLR
+and 2.
+
+The context pipes built without forwarding (`FORWARD = 0`) are correct only
+because of the input rule of the specification: the ingress discards a beat
+whose channel equals that of the beat it accepted in the previous cycle. The
+`rule_` tasks take that rule as an assumption on the slots that leave the
+ingress. The harness feeds those slots to the read port through a fixed
+latency of 3 cycles and allows a write-back only for the channel read in the
+cycle before, as the units that use such pipes do. The proof does not cover
+the ingress, which enforces the rule, nor that each unit keeps the slot
+spacing and writes back one cycle after its read. The `cover_rule` task reaches
+a read that returns the word written back two cycles before, at depth 12.
+With the assumption removed, the `rule_flops` proof fails in its base case at
+step 6, which was run once by hand on a copy of the harness. The isolation
+proof needs no input rule, so its `nofwd_` tasks take any traffic. The ordering proof tags two symbols of the watched channel in the LLR
 bits and follows them through the FIFO, the read in flight and the staging
 queue. At 4 channels the FIFO array holds 1,408 bits and is mapped to one
 `fakeregfile_64x64` tile, so the harness reads the tags from the tile model. The progress bound is `16 * NUM_CH + 2` cycles from the write to the
