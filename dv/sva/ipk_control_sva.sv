@@ -176,7 +176,7 @@ bind ipk_control ipk_control_sva #(
     .commit_ch    (commit_ch),
     .applied_valid(applied_valid),
     .applied_ch   (applied_ch),
-    .pending_vec  (pending_reg),
+    .pending_vec  (pending_vec),
     .coef_valid   (coef_valid),
     .enable_vec   (enable_vec),
     .apply_vec    (apply_vec),
@@ -190,7 +190,7 @@ bind ipk_control ipk_control_sva #(
     .switch_ch    (switch_ch),
     .session_valid(session_valid),
     .session_ch   (session_ch),
-    .sps_change_vec(sps_change_reg),
+    .sps_change_vec(sps_change_vec),
     .restart_now_valid(restart_now_valid),
     .restart_now_ch(restart_now_ch)
 );

@@ -4,4 +4,5 @@ rtl/ctrl/ipk_counters.v
 rtl/ctrl/ipk_status_mirror.v
 rtl/ctrl/ipk_status.v
 rtl/ctrl/ipk_irq.v
+rtl/ctrl/ipk_apply_seq.v
 rtl/ctrl/ipk_control.v

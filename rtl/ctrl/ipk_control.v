@@ -90,8 +90,6 @@ module ipk_control #(
   localparam integer COEF_ADDR_W = SET_W + TAP_W;
   localparam integer COEF_SLOTS = 1 << COEF_ADDR_W;
   localparam integer COEF_USED = MF_SETS * MF_UNIQUE;
-  localparam integer STALL_CYCLES = 16;
-  localparam integer COUNT_W = 5;
   localparam integer RESTART_HOLD = 256;
   localparam integer SPS_LSB = 32;
 
@@ -117,14 +115,8 @@ module ipk_control #(
   localparam integer CTRL_ENABLE = 0;
   localparam integer CTRL_RESTART = 1;
   localparam integer CTRL_COMMIT = 2;
-  localparam integer MODE_RRC_SET = 4;
   localparam integer STATUS_PENDING = 3;
 
-  localparam integer READY_AT = STALL_CYCLES - 1;
-  localparam integer LAST_WORD_AT = SHADOW_WORDS - 1;
-  localparam [COUNT_W-1:0] READY_COUNT = READY_AT[COUNT_W-1:0];
-  localparam [COUNT_W-1:0] LAST_WORD_COUNT = LAST_WORD_AT[COUNT_W-1:0];
-  localparam [COUNT_W-1:0] NOTICE_COUNT = READY_COUNT - 1'b1;
   localparam [4:0] TAP_LIMIT = MF_UNIQUE[4:0];
   localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
   localparam [ROW_W-1:0] RESET_ROW = {
@@ -244,14 +236,11 @@ module ipk_control #(
   // Register storage
   reg [NUM_CH-1:0] enable_reg;
   reg [NUM_CH-1:0] epoch_reg;
-  reg [NUM_CH-1:0] apply_onehot;
   wire [IDX_W-1:0] dec_index;
   wire [COEF_ADDR_W-1:0] dec_coef;
   wire [COEF_ADDR_W-1:0] coef_slot;
   reg [NUM_CH-1:0] fresh_reg;
-  reg [SET_W-1:0] active_set_reg[0:NUM_CH-1];
-  reg [MF_SETS-1:0] set_used_reg;
-  reg [MF_SETS-1:0] set_used_next;
+  wire [MF_SETS-1:0] set_used;
   reg [COEF_USED-1:0] coef_written_reg;
   reg [31:0] irq_enable_reg;
   reg [31:0] in_accepted_reg;
@@ -272,23 +261,16 @@ module ipk_control #(
   wire [COEF_W-1:0] coef_value;
 
   // Commits held for the next unique word
-  reg [NUM_CH-1:0] pending_reg;
-  reg [NUM_CH-1:0] bank_reg;
-  reg [NUM_CH-1:0] sps_change_reg;
-  reg [SET_W-1:0] pending_set_reg[0:NUM_CH-1];
-  wire [IDX_W-1:0] applied_index;
+  wire [NUM_CH-1:0] pending_vec;
   wire start_defer;
   wire [WORD_W-1:0] active_sps;
   wire [WORD_W-1:0] shadow_sps;
 
   // Sessions that a committed SPS starts at the switch beat
-  wire [IDX_W-1:0] switch_index;
   wire [IDX_W-1:0] session_index;
   wire session_here;
-  wire bus_next_valid;
-  wire [CH_W-1:0] bus_next_ch;
-  reg bus_valid_reg;
-  reg [CH_W-1:0] bus_ch_reg;
+  wire entry_valid;
+  wire [CH_W-1:0] entry_ch;
 
   // Access checks
   reg read_only;
@@ -303,23 +285,13 @@ module ipk_control #(
   wire complete;
   wire commit_write;
 
-  // Apply sequencer
-  reg apply_active_reg;
-  reg [COUNT_W-1:0] apply_count_reg;
-  wire [IDX_W-1:0] apply_index;
-  reg [CH_W-1:0] apply_ch_reg;
-  reg cfg_valid_reg;
-  reg [CH_W-1:0] cfg_ch_reg;
-  reg [CFG_WORD_W-1:0] cfg_word_reg;
-  reg [31:0] cfg_data_reg;
+  // Apply sequencer and coefficient broadcast
+  wire apply_active;
+  wire apply_last;
   reg coef_valid_reg;
   reg [1:0] coef_set_reg;
   reg [4:0] coef_idx_reg;
   reg [COEF_W-1:0] coef_data_reg;
-  reg apply_defer_reg;
-  reg cfg_bank_reg;
-  reg cfg_commit_reg;
-  reg commit_valid_reg;
 
   assign setup = s_apb_psel && !s_apb_penable;
   assign access = s_apb_psel && s_apb_penable;
@@ -353,7 +325,7 @@ module ipk_control #(
       dec_busy_reg  <= lookup_busy;
       dec_defer_reg <= defer_next;
       dec_locked_reg <= locked_next;
-      dec_pending_reg <= pending_reg[addr_ch[IDX_W-1:0]];
+      dec_pending_reg <= pending_vec[addr_ch[IDX_W-1:0]];
     end
   end
 
@@ -442,7 +414,7 @@ module ipk_control #(
   // Hold a commit to a running, synchronized channel for its next unique word
   assign hold_next = commit_next && s_apb_pwdata[CTRL_ENABLE] && enable_reg[addr_ch[IDX_W-1:0]] &&
       ((state_next == FS_VERIFY) || (state_next == FS_LOCK));
-  assign locked_next = pending_reg[addr_ch[IDX_W-1:0]] && (commit_next ||
+  assign locked_next = pending_vec[addr_ch[IDX_W-1:0]] && (commit_next ||
       ((kind_next == KIND_CHAN) && (addr_word >= CFGW_MODE) && (addr_word <= CFGW_THRESH)));
   assign apply_next = restart_next || (commit_next && !hold_next && !locked_next);
   assign go_next = apply_next && (&s_apb_pstrb) && !lookup_busy;
@@ -450,7 +422,7 @@ module ipk_control #(
 
   // A session in the setup cycle has not reached the table yet, so it is matched here
   assign session_here = session_valid && (session_ch == addr_ch);
-  assign lookup_busy  = restart_busy || session_here;
+  assign lookup_busy = restart_busy || session_here;
 
   // Enter every restart and session; the two never share a cycle
   ipk_restart_table #(
@@ -461,8 +433,8 @@ module ipk_control #(
       .rst_n      (rst_n),
       .lookup_ch  (addr_ch),
       .busy       (restart_busy),
-      .entry_valid(bus_next_valid),
-      .entry_ch   (bus_next_ch)
+      .entry_valid(entry_valid),
+      .entry_ch   (entry_ch)
   );
 
   always @(*) begin
@@ -480,7 +452,7 @@ module ipk_control #(
     endcase
     refused = (dec_kind_reg == KIND_NONE) ||
         (dec_write_reg && (!dec_strb_reg || read_only ||
-                           ((dec_kind_reg == KIND_COEF) && set_used_reg[dec_coef[TAP_W+:SET_W]]) ||
+                           ((dec_kind_reg == KIND_COEF) && set_used[dec_coef[TAP_W+:SET_W]]) ||
                            (dec_apply_reg && !dec_go_reg) || dec_locked_reg));
   end
 
@@ -488,12 +460,11 @@ module ipk_control #(
   // An apply waits while the ingress starts another channel's session, so that the restart bus
   // never has two pulses for one cycle. No commit can be written meanwhile, so every session
   // that it waits for was already pending and the wait ends within NUM_CH - 1 cycles.
-  assign apply_ready = rst_n && access && !apply_active_reg && dec_go_reg;
+  assign apply_ready = rst_n && access && !apply_active && dec_go_reg;
   assign start_apply = apply_ready && !session_valid;
-  assign start_defer = rst_n && access && !apply_active_reg && dec_defer_reg;
-  assign complete = access && (apply_active_reg ? (apply_count_reg == READY_COUNT) :
-      !(apply_ready || start_defer));
-  assign commit_write = rst_n && access && !apply_active_reg && !apply_ready && !start_defer &&
+  assign start_defer = rst_n && access && !apply_active && dec_defer_reg;
+  assign complete = access && (apply_active ? apply_last : !(apply_ready || start_defer));
+  assign commit_write = rst_n && access && !apply_active && !apply_ready && !start_defer &&
       !refused && dec_write_reg;
 
   // Read data
@@ -539,12 +510,11 @@ module ipk_control #(
   end
 
   assign s_apb_pready = rst_n && complete;
-  assign s_apb_pslverr = rst_n && complete && !apply_active_reg && refused;
-  assign s_apb_prdata = (rst_n && complete && !apply_active_reg && !refused && !dec_write_reg) ?
+  assign s_apb_pslverr = rst_n && complete && !apply_active && refused;
+  assign s_apb_prdata = (rst_n && complete && !apply_active && !refused && !dec_write_reg) ?
       read_value : 32'd0;
 
   // Per-channel state and coefficient bookkeeping
-  integer ch;
   always @(posedge clk) begin
     if (!rst_n) begin
       enable_reg       <= {NUM_CH{1'b0}};
@@ -552,27 +522,19 @@ module ipk_control #(
       fresh_reg        <= {NUM_CH{1'b1}};
       coef_written_reg <= {COEF_USED{1'b0}};
       irq_enable_reg   <= 32'd0;
-      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        active_set_reg[ch] <= {SET_W{1'b0}};
-      end
     end else begin
       if (start_apply) begin
-        enable_reg[dec_index]     <= dec_wdata_reg[CTRL_ENABLE];
-        epoch_reg[dec_index]      <= ~epoch_reg[dec_index];
-        active_set_reg[dec_index] <= shadow_row[MODE_RRC_SET+:SET_W];
+        enable_reg[dec_index] <= dec_wdata_reg[CTRL_ENABLE];
+        epoch_reg[dec_index]  <= ~epoch_reg[dec_index];
       end
       if (session_valid) begin
-        epoch_reg[session_index]      <= ~epoch_reg[session_index];
-        active_set_reg[session_index] <= pending_set_reg[session_index];
+        epoch_reg[session_index] <= ~epoch_reg[session_index];
       end
       if (commit_write && ctrl_write) begin
         enable_reg[dec_index] <= dec_wdata_reg[CTRL_ENABLE];
       end
       if (commit_write && shadow_write) begin
         fresh_reg[dec_index] <= 1'b0;
-      end
-      if (applied_valid && pending_reg[applied_index]) begin
-        active_set_reg[applied_index] <= pending_set_reg[applied_index];
       end
       if (commit_write && (dec_kind_reg == KIND_COEF)) begin
         coef_written_reg[coef_slot] <= 1'b1;
@@ -583,125 +545,46 @@ module ipk_control #(
     end
   end
 
-  // Track held commits: the bank that the next commit writes, and whether it changes SPS. A
-  // held commit stays pending until the ingress switches at the switch beat, which comes after
-  // the apply symbol, because until then the ingress still reads the bank that a further commit
-  // would write. A restart cancels a held commit and returns every unit to bank 0, while a
-  // session keeps the bank.
-  assign applied_index = applied_ch[IDX_W-1:0];
-  assign switch_index  = switch_ch[IDX_W-1:0];
+  // Apply restarts and commits, hold commits for the unique word and drive the restart bus
   assign session_index = session_ch[IDX_W-1:0];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pending_reg    <= {NUM_CH{1'b0}};
-      bank_reg       <= {NUM_CH{1'b0}};
-      sps_change_reg <= {NUM_CH{1'b0}};
-      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        pending_set_reg[ch] <= {SET_W{1'b0}};
-      end
-    end else begin
-      if (switch_valid) begin
-        pending_reg[switch_index]    <= 1'b0;
-        sps_change_reg[switch_index] <= 1'b0;
-      end
-      if (start_defer) begin
-        pending_reg[dec_index]     <= 1'b1;
-        bank_reg[dec_index]        <= ~bank_reg[dec_index];
-        sps_change_reg[dec_index]  <= (shadow_sps != active_sps);
-        pending_set_reg[dec_index] <= shadow_row[MODE_RRC_SET+:SET_W];
-      end
-      if (start_apply) begin
-        pending_reg[dec_index]    <= 1'b0;
-        bank_reg[dec_index]       <= 1'b0;
-        sps_change_reg[dec_index] <= 1'b0;
-      end
-    end
-  end
-
-  // Broadcast a restart or a session in the cycle after it starts
-  assign bus_next_valid = start_apply || session_valid;
-  assign bus_next_ch    = session_valid ? session_ch : dec_ch_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bus_valid_reg <= 1'b0;
-      bus_ch_reg    <= {CH_W{1'b0}};
-    end else begin
-      bus_valid_reg <= bus_next_valid;
-      bus_ch_reg    <= bus_next_ch;
-    end
-  end
-
-  // Mark the coefficient sets in use
-  // A held commit keeps both sets of its channel marked after a disable, because the beats
-  // already accepted can still carry the channel to the apply symbol.
-  always @(*) begin
-    set_used_next = {MF_SETS{1'b0}};
-    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-      if (enable_reg[ch] || pending_reg[ch]) begin
-        set_used_next[active_set_reg[ch]] = 1'b1;
-      end
-      if (pending_reg[ch]) begin
-        set_used_next[pending_set_reg[ch]] = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      set_used_reg <= {MF_SETS{1'b0}};
-    end else begin
-      set_used_reg <= set_used_next;
-    end
-  end
-
-  // Sequence the apply: restart pulse, input hold-off after the access cycle, shadow broadcast.
-  // A held commit sends the shadow to the inactive bank and then notifies the frame sync.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      apply_active_reg <= 1'b0;
-      apply_defer_reg  <= 1'b0;
-      apply_count_reg  <= {COUNT_W{1'b0}};
-      apply_ch_reg     <= {CH_W{1'b0}};
-      commit_valid_reg <= 1'b0;
-      cfg_valid_reg    <= 1'b0;
-      cfg_bank_reg     <= 1'b0;
-      cfg_commit_reg   <= 1'b0;
-      cfg_ch_reg       <= {CH_W{1'b0}};
-      cfg_word_reg     <= {CFG_WORD_W{1'b0}};
-      cfg_data_reg     <= 32'd0;
-    end else begin
-      commit_valid_reg <= apply_active_reg && apply_defer_reg && (apply_count_reg == NOTICE_COUNT);
-      cfg_valid_reg    <= apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT);
-      if (start_apply || start_defer) begin
-        apply_active_reg <= 1'b1;
-        apply_defer_reg  <= start_defer;
-        apply_count_reg  <= {COUNT_W{1'b0}};
-        apply_ch_reg     <= dec_ch_reg;
-        cfg_bank_reg     <= start_defer && !bank_reg[dec_index];
-        cfg_commit_reg   <= start_defer;
-      end else if (apply_active_reg) begin
-        apply_count_reg <= apply_count_reg + 1'b1;
-        if (apply_count_reg == READY_COUNT) begin
-          apply_active_reg <= 1'b0;
-        end
-      end
-      if (apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT)) begin
-        cfg_ch_reg   <= apply_ch_reg;
-        cfg_word_reg <= apply_count_reg + 1'b1;
-        cfg_data_reg <= shadow_row[apply_count_reg*WORD_W+:WORD_W];
-      end
-    end
-  end
-
-  // Flag the channel under apply
-  assign apply_index = apply_ch_reg[IDX_W-1:0];
-
-  always @(*) begin
-    apply_onehot = {NUM_CH{1'b0}};
-    apply_onehot[apply_index] = apply_active_reg && !apply_defer_reg;
-  end
+  ipk_apply_seq #(
+      .NUM_CH(NUM_CH)
+  ) u_apply_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_apply   (start_apply),
+      .start_defer   (start_defer),
+      .dec_ch        (dec_ch_reg),
+      .shadow_row    (shadow_row),
+      .active_sps    (active_sps),
+      .enable_vec    (enable_reg),
+      .switch_valid  (switch_valid),
+      .switch_ch     (switch_ch),
+      .session_valid (session_valid),
+      .session_ch    (session_ch),
+      .applied_valid (applied_valid),
+      .applied_ch    (applied_ch),
+      .apply_active  (apply_active),
+      .apply_last    (apply_last),
+      .cfg_valid     (cfg_valid),
+      .cfg_ch        (cfg_ch),
+      .cfg_word      (cfg_word),
+      .cfg_data      (cfg_data),
+      .cfg_bank      (cfg_bank),
+      .cfg_commit    (cfg_commit),
+      .commit_valid  (commit_valid),
+      .commit_ch     (commit_ch),
+      .apply_vec     (apply_vec),
+      .pending_vec   (pending_vec),
+      .bank_vec      (bank_vec),
+      .sps_change_vec(sps_change_vec),
+      .set_used      (set_used),
+      .restart_valid (restart_valid),
+      .restart_ch    (restart_ch),
+      .entry_valid   (entry_valid),
+      .entry_ch      (entry_ch)
+  );
 
   // Broadcast accepted coefficient writes
   always @(posedge clk) begin
@@ -743,8 +626,8 @@ module ipk_control #(
   ) u_counters (
       .clk              (clk),
       .rst_n            (rst_n),
-      .restart_valid    (bus_valid_reg),
-      .restart_ch       (bus_ch_reg),
+      .restart_valid    (restart_valid),
+      .restart_ch       (restart_ch),
       .fs_event_valid   (fs_event_valid),
       .fs_event_ch      (fs_event_ch),
       .fs_event_slip    (fs_event_slip),
@@ -774,8 +657,8 @@ module ipk_control #(
   ) u_status (
       .clk          (clk),
       .rst_n        (rst_n),
-      .restart_valid(bus_valid_reg),
-      .restart_ch   (bus_ch_reg),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch),
       .carrier_valid(carrier_valid),
       .carrier_ch   (carrier_ch),
       .carrier_mode (carrier_mode),
@@ -820,26 +703,13 @@ module ipk_control #(
   );
 
   assign irq = irq_reg && rst_n;
-  assign cfg_valid = cfg_valid_reg;
-  assign cfg_ch = cfg_ch_reg;
-  assign cfg_word = cfg_word_reg;
-  assign cfg_data = cfg_data_reg;
-  assign cfg_bank = cfg_bank_reg;
-  assign cfg_commit = cfg_commit_reg;
-  assign commit_valid = commit_valid_reg;
-  assign commit_ch = apply_ch_reg;
   assign coef_valid = coef_valid_reg;
   assign coef_set = coef_set_reg;
   assign coef_idx = coef_idx_reg;
   assign coef_data = coef_data_reg;
   assign enable_vec = enable_reg;
-  assign apply_vec = apply_onehot;
-  assign restart_ch = bus_ch_reg;
   assign epoch_vec = epoch_reg;
-  assign restart_valid = bus_valid_reg;
   assign restart_now_valid = apply_ready;
   assign restart_now_ch = dec_ch_reg;
-  assign sps_change_vec = sps_change_reg;
-  assign bank_vec = bank_reg;
 
 endmodule

@@ -775,7 +775,7 @@ module control_env #(
   endtask
 
   function automatic bit pending_vec_bit(int ch);
-    return u_dut.pending_reg[ch];
+    return u_dut.pending_vec[ch];
   endfunction
 
   // Start the new session of a committed SPS, as the ingress does at the switch beat
@@ -798,10 +798,10 @@ module control_env #(
     epoch[ch] = !epoch[ch];
     pending[ch] = 1'b0;
     sps_change[ch] = 1'b0;
-    if (epoch_vec[ch] == epoch_before || u_dut.pending_reg[ch] || sps_change_vec[ch] ||
+    if (epoch_vec[ch] == epoch_before || u_dut.pending_vec[ch] || sps_change_vec[ch] ||
         bank_vec[ch] != bank[ch]) begin
       $error("%s: session of ch %0d: epoch %0d to %0d, pending %0d, SPS change %0d, bank %0d",
-             NAME, ch, epoch_before, epoch_vec[ch], u_dut.pending_reg[ch], sps_change_vec[ch],
+             NAME, ch, epoch_before, epoch_vec[ch], u_dut.pending_vec[ch], sps_change_vec[ch],
              bank_vec[ch]);
       errors++;
     end
@@ -913,9 +913,9 @@ module control_env #(
     sps_change[ch] = 1'b0;
     active_sps[ch] = shadow[ch][2];
     for (int c = 0; c < NUM_CH; c++) begin
-      if (epoch_vec[c] !== epoch[c] || u_dut.pending_reg[c] !== pending[c]) begin
+      if (epoch_vec[c] !== epoch[c] || u_dut.pending_vec[c] !== pending[c]) begin
         $error("%s: ch %0d epoch %0d pending %0d after the restart among sessions, model %0d %0d",
-               NAME, c, epoch_vec[c], u_dut.pending_reg[c], epoch[c], pending[c]);
+               NAME, c, epoch_vec[c], u_dut.pending_vec[c], epoch[c], pending[c]);
         errors++;
       end
     end
