@@ -285,9 +285,10 @@ through by hand on the RTL, and both are fixed.
        ``NUM_CH - 1`` cycles.
      - Unit test ``control``, case of a restart among sessions in consecutive
        cycles (17 in the large build, 7 in the small build): the pulses, the
-       hold-off and the stall of the write. The case fails without the fix.
-       The control checker asserts the pulse in the cycle after every apply
-       and a wait of at most ``NUM_CH - 1`` cycles.
+       hold-off and the stall of the write. On the RTL before the fix the
+       case fails in the small build, where the control checker finds the
+       pulse late. The control checker asserts the pulse in the cycle after
+       every apply and a wait of at most ``NUM_CH - 1`` cycles.
    * - R9
      - The table of recent restarts holds 16 entries. After 16 restarts or
        sessions within 256 cycles, channel 5 reaches its switch beat with a
@@ -300,6 +301,8 @@ through by hand on the RTL, and both are fixed.
        session of that channel, so it has no full state.
      - Unit test ``control``, 18 restarts and sessions within 18 cycles in the
        large build, then restarts of the session channels refused within 256
-       cycles and accepted at 256, with ``RESTART_BUSY`` read. The case fails
-       without the fix. The control checker asserts 255 cycles between two
-       pulses of one channel.
+       cycles and accepted at 256, with ``RESTART_BUSY`` read. On the RTL
+       before the fix, a copy of the case with the sessions one cycle later,
+       so that the fault of R8 does not stop it first, fails because channel
+       16 reads ``RESTART_BUSY`` as 0 after its session. The control checker
+       asserts 255 cycles between two pulses of one channel.
