@@ -89,7 +89,10 @@ RAM. Both runs must pass, print the same results and write the same files.
        apply symbol to the switch beat, a commit that changes ``SPS`` (its
        session's epoch, restart pulse and 256-cycle rule), cancel by restart,
        coefficient writes refused for the active and committed sets of a
-       disabled channel whose commit is still pending, and the per-channel
+       disabled channel whose commit is still pending, a restart whose access
+       phase meets sessions of other channels in consecutive cycles (17 in
+       the large build, 7 in the small), the 256-cycle rule after 18
+       restarts and sessions within 18 cycles, and the per-channel
        counters, status registers and interrupts against a model, with events
        of every source in one cycle, events of one channel in every cycle
        while its counters are read, a W1C write that meets an event of its
