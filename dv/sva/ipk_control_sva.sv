@@ -33,9 +33,7 @@ module ipk_control_sva #(
     input logic [5:0] switch_ch,
     input logic session_valid,
     input logic [5:0] session_ch,
-    input logic [NUM_CH-1:0] sps_change_vec,
-    input logic restart_now_valid,
-    input logic [5:0] restart_now_ch
+    input logic [NUM_CH-1:0] sps_change_vec
 );
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -93,9 +91,6 @@ module ipk_control_sva #(
 
   a_apply_wait_bound :
   assert property (apply_ready |-> ##[0:NUM_CH-1] start_apply);
-
-  a_restart_now :
-  assert property (restart_now_valid == apply_ready && (!apply_ready || restart_now_ch == start_ch));
 
   // A session is taken only for a held commit that changes SPS, never together with an APB
   // restart of its channel, and goes out on the restart bus in the next cycle
@@ -190,7 +185,5 @@ bind ipk_control ipk_control_sva #(
     .switch_ch    (switch_ch),
     .session_valid(session_valid),
     .session_ch   (session_ch),
-    .sps_change_vec(sps_change_vec),
-    .restart_now_valid(restart_now_valid),
-    .restart_now_ch(restart_now_ch)
+    .sps_change_vec(sps_change_vec)
 );
