@@ -1127,12 +1127,6 @@ Requests that meet
      - Discarded and counted
    * - Two restarts of one channel within 256 cycles
      - The second is refused with ``PSLVERR``
-   * - A restart of one channel whose access phase meets beat ``s_A`` of other channels'
-       commits that change ``SPS``, in one or more consecutive cycles
-     - The apply starts in the first access cycle without such a beat, at most ``NUM_CH - 1``
-       cycles late, and each session starts at its beat
-   * - Restarts and sessions of 17 or more channels within 256 cycles
-     - Each one counts for the 256-cycle rule of its own channel
    * - Restart while symbols of the channel wait in its output FIFO and ``m_axis_tready`` is low
      - The beat on ``m_axis`` stays until taken; the other waiting symbols are flushed and counted
    * - Coefficient write to a set that an enabled channel selects
@@ -1157,9 +1151,14 @@ Requests that meet
    * - A restart of the channel whose access phase starts in the cycle of beat ``s_A``, or
        whose apply waits for other channels' sessions up to that cycle
      - The restart wins and starts in that cycle, the commit is cancelled and the beat belongs
-       to the old session. For a
-       commit that changes ``SPS``, a restart whose access phase starts 1 to 255 cycles after
-       that beat is refused
+       to the old session. For a commit that changes ``SPS``, a restart whose access phase
+       starts 1 to 255 cycles after that beat is refused
+   * - A restart of one channel whose access phase meets beat ``s_A`` of other channels'
+       commits that change ``SPS``, in one or more consecutive cycles
+     - The apply starts in the first access cycle without such a beat, at most ``NUM_CH - 1``
+       cycles late, and each session starts at its beat
+   * - Restarts and sessions of 17 or more channels within 256 cycles
+     - Each one counts for the 256-cycle rule of its own channel
    * - Coefficient write to the set that a pending commit selects
      - Refused with ``PSLVERR``
    * - A frame sync post and a restart of one channel in the same cycle
