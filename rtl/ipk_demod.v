@@ -257,6 +257,8 @@ module ipk_demod #(
       .bank_vec         (bank_vec),
       .in_accept        (in_accept),
       .in_discard       (in_discard),
+      .in_spacing_valid (in_spacing_valid),
+      .in_spacing_ch    (in_spacing_ch),
       .out_symbol       (out_symbol),
       .drop_symbol_valid(drop_symbol_valid),
       .drop_symbol_ch   (drop_symbol_ch),

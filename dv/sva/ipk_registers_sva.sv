@@ -144,6 +144,8 @@ module ipk_irq_sva #(
     input logic fs_event_slip,
     input logic drop_frame_valid,
     input logic [5:0] drop_frame_ch,
+    input logic spacing_valid,
+    input logic [5:0] spacing_ch,
     input logic discard_event,
     input logic refused_event,
     input logic global_clear_valid,
@@ -151,8 +153,8 @@ module ipk_irq_sva #(
     input logic ch_enable_valid,
     input logic [5:0] write_ch,
     input logic [31:0] write_data,
-    input logic [NUM_CH*4-1:0] status_reg,
-    input logic [NUM_CH*4-1:0] enable_reg,
+    input logic [NUM_CH*5-1:0] status_reg,
+    input logic [NUM_CH*5-1:0] enable_reg,
     input logic [31:0] events
 );
 
@@ -179,21 +181,26 @@ module ipk_irq_sva #(
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
     wire fs_hit = fs_event_valid && fs_event_ch[IDX_W-1:0] == ch;
     wire drop_hit = drop_frame_valid && drop_frame_ch[IDX_W-1:0] == ch;
+    wire spacing_hit = spacing_valid && spacing_ch[IDX_W-1:0] == ch;
     wire clear_hit = ch_clear_valid && write_ch[IDX_W-1:0] == ch;
-    wire [3:0] set_now = {
-      drop_hit, fs_hit && fs_event_slip, fs_hit && fs_event_loss, fs_hit && fs_event_lock
+    wire [4:0] set_now = {
+      spacing_hit,
+      drop_hit,
+      fs_hit && fs_event_slip,
+      fs_hit && fs_event_loss,
+      fs_hit && fs_event_lock
     };
-    wire [3:0] clear_now = clear_hit ? write_data[3:0] : 4'd0;
+    wire [4:0] clear_now = clear_hit ? write_data[4:0] : 5'd0;
 
     // Keep the last cycle's bits and requests; $past of a generate-local net is
     // not sampled reliably by the simulator
-    logic [3:0] status_prev;
-    logic [3:0] set_prev;
-    logic [3:0] clear_prev;
+    logic [4:0] status_prev;
+    logic [4:0] set_prev;
+    logic [4:0] clear_prev;
     logic live_prev;
 
     always_ff @(posedge clk) begin
-      status_prev <= status_reg[4*ch+:4];
+      status_prev <= status_reg[5*ch+:5];
       set_prev    <= set_now;
       clear_prev  <= clear_now;
       live_prev   <= rst_n;
@@ -201,26 +208,26 @@ module ipk_irq_sva #(
 
     // An event sets its bit even against a write of 1 in the same cycle
     a_event_sets :
-    assert property (live_prev |-> (status_reg[4*ch+:4] & set_prev) == set_prev)
-    else $error("irq: ch %0d status %b after events %b", ch, status_reg[4*ch+:4], set_prev);
+    assert property (live_prev |-> (status_reg[5*ch+:5] & set_prev) == set_prev)
+    else $error("irq: ch %0d status %b after events %b", ch, status_reg[5*ch+:5], set_prev);
 
     // A bit falls only by a write of 1 to it, and rises only by an event
     a_clear_only_by_write :
-    assert property (live_prev |-> (status_prev & ~status_reg[4*ch+:4] & ~clear_prev) == '0)
+    assert property (live_prev |-> (status_prev & ~status_reg[5*ch+:5] & ~clear_prev) == '0)
     else
       $error(
           "irq: ch %0d status %b from %b, clear %b",
           ch,
-          status_reg[4*ch+:4],
+          status_reg[5*ch+:5],
           status_prev,
           clear_prev
       );
 
     a_set_only_by_event :
-    assert property (live_prev |-> (status_reg[4*ch+:4] & ~status_prev & ~set_prev) == '0)
+    assert property (live_prev |-> (status_reg[5*ch+:5] & ~status_prev & ~set_prev) == '0)
     else
       $error(
-          "irq: ch %0d status %b from %b, events %b", ch, status_reg[4*ch+:4], status_prev, set_prev
+          "irq: ch %0d status %b from %b, events %b", ch, status_reg[5*ch+:5], status_prev, set_prev
       );
 
     c_clear_meets_event :
@@ -298,6 +305,8 @@ bind ipk_irq ipk_irq_sva #(
     .fs_event_slip     (fs_event_slip),
     .drop_frame_valid  (drop_frame_valid),
     .drop_frame_ch     (drop_frame_ch),
+    .spacing_valid     (spacing_valid),
+    .spacing_ch        (spacing_ch),
     .discard_event     (discard_event),
     .refused_event     (refused_event),
     .global_clear_valid(global_clear_valid),

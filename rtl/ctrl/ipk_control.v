@@ -47,6 +47,8 @@ module ipk_control #(
     bank_vec,
     in_accept,
     in_discard,
+    in_spacing_valid,
+    in_spacing_ch,
     out_symbol,
     drop_symbol_valid,
     drop_symbol_ch,
@@ -177,6 +179,8 @@ module ipk_control #(
   output wire [NUM_CH-1:0] bank_vec;
   input wire in_accept;
   input wire in_discard;
+  input wire in_spacing_valid;
+  input wire [CH_W-1:0] in_spacing_ch;
   input wire out_symbol;
   input wire drop_symbol_valid;
   input wire [CH_W-1:0] drop_symbol_ch;
@@ -685,6 +689,8 @@ module ipk_control #(
       .fs_event_slip(fs_event_slip),
       .drop_frame_valid(drop_frame_valid),
       .drop_frame_ch(drop_frame_ch),
+      .spacing_valid(in_spacing_valid),
+      .spacing_ch(in_spacing_ch),
       .discard_event(in_discard),
       .refused_event(s_apb_pslverr),
       .global_clear_valid(commit_write && (dec_kind_reg == KIND_GLOBAL) &&

@@ -12,6 +12,8 @@ module ipk_irq #(
     input  wire        fs_event_slip,
     input  wire        drop_frame_valid,
     input  wire [ 5:0] drop_frame_ch,
+    input  wire        spacing_valid,
+    input  wire [ 5:0] spacing_ch,
     input  wire        discard_event,
     input  wire        refused_event,
     input  wire        global_clear_valid,
@@ -32,13 +34,14 @@ module ipk_irq #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam integer EV_W = 4;
+  localparam integer EV_W = 5;
 
   // Channel event bits
   localparam integer EV_LOCK = 0;
   localparam integer EV_LOSS = 1;
   localparam integer EV_SLIP = 2;
   localparam integer EV_DROP = 3;
+  localparam integer EV_SPACING = 4;
 
   // Global event bits
   localparam integer IRQ_CHANNEL = 0;
@@ -73,6 +76,9 @@ module ipk_irq #(
       end
       if (drop_frame_valid && (drop_frame_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
         status_next[ch*EV_W+EV_DROP] = 1'b1;
+      end
+      if (spacing_valid && (spacing_ch[IDX_W-1:0] == ch[IDX_W-1:0])) begin
+        status_next[ch*EV_W+EV_SPACING] = 1'b1;
       end
     end
   end
@@ -124,8 +130,8 @@ module ipk_irq #(
 
   always @(*) begin
     case (dec_word)
-      CFGW_CH_IRQ_STATUS: rd_value = {28'd0, status_reg[dec_index*EV_W+:EV_W]};
-      CFGW_CH_IRQ_ENABLE: rd_value = {28'd0, enable_reg[dec_index*EV_W+:EV_W]};
+      CFGW_CH_IRQ_STATUS: rd_value = {27'd0, status_reg[dec_index*EV_W+:EV_W]};
+      CFGW_CH_IRQ_ENABLE: rd_value = {27'd0, enable_reg[dec_index*EV_W+:EV_W]};
       default: rd_value = 32'd0;
     endcase
   end

@@ -80,6 +80,8 @@ module control_env #(
   wire [5:0] restart_ch;
   logic in_accept = 1'b0;
   logic in_discard = 1'b0;
+  logic in_spacing_valid = 1'b0;
+  logic [5:0] in_spacing_ch = '0;
   logic out_symbol = 1'b0;
   logic [2*NUM_CH-1:0] fs_state_vec = '0;
 
@@ -156,6 +158,8 @@ module control_env #(
       .bank_vec         (bank_vec),
       .in_accept        (in_accept),
       .in_discard       (in_discard),
+      .in_spacing_valid (in_spacing_valid),
+      .in_spacing_ch    (in_spacing_ch),
       .out_symbol       (out_symbol),
       .drop_symbol_valid(drop_symbol_valid),
       .drop_symbol_ch   (drop_symbol_ch),
@@ -212,8 +216,8 @@ module control_env #(
   bit carrier_known[NUM_CH];
   logic [11:0] gain_value[NUM_CH];
   bit gain_known[NUM_CH];
-  logic [3:0] ch_irq_status[NUM_CH];
-  logic [3:0] ch_irq_enable[NUM_CH];
+  logic [4:0] ch_irq_status[NUM_CH];
+  logic [4:0] ch_irq_enable[NUM_CH];
   bit irq_discard;
   bit irq_refused;
   bit irq_model[3];
@@ -224,6 +228,7 @@ module control_env #(
   int w1c_event_ch = 0;
   logic [31:0] window[3];
   int window_checks = 0;
+  int spacing_events = 0;
   int irq_checks = 0;
 
   task automatic model_clear_registers();
@@ -286,7 +291,7 @@ module control_env #(
       W_UW_MISSES: return cnt_misses[ch];
       W_LOSSES: return cnt_losses[ch];
       W_SYMBOLS_OUT: return cnt_symbols_out[ch];
-      W_CH_IRQ_STATUS: return {28'd0, ch_irq_status[ch]};
+      W_CH_IRQ_STATUS: return {27'd0, ch_irq_status[ch]};
       default: return 32'd0;
     endcase
   endfunction
@@ -303,9 +308,9 @@ module control_env #(
         if (pwdata[1]) irq_discard = 1'b0;
         if (pwdata[2]) irq_refused = 1'b0;
       end else if (paddr >= 16'h2000 && paddr < 16'h4000 && word == W_CH_IRQ_STATUS) begin
-        ch_irq_status[ch] &= ~pwdata[3:0];
+        ch_irq_status[ch] &= ~pwdata[4:0];
       end else if (paddr >= 16'h2000 && paddr < 16'h4000 && word == W_CH_IRQ_ENABLE) begin
-        ch_irq_enable[ch] = pwdata[3:0];
+        ch_irq_enable[ch] = pwdata[4:0];
       end
     end
     if (complete && pslverr) irq_refused = 1'b1;
@@ -331,6 +336,10 @@ module control_env #(
       cnt_drop_symbols[ch] += 1;
       cnt_drop_frames[ch] += drop_frame_valid;
       if (drop_frame_valid) ch_irq_status[ch][3] = 1'b1;
+    end
+    if (in_spacing_valid) begin
+      ch_irq_status[in_spacing_ch][4] = 1'b1;
+      spacing_events++;
     end
     if (drop_flush_valid) cnt_drop_symbols[drop_flush_ch] += drop_flush_count;
     if (beat_valid && beat_ready) cnt_symbols_out[beat_ch] += 1;
@@ -509,11 +518,17 @@ module control_env #(
     end
   end
 
-  // Random counter events
+  // Random counter events; an input-rule discard is a discard with a channel event
   always @(posedge clk) begin
-    in_accept  <= pulses_on && ($urandom_range(0, 99) < 40);
-    in_discard <= pulses_on && ($urandom_range(0, 99) < 15);
-    out_symbol <= pulses_on && ($urandom_range(0, 99) < 30);
+    int ch;
+    bit spacing;
+    ch = (events_mode == 2) ? burst_ch : $urandom_range(0, NUM_CH - 1);
+    spacing = events_mode != 0 && ch != quiet_ch && $urandom_range(0, 99) < 5;
+    in_accept        <= pulses_on && ($urandom_range(0, 99) < 40);
+    in_discard       <= pulses_on && (spacing || $urandom_range(0, 99) < 15);
+    in_spacing_valid <= pulses_on && spacing;
+    in_spacing_ch    <= 6'(ch);
+    out_symbol       <= pulses_on && ($urandom_range(0, 99) < 30);
   end
 
   task automatic model_reset();
@@ -612,7 +627,7 @@ module control_env #(
           fs_state_vec[2*ch+:2]
         };
       end else if (word >= W_FREQ && word <= W_CH_IRQ_STATUS) value = moving_value(addr);
-      else if (word == W_CH_IRQ_ENABLE) value = {28'd0, ch_irq_enable[ch]};
+      else if (word == W_CH_IRQ_ENABLE) value = {27'd0, ch_irq_enable[ch]};
       else err = 1'b1;
     end else begin
       err = 1'b1;
@@ -1188,7 +1203,7 @@ module control_env #(
 
     $display("tb %s: one channel with an event of every source in every cycle", NAME);
     burst_ch = NUM_CH / 2 + 1;
-    model_write(chan_addr(burst_ch, W_CH_IRQ_ENABLE), 32'hF);
+    model_write(chan_addr(burst_ch, W_CH_IRQ_ENABLE), 32'h1F);
     model_write(16'h000C, 32'h1);
     events_mode = 2;
     begin
@@ -1213,10 +1228,10 @@ module control_env #(
     model_write(16'h000C, 32'h1);
     w1c_event_ch = ch;
     w1c_event = 1'b1;
-    model_write(chan_addr(ch, W_CH_IRQ_STATUS), 32'hF);
+    model_write(chan_addr(ch, W_CH_IRQ_STATUS), 32'h1F);
     w1c_event = 1'b0;
     check_read(chan_addr(ch, W_CH_IRQ_STATUS));
-    if (ch_irq_status[ch] !== 4'b1000) begin
+    if (ch_irq_status[ch] !== 5'b01000) begin
       $error("%s: DROP of ch %0d not left set by an event in the cycle of its clear", NAME, ch);
       errors++;
     end
@@ -1227,7 +1242,7 @@ module control_env #(
     end
     model_write(chan_addr(ch, W_CH_IRQ_STATUS), 32'h8);
     check_read(chan_addr(ch, W_CH_IRQ_STATUS));
-    if (ch_irq_status[ch] !== 4'b0000) begin
+    if (ch_irq_status[ch] !== 5'b00000) begin
       $error("%s: DROP of ch %0d not cleared by a W1C write alone", NAME, ch);
       errors++;
     end
@@ -1386,6 +1401,11 @@ module control_env #(
     end
     if (session_checks == 0) begin
       $error("%s: no held commit changed SPS", NAME);
+      errors++;
+    end
+    $display("tb %s: %0d input-rule events", NAME, spacing_events);
+    if (spacing_events == 0) begin
+      $error("%s: no input-rule event was driven", NAME);
       errors++;
     end
     $display("tb %s: %0d coefficient writes refused only for a disabled channel's held commit",
