@@ -623,6 +623,12 @@ Weaknesses
    * - The table of recent restarts keeps an 8-bit counter for every channel
        (512 flip-flops in the large build, 224 before).
      - The 256-cycle rule must hold for any number of restarts and sessions.
+   * - The proofs of the context pipes without forwarding take the input rule
+       as an assumption on the slots that leave the ingress, with a fixed
+       latency to the read port and each write-back one cycle after its read.
+     - The proofs do not include the ingress or the units that use these pipes.
+       That a unit keeps the slot spacing and writes back one cycle after its
+       read is checked only in simulation, by the context pipe checker.
    * - The switch checker of the ingress compares the switch beat with the
        beat that the timing front posted, not with a beat it computes itself.
      - A wrong post is caught only by the output comparison. A switch beat
