@@ -89,8 +89,19 @@ module ipk_control_sva #(
   a_apply_wait :
   assert property (apply_ready && !start_apply |-> session_valid && session_ch != start_ch);
 
+  // Count the cycles that an apply has waited
+  logic [6:0] wait_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !apply_ready || start_apply) begin
+      wait_count <= '0;
+    end else begin
+      wait_count <= wait_count + 1'b1;
+    end
+  end
+
   a_apply_wait_bound :
-  assert property (apply_ready |-> ##[0:NUM_CH-1] start_apply);
+  assert property (apply_ready |-> wait_count < NUM_CH);
 
   // A session is taken only for a held commit that changes SPS, never together with an APB
   // restart of its channel, and goes out on the restart bus in the next cycle
