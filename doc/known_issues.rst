@@ -636,6 +636,29 @@ Weaknesses
        control checker fails any simulation where the pulse comes later than
        two cycles after the apply. No test drives sessions in consecutive
        cycles.
+   * - The ingress holds a switch post for one cycle when a configuration word
+       or a read of the post's channel meets it on the bank 1 row, and has
+       room for one post only.
+     - Posts of different channels in eight consecutive cycles, one of them
+       meeting a configuration word, would lose one. Each post needs a held
+       commit, so this is not expected. The ingress switch checker asserts
+       that no post is lost.
+   * - An APB restart waits in its access phase while the ingress takes the
+       switch beat of another channel's session, up to ``NUM_CH - 1``
+       cycles. The session report now feeds the apply start and the restart
+       table, a path from ``s_axis_tuser`` through the ingress's switch flags.
+     - No test at the top level drives a restart into a switch beat of another
+       channel, and ``make synth`` has not been run since this path was added.
+       The unit test ``control`` drives the session reports by hand.
+   * - The table of recent restarts keeps an 8-bit counter for every channel
+       (512 flip-flops in the large build, 224 before).
+     - The 256-cycle rule must hold for any number of restarts and sessions.
+   * - The proofs of the context pipes without forwarding take the input rule
+       as an assumption on the slots that leave the ingress, with a fixed
+       latency to the read port and each write-back one cycle after its read.
+     - The proofs do not include the ingress or the units that use these pipes.
+       That a unit keeps the slot spacing and writes back one cycle after its
+       read is checked only in simulation, by the context pipe checker.
    * - The switch checker of the ingress compares the switch beat with the
        beat that the timing front posted, not with a beat it computes itself.
      - A wrong post is caught only by the output comparison. A switch beat

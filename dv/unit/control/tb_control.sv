@@ -80,6 +80,8 @@ module control_env #(
   wire [5:0] restart_ch;
   logic in_accept = 1'b0;
   logic in_discard = 1'b0;
+  logic in_spacing_valid = 1'b0;
+  logic [5:0] in_spacing_ch = '0;
   logic out_symbol = 1'b0;
   logic [2*NUM_CH-1:0] fs_state_vec = '0;
 
@@ -156,6 +158,8 @@ module control_env #(
       .bank_vec         (bank_vec),
       .in_accept        (in_accept),
       .in_discard       (in_discard),
+      .in_spacing_valid (in_spacing_valid),
+      .in_spacing_ch    (in_spacing_ch),
       .out_symbol       (out_symbol),
       .drop_symbol_valid(drop_symbol_valid),
       .drop_symbol_ch   (drop_symbol_ch),
@@ -212,8 +216,8 @@ module control_env #(
   bit carrier_known[NUM_CH];
   logic [11:0] gain_value[NUM_CH];
   bit gain_known[NUM_CH];
-  logic [3:0] ch_irq_status[NUM_CH];
-  logic [3:0] ch_irq_enable[NUM_CH];
+  logic [4:0] ch_irq_status[NUM_CH];
+  logic [4:0] ch_irq_enable[NUM_CH];
   bit irq_discard;
   bit irq_refused;
   bit irq_model[3];
@@ -224,6 +228,7 @@ module control_env #(
   int w1c_event_ch = 0;
   logic [31:0] window[3];
   int window_checks = 0;
+  int spacing_events = 0;
   int irq_checks = 0;
 
   task automatic model_clear_registers();
@@ -286,7 +291,7 @@ module control_env #(
       W_UW_MISSES: return cnt_misses[ch];
       W_LOSSES: return cnt_losses[ch];
       W_SYMBOLS_OUT: return cnt_symbols_out[ch];
-      W_CH_IRQ_STATUS: return {28'd0, ch_irq_status[ch]};
+      W_CH_IRQ_STATUS: return {27'd0, ch_irq_status[ch]};
       default: return 32'd0;
     endcase
   endfunction
@@ -303,9 +308,9 @@ module control_env #(
         if (pwdata[1]) irq_discard = 1'b0;
         if (pwdata[2]) irq_refused = 1'b0;
       end else if (paddr >= 16'h2000 && paddr < 16'h4000 && word == W_CH_IRQ_STATUS) begin
-        ch_irq_status[ch] &= ~pwdata[3:0];
+        ch_irq_status[ch] &= ~pwdata[4:0];
       end else if (paddr >= 16'h2000 && paddr < 16'h4000 && word == W_CH_IRQ_ENABLE) begin
-        ch_irq_enable[ch] = pwdata[3:0];
+        ch_irq_enable[ch] = pwdata[4:0];
       end
     end
     if (complete && pslverr) irq_refused = 1'b1;
@@ -331,6 +336,10 @@ module control_env #(
       cnt_drop_symbols[ch] += 1;
       cnt_drop_frames[ch] += drop_frame_valid;
       if (drop_frame_valid) ch_irq_status[ch][3] = 1'b1;
+    end
+    if (in_spacing_valid) begin
+      ch_irq_status[in_spacing_ch][4] = 1'b1;
+      spacing_events++;
     end
     if (drop_flush_valid) cnt_drop_symbols[drop_flush_ch] += drop_flush_count;
     if (beat_valid && beat_ready) cnt_symbols_out[beat_ch] += 1;
@@ -509,11 +518,17 @@ module control_env #(
     end
   end
 
-  // Random counter events
+  // Random counter events; an input-rule discard is a discard with a channel event
   always @(posedge clk) begin
-    in_accept  <= pulses_on && ($urandom_range(0, 99) < 40);
-    in_discard <= pulses_on && ($urandom_range(0, 99) < 15);
-    out_symbol <= pulses_on && ($urandom_range(0, 99) < 30);
+    int ch;
+    bit spacing;
+    ch = (events_mode == 2) ? burst_ch : $urandom_range(0, NUM_CH - 1);
+    spacing = events_mode != 0 && ch != quiet_ch && $urandom_range(0, 99) < 5;
+    in_accept        <= pulses_on && ($urandom_range(0, 99) < 40);
+    in_discard       <= pulses_on && (spacing || $urandom_range(0, 99) < 15);
+    in_spacing_valid <= pulses_on && spacing;
+    in_spacing_ch    <= 6'(ch);
+    out_symbol       <= pulses_on && ($urandom_range(0, 99) < 30);
   end
 
   task automatic model_reset();
@@ -612,7 +627,7 @@ module control_env #(
           fs_state_vec[2*ch+:2]
         };
       end else if (word >= W_FREQ && word <= W_CH_IRQ_STATUS) value = moving_value(addr);
-      else if (word == W_CH_IRQ_ENABLE) value = {28'd0, ch_irq_enable[ch]};
+      else if (word == W_CH_IRQ_ENABLE) value = {27'd0, ch_irq_enable[ch]};
       else err = 1'b1;
     end else begin
       err = 1'b1;
@@ -775,7 +790,7 @@ module control_env #(
   endtask
 
   function automatic bit pending_vec_bit(int ch);
-    return u_dut.pending_reg[ch];
+    return u_dut.pending_vec[ch];
   endfunction
 
   // Start the new session of a committed SPS, as the ingress does at the switch beat
@@ -798,10 +813,10 @@ module control_env #(
     epoch[ch] = !epoch[ch];
     pending[ch] = 1'b0;
     sps_change[ch] = 1'b0;
-    if (epoch_vec[ch] == epoch_before || u_dut.pending_reg[ch] || sps_change_vec[ch] ||
+    if (epoch_vec[ch] == epoch_before || u_dut.pending_vec[ch] || sps_change_vec[ch] ||
         bank_vec[ch] != bank[ch]) begin
       $error("%s: session of ch %0d: epoch %0d to %0d, pending %0d, SPS change %0d, bank %0d",
-             NAME, ch, epoch_before, epoch_vec[ch], u_dut.pending_reg[ch], sps_change_vec[ch],
+             NAME, ch, epoch_before, epoch_vec[ch], u_dut.pending_vec[ch], sps_change_vec[ch],
              bank_vec[ch]);
       errors++;
     end
@@ -812,6 +827,119 @@ module control_env #(
     restart_idx.delete();
     restart_chs.delete();
     session_checks++;
+  endtask
+
+  // Drive sessions of the listed channels in consecutive cycles from a given cycle
+  task automatic drive_sessions(int at, int chs[$]);
+    while (cycle != at) @(posedge clk);
+    foreach (chs[k]) begin
+      switch_valid  <= 1'b1;
+      switch_ch     <= 6'(chs[k]);
+      session_valid <= 1'b1;
+      session_ch    <= 6'(chs[k]);
+      last_apply[chs[k]] = cycle;
+      @(posedge clk);
+    end
+    switch_valid  <= 1'b0;
+    session_valid <= 1'b0;
+  endtask
+
+  // Hold a commit of a new SPS on each listed channel, restarting it first
+  task automatic hold_sps_commits(int chs[$]);
+    foreach (chs[k]) model_applied(chs[k]);
+    access_at(cycle + 300);
+    foreach (chs[k]) model_write(chan_addr(chs[k], 0), 32'h3);
+    foreach (chs[k]) begin
+      fs_state_vec[2*chs[k]+:2] <= 2'd2;
+      model_write(chan_addr(chs[k], 2), active_sps[chs[k]] ^ 32'h0010_0000);
+    end
+    foreach (chs[k]) begin
+      model_write(chan_addr(chs[k], 0), 32'h5);
+      if (!pending[chs[k]] || !sps_change[chs[k]]) begin
+        $error("%s: commit of a new SPS on ch %0d was not held", NAME, chs[k]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Restart one channel while the listed channels start sessions in the first access cycles.
+  // The apply waits for them, its pulse still comes in the cycle after it starts, and every
+  // session keeps its own pulse in the cycle after its beat.
+  task automatic restart_among_sessions(int ch, int chs[$]);
+    logic [31:0] unused;
+    bit err;
+    int waits;
+    int at;
+    int start;
+    int want_idx[$];
+    int want_chs[$];
+    restart_idx.delete();
+    restart_chs.delete();
+    cfg_events.delete();
+    apply_first[ch] = -1;
+    apply_last[ch] = -1;
+    at = cycle + 10;
+    access_at(at);
+    fork
+      drive_sessions(at, chs);
+    join_none
+    apb(1'b1, chan_addr(ch, 0), 32'h3, 4'hF, unused, err, waits);
+    repeat (3) @(posedge clk);
+    if (access_cycle != at) begin
+      $error("%s: restart among sessions began its access at %0d, not %0d", NAME, access_cycle, at);
+      errors++;
+    end
+    start = at + chs.size();
+    foreach (chs[k]) begin
+      want_idx.push_back(at + k + 1);
+      want_chs.push_back(chs[k]);
+    end
+    want_idx.push_back(start + 1);
+    want_chs.push_back(ch);
+    if (err || waits != STALL + chs.size()) begin
+      $error("%s: restart of ch %0d among %0d sessions: err %0d, %0d waits", NAME, ch, chs.size(),
+             err, waits);
+      errors++;
+    end
+    if (restart_idx != want_idx || restart_chs != want_chs) begin
+      $error("%s: restart of ch %0d among %0d sessions: pulses %p on channels %p, expected %p on %p",
+             NAME, ch, chs.size(), restart_idx, restart_chs, want_idx, want_chs);
+      errors++;
+    end
+    if (apply_first[ch] != start + 1 || apply_last[ch] != start + HOLD_OFF) begin
+      $error("%s: apply_vec of ch %0d high %0d..%0d among sessions, expected %0d..%0d", NAME, ch,
+             apply_first[ch], apply_last[ch], start + 1, start + HOLD_OFF);
+      errors++;
+    end
+
+    // Update the model for the sessions and the restart
+    foreach (chs[k]) begin
+      epoch[chs[k]] = !epoch[chs[k]];
+      pending[chs[k]] = 1'b0;
+      sps_change[chs[k]] = 1'b0;
+      active_set[chs[k]] = pending_set[chs[k]];
+    end
+    enable[ch] = 1'b1;
+    epoch[ch] = !epoch[ch];
+    active_set[ch] = shadow[ch][1][5:4];
+    last_apply[ch] = start;
+    pending[ch] = 1'b0;
+    bank[ch] = 1'b0;
+    sps_change[ch] = 1'b0;
+    active_sps[ch] = shadow[ch][2];
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (epoch_vec[c] !== epoch[c] || u_dut.pending_vec[c] !== pending[c]) begin
+        $error("%s: ch %0d epoch %0d pending %0d after the restart among sessions, model %0d %0d",
+               NAME, c, epoch_vec[c], u_dut.pending_vec[c], epoch[c], pending[c]);
+        errors++;
+      end
+    end
+    restart_idx.delete();
+    restart_chs.delete();
+    cfg_events.delete();
+    apply_first[ch] = -1;
+    apply_last[ch] = -1;
+    session_checks += chs.size();
   endtask
 
   // Write through the model: decide refusal, side effects and the apply
@@ -1075,7 +1203,7 @@ module control_env #(
 
     $display("tb %s: one channel with an event of every source in every cycle", NAME);
     burst_ch = NUM_CH / 2 + 1;
-    model_write(chan_addr(burst_ch, W_CH_IRQ_ENABLE), 32'hF);
+    model_write(chan_addr(burst_ch, W_CH_IRQ_ENABLE), 32'h1F);
     model_write(16'h000C, 32'h1);
     events_mode = 2;
     begin
@@ -1100,10 +1228,10 @@ module control_env #(
     model_write(16'h000C, 32'h1);
     w1c_event_ch = ch;
     w1c_event = 1'b1;
-    model_write(chan_addr(ch, W_CH_IRQ_STATUS), 32'hF);
+    model_write(chan_addr(ch, W_CH_IRQ_STATUS), 32'h1F);
     w1c_event = 1'b0;
     check_read(chan_addr(ch, W_CH_IRQ_STATUS));
-    if (ch_irq_status[ch] !== 4'b1000) begin
+    if (ch_irq_status[ch] !== 5'b01000) begin
       $error("%s: DROP of ch %0d not left set by an event in the cycle of its clear", NAME, ch);
       errors++;
     end
@@ -1114,7 +1242,7 @@ module control_env #(
     end
     model_write(chan_addr(ch, W_CH_IRQ_STATUS), 32'h8);
     check_read(chan_addr(ch, W_CH_IRQ_STATUS));
-    if (ch_irq_status[ch] !== 4'b0000) begin
+    if (ch_irq_status[ch] !== 5'b00000) begin
       $error("%s: DROP of ch %0d not cleared by a W1C write alone", NAME, ch);
       errors++;
     end
@@ -1196,6 +1324,40 @@ module control_env #(
     check_read(coef_addr(held_set, 0));
     fs_state_vec[2*ch+:2] <= 2'd0;
 
+    $display("tb %s: a restart among sessions in consecutive cycles", NAME);
+    events_mode = 0;
+    begin
+      int others[$];
+      for (int c = 1; c < NUM_CH && c <= 17; c++) others.push_back(c);
+      hold_sps_commits(others);
+      access_at(cycle + 300);
+      restart_among_sessions(0, others);
+
+      // Every session within 256 cycles still counts for the 256-cycle rule
+      $display("tb %s: %0d restarts and sessions within 256 cycles", NAME, others.size() + 1);
+      at = last_apply[others[$]];
+      foreach (others[k]) begin
+        if (k % 4 == 3 || k == others.size() - 1) begin
+          model_write(chan_addr(others[k], 0), 32'h3);
+          check_read(chan_addr(others[k], 16));
+        end
+      end
+      access_at(last_apply[others[0]] + RESTART_GAP - 1);
+      model_write(chan_addr(others[0], 0), 32'h3);
+      if (access_cycle != last_apply[others[0]] + RESTART_GAP - 1) begin
+        $error("%s: restart 255 cycles after a session was accepted", NAME);
+        errors++;
+      end
+      access_at(at + RESTART_GAP);
+      model_write(chan_addr(others[$], 0), 32'h3);
+      if (access_cycle != at + RESTART_GAP || last_apply[others[$]] != at + RESTART_GAP) begin
+        $error("%s: restart 256 cycles after a session was refused", NAME);
+        errors++;
+      end
+      foreach (others[k]) fs_state_vec[2*others[k]+:2] <= 2'd0;
+    end
+    events_mode = 1;
+
     $display("tb %s: reset during an apply", NAME);
     events_mode = 0;
     access_at(cycle + 300);
@@ -1239,6 +1401,11 @@ module control_env #(
     end
     if (session_checks == 0) begin
       $error("%s: no held commit changed SPS", NAME);
+      errors++;
+    end
+    $display("tb %s: %0d input-rule events", NAME, spacing_events);
+    if (spacing_events == 0) begin
+      $error("%s: no input-rule event was driven", NAME);
       errors++;
     end
     $display("tb %s: %0d coefficient writes refused only for a disabled channel's held commit",
