@@ -362,8 +362,9 @@ def run_test(test, build, seed, ber=False):
                 shutil.copy(source, os.path.join(ROOT, test_dir, name))
 
         # Simulation, repeated from all-zero and all-one initial state for an X check
-        binary = build_tb(build, track=ber)
-        signature = simulate(binary, test, test_dir, MAIN_INIT, "tb.log", track=ber)
+        track = ber or bool(test.get("track"))
+        binary = build_tb(build, track=track)
+        signature = simulate(binary, test, test_dir, MAIN_INIT, "tb.log", track=track)
         out_path = os.path.join(ROOT, test_dir, "out.txt")
         if test.get("xcheck"):
             main_out = os.path.join(ROOT, test_dir, "out_random.txt")

@@ -8,7 +8,8 @@ import sys
 
 import numpy as np
 
-from . import frames, theory
+from . import cuts, frames, theory
+from .parted import PARTED_TIMING, instant_gaps, parted_frames
 from .scenario import MOD_ORDER
 from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS
 from .wavegen import Truth
@@ -179,12 +180,8 @@ def flushed_frames_of(model_by_frame, sessions, m_session):
     return flushed
 
 
-def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first, flushed, stalls,
-                overflow):
-    """Frames delivered around stalled outputs: each one a clean start of the model's
-    frame, every frame away from a stall in full, and losses only on overflowing channels.
-    On an overflowing channel the frames lost at one stall must be consecutive, and only
-    the first of them may keep a prefix, because the FIFO drops up to the next frame start."""
+def prefix_reasons(rframes, llrs, m_llr, model_by_frame, truth):
+    """Each delivered frame must be the start of the model's frame."""
     reasons = []
     for item in rframes:
         frame = item["frame"]
@@ -201,7 +198,42 @@ def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first,
         if len(differ) > PREFIX_SLACK + PREFIX_FRACTION * length:
             reasons.append(f"frame {frame}: {len(differ)} of {length} delivered symbols differ from "
                            f"the start of the model's frame, first at symbol {differ[0]}")
+    return reasons
 
+
+def check_cuts(number, rframes, llrs, m_llr, model_by_frame, truth, rtl_first, prediction):
+    """Frames cut by the output FIFOs against the prediction from the TREADY pattern:
+    every frame cut in every variant must be cut, every frame whole in every variant
+    must arrive whole, and every delivered part must start the model's frame."""
+    cut_always, whole_always, _ = prediction
+    reasons = prefix_reasons(rframes, llrs, m_llr, model_by_frame, truth)
+    got = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
+    cut, whole, open_frames = [], [], []
+    for frame, (start, stop) in sorted(model_by_frame.items()):
+        if rtl_first is None or frame < rtl_first:
+            continue
+        short = got.get(frame, 0) < stop - start
+        if (number, frame) in cut_always:
+            cut.append(frame)
+            if not short:
+                reasons.append(f"frame {frame} delivered whole, predicted cut")
+        elif (number, frame) in whole_always:
+            whole.append(frame)
+            if short:
+                reasons.append(f"frame {frame} cut with {got.get(frame, 0)} of {stop - start} symbols, "
+                               f"predicted whole")
+        else:
+            open_frames.append((frame, short))
+    return reasons, {"cut": cut, "whole": len(whole), "open": open_frames}
+
+
+def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first, flushed, stalls,
+                overflow):
+    """Frames delivered around stalled outputs: each one a clean start of the model's
+    frame, every frame away from a stall in full, and losses only on overflowing channels.
+    On an overflowing channel the frames lost at one stall must be consecutive, and only
+    the first of them may keep a prefix, because the FIFO drops up to the next frame start."""
+    reasons = prefix_reasons(rframes, llrs, m_llr, model_by_frame, truth)
     got = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
     order = sorted(model_by_frame)
     lost_at = [[] for _ in stalls]
@@ -322,7 +354,7 @@ def lock_delay(truth, meta, frame):
 
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
                   stall=None, overflow=False, lock_by=None, ser_skip=(), drops=None,
-                  frame_llr=False):
+                  frame_llr=False, cut_prediction=None, parted_gaps=None):
     reasons = []
     info = {}
 
@@ -447,6 +479,12 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         reasons += stall_reasons
         info["lost_at_stall"] = lost
 
+    # frames cut by the output FIFOs under the TREADY pattern
+    if cut_prediction is not None:
+        cut_reasons, info["cuts"] = check_cuts(number, rframes, llrs, m_llr, model_by_frame, truth,
+                                               rtl_first, cut_prediction)
+        reasons += cut_reasons
+
     # DROP_FRAMES and DROP_SYMBOLS read at the end against the frames the output lacks
     if drops is not None:
         m_cycle = model["cycle"][select]
@@ -498,10 +536,18 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
             reasons.append(f"{len(short)} frames not delivered in full, first frame {frame} "
                            f"with {got} of {want} symbols")
 
+    # frames over which the timing loops have parted, judged without the LLR distance
+    parted = {}
+    if parted_gaps is not None:
+        parted = parted_frames(parted_gaps, model["symbol"][select], model["session"][select],
+                               model_by_frame)
+        info["parted"] = parted
+
     # agreement with the model over frames both released in full
     agree = total = 0
     diff_sum = diff_count = 0
     low_esn0 = False
+    stretch = {"agree": 0, "total": 0, "errors": 0, "symbols": 0, "lambda": 0.0, "low_esn0": False}
     for item in rframes:
         frame = item["frame"]
         if frame < 0 or frame not in model_by_frame:
@@ -513,6 +559,17 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         b = m_llr[m_start:m_start + length, :width]
         agree += int(np.sum((a < 0) == (b < 0)))
         total += a.size
+        if frame in parted:
+            e, n = frames.symbol_errors(truth, frame, llrs[item["start"]:item["stop"]], mods[item["start"]])
+            order = MOD_ORDER[int(truth.frame_mod[frame])]
+            stretch["agree"] += int(np.sum((a < 0) == (b < 0)))
+            stretch["total"] += a.size
+            stretch["errors"] += e
+            stretch["symbols"] += n
+            stretch["lambda"] += n * theory.ser(order, frame_esn0(truth, frame) - THEORY_MARGIN_DB)
+            stretch["low_esn0"] |= frame_esn0(truth, frame) < AGREEMENT_ESN0
+            low_esn0 |= frame_esn0(truth, frame) < AGREEMENT_ESN0
+            continue
         diff_sum += float(np.sum(np.abs(a - b)))
         diff_count += a.size
         if frame_llr and a.size and float(np.mean(np.abs(a - b))) > FRAME_LLR_DIFF_MAX:
@@ -528,6 +585,16 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         reasons.append(f"bit agreement {agreement:.4f} below {AGREEMENT_MIN}")
     if mean_diff is not None and mean_diff > LLR_DIFF_MAX:
         reasons.append(f"mean LLR difference {mean_diff:.2f} steps above {LLR_DIFF_MAX}")
+    if stretch["total"]:
+        stretch_agreement = stretch["agree"] / stretch["total"]
+        stretch_bound = stretch["lambda"] + 3 * math.sqrt(stretch["lambda"]) + 3
+        info["parted_stretch"] = (stretch_agreement, stretch["errors"], stretch["symbols"], stretch_bound)
+        if not stretch["low_esn0"] and stretch_agreement < AGREEMENT_MIN:
+            reasons.append(f"bit agreement {stretch_agreement:.4f} below {AGREEMENT_MIN} over the frames "
+                           f"where the timing loops parted")
+        if stretch["errors"] > stretch_bound:
+            reasons.append(f"{stretch['errors']} symbol errors in {stretch['symbols']} symbols where the "
+                           f"timing loops parted, bound {stretch_bound:.1f}")
 
     sessions = meta["sessions"]
     info["lock"] = sessions[0]["lock_symbol"] if sessions else None
@@ -597,6 +664,76 @@ def corruptions(rtl, number, drops):
     return result
 
 
+def predict_cuts(rtl, model, meta, directory):
+    """Frames cut in every variant and whole in every variant of the output FIFO
+    prediction, fed with the model's symbols and the run's TREADY pattern."""
+    delays = []
+    for number in sorted({int(k) for k in meta["channels"]}):
+        truth, beats = load_truth(directory, number)
+        mine = rtl[rtl[:, 1] == number]
+        rframes, _ = rtl_frames(truth, beats, mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 0])
+        select = model["ch"] == number
+        m_frame, m_cycle = model["tx_frame"][select], model["cycle"][select]
+        starts = {int(m_frame[i]): i for i in np.flatnonzero(model["sof"][select] == 1)}
+        for item in rframes:
+            if item["frame"] in starts:
+                first = starts[item["frame"]]
+                length = min(item["stop"] - item["start"], len(m_cycle) - first)
+                delays.append(int(np.min(mine[item["start"]:item["start"] + length, 0]
+                                         - m_cycle[first:first + length])))
+    if not delays:
+        raise ValueError("no frame delivered, so no port delay")
+    delay = min(delays)
+
+    cycles = int(rtl[:, 0].max()) + 1 if len(rtl) else 0
+    ready, divisor_first = cuts.match_pattern(int(meta["seed"]), rtl[:, 0], cycles + STALL_MARGIN)
+    if ready is None:
+        raise ValueError("no draw order of the random TREADY pattern is high at every output beat")
+    arrivals = [(int(c), int(ch), int(f), bool(s)) for c, ch, f, s in
+                zip(model["cycle"], model["ch"], model["tx_frame"], model["sof"])]
+    print(f"cuts: TREADY pattern of seed {meta['seed']} matches all {len(rtl)} output beats "
+          f"({'divisor' if divisor_first else 'dividend'} drawn first), {int(np.sum(ready[:cycles]))} of "
+          f"{cycles} cycles ready, shortest delay from the model's cycle to the port {delay} cycles",
+          flush=True)
+    return cuts.predict(arrivals, ready, range(delay - cuts.ENTRY_SPREAD, delay + 1))
+
+
+TAIL_CUT = 40
+
+
+def cut_tail(rtl, number, truth, beats, prediction, drops):
+    """Copy of the output with the end of one frame that the prediction holds whole
+    removed, and drop counts raised to match."""
+    _, whole_always, _ = prediction
+    rows = np.flatnonzero(rtl[:, 1] == number)
+    mine = rtl[rows]
+    rframes, _ = rtl_frames(truth, beats, mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 0])
+    for item in rframes:
+        if (number, item["frame"]) in whole_always and item["stop"] - item["start"] > 2 * TAIL_CUT:
+            table = np.delete(rtl, rows[item["stop"] - TAIL_CUT:item["stop"]], axis=0)
+            if drops not in (None, "missing"):
+                drops = (drops[0] + 1, drops[1] + TAIL_CUT)
+            return table, drops
+    return None, drops
+
+
+FLIP_EVERY = 8
+
+
+def flip_signs(rtl, number, truth, beats, chosen):
+    """Copy of the output with the first LLR sign of every eighth symbol of one
+    channel's chosen frames flipped, few enough that each frame still aligns."""
+    table = rtl.copy()
+    rows = np.flatnonzero(table[:, 1] == number)
+    mine = table[rows]
+    rframes, _ = rtl_frames(truth, beats, mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 0])
+    for item in rframes:
+        if item["frame"] in chosen:
+            picked = rows[item["start"]:item["stop"]:FLIP_EVERY]
+            table[picked, 2] = -table[picked, 2] - 1
+    return table
+
+
 def range_text(pair):
     return f"{pair[0]}" if pair[0] == pair[1] else f"{pair[0]} to {pair[1]}"
 
@@ -638,6 +775,13 @@ def main(argv=None):
                              "the symbol error bound")
     parser.add_argument("--allow-silent", default="",
                         help="channels (such as 1-63) that may release no frame in this run")
+    parser.add_argument("--tready-cuts", action="store_true",
+                        help="predict the frames that the output FIFOs cut under the random TREADY "
+                             "pattern of the run's seed, and require exactly those cuts")
+    parser.add_argument("--parted-timing", action="store_true",
+                        help="judge the frames where the tracking probe shows the on-time instants of "
+                             "the RTL and the model apart by more than the bound by bit agreement and "
+                             "the error bound, not by the LLR distance")
     parser.add_argument("--slips", action="store_true",
                         help="require slip flags, in the RTL and the model, exactly on the first frame "
                              "after each carrier jump's next unique word and nowhere else")
@@ -685,6 +829,13 @@ def main(argv=None):
             failures.append(f"drop counts could not be read: {error}")
             drop_counts = {number: "missing" for number in known}
 
+    prediction = None
+    if args.tready_cuts:
+        try:
+            prediction = predict_cuts(rtl, model, meta, directory)
+        except (OSError, KeyError, ValueError) as error:
+            failures.append(f"cut prediction could not run: {error}")
+
     header = (f"{'ch':>3} {'mod':>4} {'EsN0':>5} {'frames':>7} {'symbols':>8} {'SER':>9} "
               f"{'theory':>9} {'lock':>6} {'agree':>7} {'dLLR':>5}  result")
     print(header)
@@ -693,11 +844,14 @@ def main(argv=None):
         info_meta = meta["channels"][str(number)]
         try:
             truth, beats = load_truth(directory, number)
-            options = dict(allow_drops=args.allow_drops or stall is not None, delivery=args.delivery,
+            options = dict(allow_drops=args.allow_drops or stall is not None or args.tready_cuts,
+                           delivery=args.delivery, cut_prediction=prediction,
                            stall=stall, overflow=number in overflow, drops=drop_counts.get(number),
                            frame_llr=args.frame_llr, lock_by=args.lock_by, ser_skip=ser_skip)
+            if args.parted_timing:
+                options["parted_gaps"] = instant_gaps(directory, meta, number)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta, **options)
-        except (KeyError, ValueError, IndexError) as error:
+        except (KeyError, ValueError, IndexError, OSError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
 
         # frame bounds and slip flags
@@ -750,6 +904,20 @@ def main(argv=None):
             for access, symbol, beat in session.get("commits_applied", []):
                 print(f"    commit: ch {number} session {index}, written in cycle {access}, "
                       f"new fields from symbol {symbol}", flush=True)
+        if args.parted_timing and "parted" in info:
+            largest = max((gap for gaps in options["parted_gaps"] for gap in gaps[1]), default=0.0)
+            print(f"    parted: ch {number} instants up to {largest:.3f} symbols apart, frames beyond "
+                  f"{PARTED_TIMING} {sorted(info['parted'])}", flush=True)
+            if "parted_stretch" in info:
+                agreement, errors, symbols, bound = info["parted_stretch"]
+                print(f"    parted: ch {number} agreement {agreement:.4f} and {errors} symbol errors in "
+                      f"{symbols} symbols over those frames, bound {bound:.1f}", flush=True)
+        if "cuts" in info:
+            cut_info = info["cuts"]
+            print(f"    cuts: ch {number} frames {cut_info['cut']} cut as predicted, {cut_info['whole']} whole "
+                  f"as predicted, {len(cut_info['open'])} left open by the prediction"
+                  + "".join(f", {frame} {'cut' if short else 'whole'}" for frame, short in cut_info["open"]),
+                  flush=True)
         if args.drop_counts and "drop_frames" in info:
             read = info.get("drop_read")
             print(f"    drops: ch {number} read {'-' if read is None else read[0]} frames and "
@@ -760,7 +928,7 @@ def main(argv=None):
             delivered[number] = (info.get("expected", 0), info.get("delivered", 0), info.get("flushed", 0))
 
         # the check must reject faulty copies of an overflowing channel's output
-        if args.self_test and number in overflow and not reasons:
+        if args.self_test and (number in overflow or prediction is not None) and not reasons:
             cases = corruptions(rtl, number, options["drops"])
             if not cases:
                 failures.append(f"ch {number}: self-test found too few frames to corrupt")
@@ -771,6 +939,34 @@ def main(argv=None):
                       f"{'rejected, ' + caught[0] if caught else 'NOT rejected'}", flush=True)
                 if not caught:
                     failures.append(f"ch {number}: self-test case '{name}' passes the check")
+
+        # a frame predicted whole and cut short, with counters that agree with the cut
+        if args.self_test and prediction is not None and not reasons:
+            table, drops = cut_tail(rtl, number, truth, beats, prediction, options["drops"])
+            if table is None:
+                failures.append(f"ch {number}: self-test found no delivered frame predicted whole")
+            else:
+                _, caught = check_channel(number, truth, beats, table, model, info_meta,
+                                          **dict(options, drops=drops))
+                caught = [reason for reason in caught if "predicted whole" in reason]
+                print(f"    self-test: ch {number}, last {TAIL_CUT} symbols of a frame predicted whole "
+                      f"removed: {'rejected, ' + caught[0] if caught else 'NOT rejected by the cut rule'}",
+                      flush=True)
+                if not caught:
+                    failures.append(f"ch {number}: self-test with a frame predicted whole cut short "
+                                    f"passes the cut rule")
+
+        # the parted-loop rule must reject the frames it exempts with their signs flipped
+        if args.self_test and info.get("parted") and not reasons:
+            table = flip_signs(rtl, number, truth, beats, set(info["parted"]))
+            _, caught = check_channel(number, truth, beats, table, model, info_meta, **options)
+            caught = [reason for reason in caught if "timing loops parted" in reason]
+            print(f"    self-test: ch {number}, one LLR sign in {FLIP_EVERY} flipped in the parted frames: "
+                  f"{'rejected, ' + '; '.join(caught) if caught else 'NOT rejected by the parted-loop rule'}",
+                  flush=True)
+            if not caught:
+                failures.append(f"ch {number}: self-test with flipped signs in the parted frames passes "
+                                f"the parted-loop rule")
 
     if args.delivery:
         expected = sum(totals[0] for totals in delivered.values())

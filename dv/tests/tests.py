@@ -23,6 +23,7 @@
 #   session      the channel's session in the test compared with the alone run,
 #                from 0; without it the channel must have one session
 #   ber_args     run dv.model.ber after the check with these options
+#   track        build the testbench with the tracking probe and write track.txt
 
 TESTS = [
     dict(
@@ -622,10 +623,11 @@ TESTS = [
         build="small",
         seed=11,
         tready="random",
-        gen_args=["--slip-count"],
-        check_args=["--delivery", "--slips", "--frame-bound"],
+        # The random TREADY pattern overflows the output FIFOs, so the check predicts the
+        # frames cut from the pattern and holds the cuts and the drop counters to it
+        gen_args=["--slip-count", "--drop-counts"],
+        check_args=["--slips", "--frame-bound", "--tready-cuts", "--drop-counts", "--self-test"],
         ci=True,
-        known_issue="the random TREADY pattern leaves fewer ready cycles than symbols, so the FIFOs overflow legitimately and full delivery is impossible",
     ),
     dict(
         name="mod_change",
@@ -645,10 +647,12 @@ TESTS = [
         build="small",
         seed=52,
         tready="always",
-        # The channels around the watched one start and stop, and may not lock
-        check_args=["--delivery", "--allow-silent", "1-7"],
+        # The channels around the watched one start and stop, and may not lock. Channel 2's
+        # timing loop parts from the model's at the NCO wrap, so its frames there are judged
+        # by the parted-loop rule, which the self-test shows can fail.
+        track=True,
+        check_args=["--delivery", "--allow-silent", "1-7", "--parted-timing", "--self-test"],
         ci=True,
-        known_issue="channel 2's timing loop parts from the model's at the NCO wrap, 4.43 LLR steps on its only frame",
     ),
 ]
 

@@ -1,0 +1,66 @@
+# Frames over which the RTL's and the model's timing loops have parted
+
+import os
+
+import numpy as np
+
+from . import scenario
+from .receiver import MF_DELAY
+
+# On-time instants further apart than this fraction of a symbol part the loops
+PARTED_TIMING = 0.1
+
+
+def session_sps(meta, number, session):
+    """Nominal samples per symbol of one session, from the scenario at its start."""
+    info = meta["channels"][str(number)]
+    scen = scenario.load(meta["scenario"])
+    access = meta["channels"][str(number)]["sessions"][session].get("access")
+    if access is None:
+        return info["sps"]
+    return scen.channel_at(number, int(access)).sps
+
+
+def instant_gaps(directory, meta, number):
+    """Per session of one channel: symbol numbers met by both and the distance of
+    the RTL's on-time instant from the model's there, in symbols. Raises ValueError
+    when the run has no tracking probe trace."""
+    from . import ber
+
+    table = ber.read_track(directory)
+    if table is None:
+        raise ValueError("no tracking probe trace (track.txt), so parted loops cannot be judged")
+    with np.load(os.path.join(directory, "traces.npz")) as data:
+        traces = {key: data[key] for key in data.files if key.startswith(f"time_{number}_")}
+    info = meta["channels"][str(number)]
+    gaps = []
+    for session in range(len(info["sessions"])):
+        model_times = traces.get(f"time_{number}_{session}")
+        sps = session_sps(meta, number, session)
+        track = ber.rtl_track(table, number, session, meta, dict(info, sps=sps))
+        if model_times is None or track is None:
+            gaps.append((np.zeros(0, dtype=np.int64), np.zeros(0)))
+            continue
+        symbols, _, times, _ = track
+        labels = symbols + MF_DELAY
+        both = (labels >= 0) & (labels < len(model_times))
+        gaps.append((symbols[both], np.abs(times[both] - model_times[labels[both]]) / sps))
+    return gaps
+
+
+def parted_frames(gaps, m_symbol, m_session, model_by_frame):
+    """Frames released by the model whose symbols include one where the instants
+    lie more than PARTED_TIMING of a symbol apart, with that largest distance.
+    Symbols that the probe did not see are left out, so they never part a frame."""
+    parted = {}
+    for frame, (start, stop) in model_by_frame.items():
+        session = int(m_session[start])
+        if session >= len(gaps) or not len(gaps[session][0]):
+            continue
+        symbols, distance = gaps[session]
+        wanted = m_symbol[start:stop]
+        index = np.minimum(np.searchsorted(symbols, wanted), len(symbols) - 1)
+        seen = symbols[index] == wanted
+        if np.any(seen) and float(np.max(distance[index[seen]])) > PARTED_TIMING:
+            parted[frame] = float(np.max(distance[index[seen]]))
+    return parted
