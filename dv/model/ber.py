@@ -185,7 +185,7 @@ def target4_channels(meta):
     except (OSError, scenario.ScenarioError):
         return None
     return {number for number, ch in scen.channels.items()
-            if ch.esn0 == TRACK_ESN0 and ch.blt_c == TRACK_BLT and ch.blt_t == TRACK_BLT
+            if ch.esn0 == TRACK_ESN0 and ch.blt_c == TRACK_BLT and scenario.timing_blt(ch) == TRACK_BLT
             and not any(event.channel == number and "esn0" in event.fields for event in scen.events)}
 
 

@@ -17,12 +17,27 @@ FLL_SLOPE = {2: 12.57, 4: 25.13, 8: 50.18}
 MEASURED_CARRIER_SLOPE = 6.283
 SLOPE_TOLERANCE = 0.01
 
+# Gardner slope against roll-off, relative to roll-off 0.20, from
+# scripts/gardner_rolloff.py. Timing gains use GARDNER_SLOPE times this ratio.
+GARDNER_ROLLOFF = ((0.05, 0.220), (0.10, 0.482), (0.15, 0.745), (0.20, 1.000), (0.25, 1.248),
+                   (0.30, 1.490), (0.35, 1.728), (0.50, 2.413), (0.75, 3.438), (1.00, 4.265))
+
 
 def loop_gains(blt, kd, zeta=ZETA):
     """Proportional and integral gains of the second-order loop."""
     theta = blt / (zeta + 1 / (4 * zeta))
     denominator = (1 + 2 * zeta * theta + theta ** 2) * kd
     return 4 * zeta * theta / denominator, 4 * theta ** 2 / denominator
+
+
+def gardner_slope(rolloff):
+    """Gardner slope at A_ref for a roll-off, linear between the table's points
+    and proportional to the roll-off below the first."""
+    points = [point for point, _ in GARDNER_ROLLOFF]
+    ratios = [ratio for _, ratio in GARDNER_ROLLOFF]
+    if rolloff < points[0]:
+        return GARDNER_SLOPE * ratios[0] * rolloff / points[0]
+    return GARDNER_SLOPE * float(np.interp(rolloff, points, ratios))
 
 
 # slope measurement on noise-free symbols

@@ -6,6 +6,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import loops
+from .scenario import timing_blt
 
 ID_VALUE = 0x49504B31
 
@@ -149,9 +150,9 @@ def boost(blt, most):
     return value
 
 
-def loop_words(blt_t, blt_c, mod):
+def loop_words(blt_t, blt_c, mod, rolloff=0.20):
     mod_order = {0: 2, 1: 4, 2: 8, 3: 4}[mod]
-    kp_t, ki_t = loops.loop_gains(blt_t, loops.GARDNER_SLOPE)
+    kp_t, ki_t = loops.loop_gains(blt_t, loops.gardner_slope(rolloff))
     kp_c, ki_c = loops.loop_gains(blt_c, loops.CARRIER_SLOPE)
     fll = FLL_LOOP_GAIN / loops.FLL_SLOPE[mod_order]
     tloop = encode_gain(kp_t) | (encode_gain(ki_t) << 16)
@@ -161,7 +162,7 @@ def loop_words(blt_t, blt_c, mod):
 
 
 def channel_words(ch, rrc_set):
-    tloop, cloop, acq = loop_words(ch.blt_t, ch.blt_c, ch.mod)
+    tloop, cloop, acq = loop_words(timing_blt(ch), ch.blt_c, ch.mod, ch.rolloff)
     return {
         "MODE": ch.mod | (rrc_set << 4) | (ch.llr_shift << 8) | (ch.miss << 12),
         "SPS": sps_word(ch.sps),

@@ -12,6 +12,12 @@ TX_FIELDS = ("cfo", "sto", "esn0", "level", "phase", "slip")
 EVENT_ONLY = ("slip",)
 FRAME_FIELDS = ("mod", "sps", "rolloff", "uw", "frame")
 
+# Default timing loop bandwidths. Below roll-off 0.20 the Gardner detector's
+# self-noise grows against its slope, so the default loop is narrower there.
+BLT_T_DEFAULT = 0.005
+BLT_T_NARROW = 0.002
+NARROW_ROLLOFF = 0.20
+
 
 class ScenarioError(Exception):
     pass
@@ -27,7 +33,7 @@ class Channel:
     sto: float = 0.0
     esn0: float = 30.0
     blt_c: float = 0.002
-    blt_t: float = 0.005
+    blt_t: float = None
     uw: int = 64
     frame: int = 512
     level: float = -20.0
@@ -61,6 +67,13 @@ class Scenario:
             if event.channel == number and event.cycle <= cycle and event.fields:
                 ch = replace(ch, **settings(event.fields))
         return ch
+
+
+def timing_blt(ch):
+    """Timing loop bandwidth of a channel, typed or by default for its roll-off."""
+    if ch.blt_t is not None:
+        return ch.blt_t
+    return BLT_T_NARROW if ch.rolloff < NARROW_ROLLOFF else BLT_T_DEFAULT
 
 
 def settings(fields):
@@ -114,7 +127,7 @@ def _check_channel(ch, lineno, max_sps):
         raise ScenarioError(f"line {lineno}: ch {ch.number} llr_shift must be 0 to 3")
     if not 1 <= ch.miss <= 15:
         raise ScenarioError(f"line {lineno}: ch {ch.number} miss must be 1 to 15")
-    if not 0.0 < ch.blt_c <= 0.05 or not 0.0 < ch.blt_t <= 0.05:
+    if not 0.0 < ch.blt_c <= 0.05 or not 0.0 < timing_blt(ch) <= 0.05:
         raise ScenarioError(f"line {lineno}: ch {ch.number} loop bandwidths must be in (0, 0.05]")
     if ch.level > 0:
         raise ScenarioError(f"line {lineno}: ch {ch.number} level must be at or below 0 dBFS")
