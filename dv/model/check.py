@@ -9,7 +9,7 @@ import sys
 import numpy as np
 
 from . import cuts, frames, theory
-from .parted import PARTED_TIMING, instant_gaps, parted_frames
+from .parted import PARTED_TIMING, instant_gaps, one_sided_frames, parted_frames
 from .scenario import MOD_ORDER
 from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS
 from .wavegen import Truth
@@ -151,6 +151,34 @@ def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, f
     info["slip_frames"] = sorted(rtl_flagged)
     info["jumps"] = [int(symbol) for symbol, _ in truth.jumps]
     return info, reasons
+
+
+def one_sided_reasons(rframes, llrs, mods, m_llr, model_by_frame, truth, rtl_only, model_only, m_beat):
+    """A frame that only one side released must be the transmitted frame it is taken
+    for, at the right rotation, and within the frame bound."""
+    reasons = []
+    for item in rframes:
+        if item["frame"] in rtl_only:
+            frame = item["frame"]
+            e, n = frames.symbol_errors(truth, frame, llrs[item["start"]:item["stop"]], mods[item["start"]])
+            limit = error_bound(n, MOD_ORDER[int(truth.frame_mod[frame])], frame_esn0(truth, frame))
+            if e > limit:
+                reasons.append(f"frame {frame}, released by the RTL only: {e} symbol errors in {n}, "
+                               f"frame bound {limit:.1f}")
+    for frame in sorted(model_only):
+        start, stop = model_by_frame[frame]
+        mod = truth.frame_mod[frame]
+        found, score = frames.align(truth, m_llr[start:stop], mod, int(m_beat[start]))
+        if found != frame:
+            reasons.append(f"frame {frame}, released by the model only, matches transmitted frame {found} "
+                           f"(score {score:.2f})")
+            continue
+        e, n = frames.symbol_errors(truth, frame, m_llr[start:stop], mod)
+        limit = error_bound(n, MOD_ORDER[int(mod)], frame_esn0(truth, frame))
+        if e > limit:
+            reasons.append(f"frame {frame}, released by the model only: {e} symbol errors in {n}, "
+                           f"frame bound {limit:.1f}")
+    return reasons
 
 
 def rtl_frames(truth, beats, llrs, mods, sofs, cycles):
@@ -354,7 +382,7 @@ def lock_delay(truth, meta, frame):
 
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
                   stall=None, overflow=False, lock_by=None, ser_skip=(), drops=None,
-                  frame_llr=False, cut_prediction=None, parted_gaps=None):
+                  frame_llr=False, cut_prediction=None, parted_gaps=None, parted_acquisition=False):
     reasons = []
     info = {}
 
@@ -401,16 +429,27 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         rtl_session_first = firsts[owner[frame]][1] if frame in owner else None
         return rtl_session_first is not None and frame < rtl_session_first
 
+    # frames released by one side only while the acquisitions part, judged against
+    # the transmitted frames instead of the other side
+    rtl_only, model_only = set(), set()
+    if parted_acquisition:
+        rtl_only, model_only = one_sided_frames(owner, model_by_frame, released)
+        info["one_sided"] = (sorted(rtl_only), sorted(model_only))
+        reasons += one_sided_reasons(rframes, llrs, mods, m_llr, model_by_frame, truth, rtl_only,
+                                     model_only, model["beat"][select])
+        if lock_by is None:
+            reasons.append("the rule for parted acquisitions needs a lock bound (--lock-by)")
+
     # frames the model released inside the RTL's span must all be there
     if released and not allow_drops:
         missing = [f for f in model_by_frame if min(released) < f < max(released) and f not in released
-                   and not before_first(f)]
+                   and not before_first(f) and f not in model_only]
         if missing:
             reasons.append(f"{len(missing)} frames released by the model missing, first {missing[0]}")
 
     # frames the RTL released and the model did not, allowed only just before a
     # model session's first frame, where the two may lock a frame apart
-    extra = [f for f in sorted(released) if f not in model_by_frame
+    extra = [f for f in sorted(released) if f not in model_by_frame and f not in rtl_only
              and not any(f + step in model_by_frame for step in range(1, FIRST_FRAME_SLACK + 1))]
     if extra:
         reasons.append(f"{len(extra)} frames released by the RTL and not by the model, first {extra[0]}")
@@ -453,7 +492,7 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
             reasons.append(f"session {index}: model released frames from {model_session_first}, RTL none")
         elif model_session_first is None and rtl_session_first is not None:
             reasons.append(f"session {index}: RTL released frame {rtl_session_first}, model none")
-        elif model_session_first is not None \
+        elif model_session_first is not None and not parted_acquisition \
                 and abs(rtl_session_first - model_session_first) > FIRST_FRAME_SLACK:
             reasons.append(f"session {index}: first frame {rtl_session_first}, model {model_session_first}")
 
@@ -518,7 +557,7 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         expected = delivered = flushed = 0
         short = []
         for frame, (start, stop) in sorted(model_by_frame.items()):
-            if rtl_first is None or frame < rtl_first or before_first(frame):
+            if rtl_first is None or frame < rtl_first or before_first(frame) or frame in model_only:
                 continue
             got = rtl_count.get(frame, 0)
             if frame in flushed_frames and got <= stop - start:
@@ -734,6 +773,21 @@ def flip_signs(rtl, number, truth, beats, chosen):
     return table
 
 
+def flip_model_signs(model, number, chosen):
+    """Copy of the model's output with the first LLR sign of every eighth symbol of
+    one channel's chosen frames flipped."""
+    changed = dict(model)
+    llr = model["llr0"].copy()
+    rows = np.flatnonzero(model["ch"] == number)
+    spans, _ = frames.split_frames(model["sof"][rows])
+    for start, stop in spans:
+        if int(model["tx_frame"][rows[start]]) in chosen:
+            picked = rows[start:stop:FLIP_EVERY]
+            llr[picked] = -llr[picked] - 1
+    changed["llr0"] = llr
+    return changed
+
+
 def range_text(pair):
     return f"{pair[0]}" if pair[0] == pair[1] else f"{pair[0]} to {pair[1]}"
 
@@ -782,6 +836,10 @@ def main(argv=None):
                         help="judge the frames where the tracking probe shows the on-time instants of "
                              "the RTL and the model apart by more than the bound by bit agreement and "
                              "the error bound, not by the LLR distance")
+    parser.add_argument("--parted-acquisition", action="store_true",
+                        help="judge frames that only one of the RTL and the model released before "
+                             "their first common frame of a session against the transmitted frames, "
+                             "with both locks held to --lock-by")
     parser.add_argument("--slips", action="store_true",
                         help="require slip flags, in the RTL and the model, exactly on the first frame "
                              "after each carrier jump's next unique word and nowhere else")
@@ -847,7 +905,8 @@ def main(argv=None):
             options = dict(allow_drops=args.allow_drops or stall is not None or args.tready_cuts,
                            delivery=args.delivery, cut_prediction=prediction,
                            stall=stall, overflow=number in overflow, drops=drop_counts.get(number),
-                           frame_llr=args.frame_llr, lock_by=args.lock_by, ser_skip=ser_skip)
+                           frame_llr=args.frame_llr, lock_by=args.lock_by, ser_skip=ser_skip,
+                           parted_acquisition=args.parted_acquisition)
             if args.parted_timing:
                 options["parted_gaps"] = instant_gaps(directory, meta, number)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta, **options)
@@ -904,6 +963,10 @@ def main(argv=None):
             for access, symbol, beat in session.get("commits_applied", []):
                 print(f"    commit: ch {number} session {index}, written in cycle {access}, "
                       f"new fields from symbol {symbol}", flush=True)
+        if info.get("one_sided") and any(info["one_sided"]):
+            rtl_side, model_side = info["one_sided"]
+            print(f"    one-sided: ch {number} frames {rtl_side} released by the RTL only and "
+                  f"{model_side} by the model only, before their first common frame", flush=True)
         if args.parted_timing and "parted" in info:
             largest = max((gap for gaps in options["parted_gaps"] for gap in gaps[1]), default=0.0)
             print(f"    parted: ch {number} instants up to {largest:.3f} symbols apart, frames beyond "
@@ -955,6 +1018,22 @@ def main(argv=None):
                 if not caught:
                     failures.append(f"ch {number}: self-test with a frame predicted whole cut short "
                                     f"passes the cut rule")
+
+        # the one-sided frames must fail their rule with signs flipped on either side
+        if args.self_test and info.get("one_sided") and any(info["one_sided"]) and not reasons:
+            rtl_side, model_side = info["one_sided"]
+            table, changed = rtl, model
+            if rtl_side:
+                table = flip_signs(rtl, number, truth, beats, set(rtl_side))
+            if model_side:
+                changed = flip_model_signs(model, number, set(model_side))
+            _, caught = check_channel(number, truth, beats, table, changed, info_meta, **options)
+            caught = [reason for reason in caught if "only" in reason]
+            print(f"    self-test: ch {number}, one LLR sign in {FLIP_EVERY} flipped in the one-sided frames: "
+                  f"{'rejected, ' + '; '.join(caught) if caught else 'NOT rejected by the one-sided rule'}",
+                  flush=True)
+            if not caught:
+                failures.append(f"ch {number}: self-test with flipped signs in the one-sided frames passes")
 
         # the parted-loop rule must reject the frames it exempts with their signs flipped
         if args.self_test and info.get("parted") and not reasons:

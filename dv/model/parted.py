@@ -5,7 +5,6 @@ import os
 import numpy as np
 
 from . import scenario
-from .receiver import MF_DELAY
 
 # On-time instants further apart than this fraction of a symbol part the loops
 PARTED_TIMING = 0.1
@@ -42,9 +41,8 @@ def instant_gaps(directory, meta, number):
             gaps.append((np.zeros(0, dtype=np.int64), np.zeros(0)))
             continue
         symbols, _, times, _ = track
-        labels = symbols + MF_DELAY
-        both = (labels >= 0) & (labels < len(model_times))
-        gaps.append((symbols[both], np.abs(times[both] - model_times[labels[both]]) / sps))
+        both = (symbols >= 0) & (symbols < len(model_times))
+        gaps.append((symbols[both], np.abs(times[both] - model_times[symbols[both]]) / sps))
     return gaps
 
 
@@ -64,3 +62,22 @@ def parted_frames(gaps, m_symbol, m_session, model_by_frame):
         if np.any(seen) and float(np.max(distance[index[seen]])) > PARTED_TIMING:
             parted[frame] = float(np.max(distance[index[seen]]))
     return parted
+
+
+def one_sided_frames(owner, model_by_frame, released):
+    """Frames that only one of the RTL and the model released ahead of the first
+    frame that both released in the same session, as (RTL only, model only). A
+    session in which the two share no frame gives none, so its frames stay under
+    the usual rules."""
+    sessions = {}
+    for frame in set(model_by_frame) | set(released):
+        sessions.setdefault(owner.get(frame, 0), set()).add(frame)
+    rtl_only, model_only = set(), set()
+    for members in sessions.values():
+        common = [frame for frame in members if frame in released and frame in model_by_frame]
+        if not common:
+            continue
+        first = min(common)
+        rtl_only |= {f for f in members if f < first and f in released and f not in model_by_frame}
+        model_only |= {f for f in members if f < first and f in model_by_frame and f not in released}
+    return rtl_only, model_only
