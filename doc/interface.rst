@@ -521,9 +521,52 @@ The slopes, measured on the reference model at ``A_ref`` with roll-off 0.20,
 are 0.5813 per symbol for the Gardner detector, ``2 pi`` per cycle for the
 decision-directed detector, and 12.57, 25.13 and 50.18 per cycle per symbol for
 the frequency discriminator at ``M`` = 2, 4 and 8. The reset values of
-``TLOOP``, ``CLOOP`` and ``ACQ`` give ``BLT`` = 0.005 for timing and 0.002 for
-the carrier with QPSK, acquisition boosts of 1 and 2, and a frequency-loop gain
-``K_f Kd`` of 2^-7 per symbol.
+``TLOOP``, ``CLOOP`` and ``ACQ`` give ``BLT`` = 0.005 for timing at roll-off
+0.20 and 0.002 for the carrier with QPSK, acquisition boosts of 1 and 2, and a
+frequency-loop gain ``K_f Kd`` of 2^-7 per symbol.
+
+The Gardner detector takes its timing information from the band edge, so its
+slope grows almost in proportion to the roll-off. You must compute ``TLOOP``
+with the slope at the channel's roll-off, 0.5813 times the ratio in the table
+below, taken linearly between the listed roll-offs and in proportion to the
+roll-off below 0.05. Only then does the loop have the ``BLT`` and the damping
+it was designed for. With the slope of roll-off 0.20, a channel at roll-off
+0.05 would get 0.22 of its design gain, a damping of about 0.33 and 32 degrees
+of phase margin. The ratios are measured on 4 x 40,000 noise-free QPSK symbols
+by ``python3 scripts/gardner_rolloff.py``, which fails when one of them drifts
+by more than 3% from the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Roll-off
+     - 0.05
+     - 0.10
+     - 0.15
+     - 0.20
+     - 0.25
+     - 0.30
+     - 0.35
+     - 0.50
+     - 0.75
+     - 1.00
+   * - Gardner slope over the slope at 0.20
+     - 0.220
+     - 0.482
+     - 0.745
+     - 1.000
+     - 1.248
+     - 1.490
+     - 1.728
+     - 2.413
+     - 3.438
+     - 4.265
+
+Below roll-off 0.20 the default timing ``BLT`` is 0.002 instead of 0.005.
+The detector's self-noise near DC does not fall with the roll-off as its slope
+does, so at the same ``BLT`` the timing jitter at roll-off 0.05 is 2.2 times
+that at 0.20 (7.4% against 3.3% of a symbol at ``BLT`` 0.005 and Es/N0 8.22
+dB, ``python3 scripts/gardner_rolloff.py``). At ``BLT`` 0.002 it is 4.3%.
 
 Both loops must be stable with the 16-symbol loop delay for ``BLT`` up to 0.01,
 with the gains above rounded to the register fields. In the symbol index, the
@@ -1312,7 +1355,8 @@ event or a global setting. ``#`` starts a comment.
      - Es/N0 in dB, noise over the whole input band
    * - ``blt_c``, ``blt_t``
      - 0.002, 0.005
-     - Carrier and timing loop bandwidths (tracking)
+     - Carrier and timing loop bandwidths (tracking). ``blt_t`` is 0.002 by
+       default below roll-off 0.20 (see Loop gains)
    * - ``uw``, ``frame``
      - 64, 512
      - Unique word and frame length in symbols

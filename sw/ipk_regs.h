@@ -107,6 +107,87 @@
 #define IPK_GAIN_EXP_SHIFT     8
 #define IPK_GAIN_EXP_MASK      0x1F00u
 
+/* Timing and carrier loop gains for a noise bandwidth BLT */
+#define IPK_LOOP_ZETA          0.707
+#define IPK_GARDNER_SLOPE      0.5813
+#define IPK_CARRIER_SLOPE      6.283185307179586
+#define IPK_BLT_T_DEFAULT      0.005
+#define IPK_BLT_T_NARROW       0.002
+#define IPK_NARROW_ROLLOFF     0.20
+
+/* Gardner slope over its value at roll-off 0.20 */
+#define IPK_GARDNER_POINTS     10
+static const double ipk_gardner_rolloff[IPK_GARDNER_POINTS][2] = {
+    {0.05, 0.220}, {0.10, 0.482}, {0.15, 0.745}, {0.20, 1.000}, {0.25, 1.248},
+    {0.30, 1.490}, {0.35, 1.728}, {0.50, 2.413}, {0.75, 3.438}, {1.00, 4.265}};
+
+static inline double ipk_gardner_slope(double rolloff)
+{
+    int i;
+
+    /* Scale in proportion below the table and hold its last value above it */
+    if (rolloff < ipk_gardner_rolloff[0][0])
+        return IPK_GARDNER_SLOPE * ipk_gardner_rolloff[0][1] * rolloff / ipk_gardner_rolloff[0][0];
+    for (i = 1; i < IPK_GARDNER_POINTS; i++) {
+        if (rolloff <= ipk_gardner_rolloff[i][0]) {
+            double x0 = ipk_gardner_rolloff[i - 1][0];
+            double y0 = ipk_gardner_rolloff[i - 1][1];
+            double x1 = ipk_gardner_rolloff[i][0];
+            double y1 = ipk_gardner_rolloff[i][1];
+            return IPK_GARDNER_SLOPE * (y0 + (y1 - y0) * (rolloff - x0) / (x1 - x0));
+        }
+    }
+    return IPK_GARDNER_SLOPE * ipk_gardner_rolloff[IPK_GARDNER_POINTS - 1][1];
+}
+
+static inline double ipk_timing_blt_default(double rolloff)
+{
+    return rolloff < IPK_NARROW_ROLLOFF ? IPK_BLT_T_NARROW : IPK_BLT_T_DEFAULT;
+}
+
+/* Second-order loop with damping IPK_LOOP_ZETA and detector slope kd */
+static inline void ipk_loop_gains(double blt, double kd, double *kp, double *ki)
+{
+    double zeta = IPK_LOOP_ZETA;
+    double theta = blt / (zeta + 1.0 / (4.0 * zeta));
+    double denominator = (1.0 + 2.0 * zeta * theta + theta * theta) * kd;
+
+    *kp = 4.0 * zeta * theta / denominator;
+    *ki = 4.0 * theta * theta / denominator;
+}
+
+/* Gain field with the largest exponent that keeps the mantissa below 256 */
+static inline uint16_t ipk_gain_field(double value)
+{
+    int exponent = -1;
+    double mantissa;
+
+    if (value <= 0.0)
+        return 0;
+    while (exponent < 32 && value * (double)(1ull << (exponent + 2)) <= 1.0)
+        exponent++;
+    if (exponent < 0)
+        exponent = 0;
+    if (exponent > 31)
+        exponent = 31;
+    mantissa = (double)(uint32_t)(value * (double)(1ull << (exponent + 8)) + 0.5);
+    if (mantissa > 255.0 && exponent > 0) {
+        exponent--;
+        mantissa = (double)(uint32_t)(value * (double)(1ull << (exponent + 8)) + 0.5);
+    }
+    return (uint16_t)(((unsigned)exponent << IPK_GAIN_EXP_SHIFT) | (unsigned)mantissa);
+}
+
+/* TLOOP word for a timing BLT at a roll-off */
+static inline uint32_t ipk_tloop_word(double blt, double rolloff)
+{
+    double kp;
+    double ki;
+
+    ipk_loop_gains(blt, ipk_gardner_slope(rolloff), &kp, &ki);
+    return ((uint32_t)ipk_gain_field(ki) << IPK_LOOP_KI_SHIFT) | ipk_gain_field(kp);
+}
+
 /* ACQ */
 #define IPK_ACQ_FLL_GAIN_SHIFT 0
 #define IPK_ACQ_FLL_GAIN_MASK  0x0000FFFFu

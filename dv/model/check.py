@@ -8,11 +8,14 @@ import sys
 
 import numpy as np
 
-from . import cuts, frames, theory
-from .parted import PARTED_TIMING, instant_gaps, one_sided_frames, parted_frames
+from . import frames, theory
+from .cuts import check_cuts, predict_cuts
+from .faults import FLIP_EVERY, TAIL_CUT, corruptions, cut_tail, flip_model_signs, flip_signs
+from .outputs import (THEORY_MARGIN_DB, error_bound, frame_esn0, load_model, load_truth,  # noqa: F401
+                      prefix_reasons, read_rtl, rtl_frames, used_fields)
+from .parted import PARTED_TIMING, instant_gaps, one_sided_frames, one_sided_reasons, parted_frames
 from .scenario import MOD_ORDER
 from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS
-from .wavegen import Truth
 
 AGREEMENT_MIN = 0.995
 AGREEMENT_ESN0 = 10.0
@@ -21,72 +24,12 @@ LLR_DIFF_MAX = 3.0
 # by 10 steps or more, and single frames of passing runs reach about 5.
 FRAME_LLR_DIFF_MAX = 6.0
 FIRST_FRAME_SLACK = 2
-THEORY_MARGIN_DB = 0.5
 STALL_MARGIN = 2000
-PREFIX_SLACK = 2
-PREFIX_FRACTION = 0.01
 FIFO_DEPTH = 16
 
 
 class CheckError(Exception):
     pass
-
-
-def load_truth(directory, number):
-    with np.load(os.path.join(directory, "truth.npz")) as data:
-        fields = {name: data[f"{name}_{number}"] for name in
-                  ("symbols", "orders", "centres", "frame_start", "frame_uw", "frame_len",
-                   "frame_mod", "esn0", "jumps")}
-        beats = data[f"beats_{number}"]
-    return Truth(channel=number, carrier=None, **fields), beats
-
-
-def load_model(directory):
-    with np.load(os.path.join(directory, "model.npz")) as data:
-        columns = [str(c) for c in data["columns"]]
-        table = data["table"]
-    return {name: table[:, i] for i, name in enumerate(columns)}
-
-
-def read_rtl(path):
-    rows = []
-    problems = []
-    with open(path) as handle:
-        for lineno, line in enumerate(handle, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            try:
-                values = [int(f) for f in fields]
-            except ValueError:
-                problems.append(f"out.txt line {lineno}: not decimal: {line.strip()!r}")
-                continue
-            if len(values) != 8:
-                problems.append(f"out.txt line {lineno}: {len(values)} fields, expected 8")
-                continue
-            cycle, ch, l0, l1, l2, mod, sof, slip = values
-            if not all(-32 <= v <= 31 for v in (l0, l1, l2)) or mod not in (0, 1, 2, 3) \
-                    or sof not in (0, 1) or slip not in (0, 1) or ch < 0:
-                problems.append(f"out.txt line {lineno}: field out of range: {line.strip()!r}")
-                continue
-            rows.append(values)
-    table = np.array(rows, dtype=np.int64).reshape(-1, 8)
-    return table, problems
-
-
-def frame_esn0(truth, frame):
-    centre = truth.centres[min(truth.frame_start[frame], len(truth.centres) - 1)]
-    return float(truth.esn0[min(int(centre), len(truth.esn0) - 1)])
-
-
-def used_fields(mod):
-    return {2: 1, 4: 2, 8: 3}[MOD_ORDER[int(mod)]]
-
-
-def error_bound(symbols, order, esn0):
-    """Symbol errors allowed in a span by the specification's bound on theory."""
-    expected = symbols * theory.ser(order, esn0 - THEORY_MARGIN_DB)
-    return expected + 3 * math.sqrt(expected) + 3
 
 
 def slip_frames(truth):
@@ -153,47 +96,6 @@ def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, f
     return info, reasons
 
 
-def one_sided_reasons(rframes, llrs, mods, m_llr, model_by_frame, truth, rtl_only, model_only, m_beat):
-    """A frame that only one side released must be the transmitted frame it is taken
-    for, at the right rotation, and within the frame bound."""
-    reasons = []
-    for item in rframes:
-        if item["frame"] in rtl_only:
-            frame = item["frame"]
-            e, n = frames.symbol_errors(truth, frame, llrs[item["start"]:item["stop"]], mods[item["start"]])
-            limit = error_bound(n, MOD_ORDER[int(truth.frame_mod[frame])], frame_esn0(truth, frame))
-            if e > limit:
-                reasons.append(f"frame {frame}, released by the RTL only: {e} symbol errors in {n}, "
-                               f"frame bound {limit:.1f}")
-    for frame in sorted(model_only):
-        start, stop = model_by_frame[frame]
-        mod = truth.frame_mod[frame]
-        found, score = frames.align(truth, m_llr[start:stop], mod, int(m_beat[start]))
-        if found != frame:
-            reasons.append(f"frame {frame}, released by the model only, matches transmitted frame {found} "
-                           f"(score {score:.2f})")
-            continue
-        e, n = frames.symbol_errors(truth, frame, m_llr[start:stop], mod)
-        limit = error_bound(n, MOD_ORDER[int(mod)], frame_esn0(truth, frame))
-        if e > limit:
-            reasons.append(f"frame {frame}, released by the model only: {e} symbol errors in {n}, "
-                           f"frame bound {limit:.1f}")
-    return reasons
-
-
-def rtl_frames(truth, beats, llrs, mods, sofs, cycles):
-    spans, lead = frames.split_frames(sofs)
-    result = []
-    previous = -1
-    for start, stop in spans:
-        beat = int(np.searchsorted(beats, cycles[start])) - 1
-        frame, score = frames.align(truth, llrs[start:stop], mods[start], max(beat, 0), previous)
-        if frame >= 0:
-            previous = frame
-        result.append({"start": start, "stop": stop, "frame": frame, "score": score})
-    return result, lead
-
-
 def flushed_frames_of(model_by_frame, sessions, m_session):
     """Last frame of each session that a restart or commit ended."""
     flushed = set()
@@ -206,53 +108,6 @@ def flushed_frames_of(model_by_frame, sessions, m_session):
             if frames_of_session:
                 flushed.add(max(frames_of_session))
     return flushed
-
-
-def prefix_reasons(rframes, llrs, m_llr, model_by_frame, truth):
-    """Each delivered frame must be the start of the model's frame."""
-    reasons = []
-    for item in rframes:
-        frame = item["frame"]
-        if frame < 0 or frame not in model_by_frame:
-            continue
-        m_start, m_stop = model_by_frame[frame]
-        length = item["stop"] - item["start"]
-        if length > m_stop - m_start:
-            reasons.append(f"frame {frame}: {length} symbols delivered, the model released {m_stop - m_start}")
-            continue
-        width = used_fields(truth.frame_mod[frame])
-        differ = np.flatnonzero(np.any((llrs[item["start"]:item["stop"], :width] < 0)
-                                       != (m_llr[m_start:m_start + length, :width] < 0), axis=1))
-        if len(differ) > PREFIX_SLACK + PREFIX_FRACTION * length:
-            reasons.append(f"frame {frame}: {len(differ)} of {length} delivered symbols differ from "
-                           f"the start of the model's frame, first at symbol {differ[0]}")
-    return reasons
-
-
-def check_cuts(number, rframes, llrs, m_llr, model_by_frame, truth, rtl_first, prediction):
-    """Frames cut by the output FIFOs against the prediction from the TREADY pattern:
-    every frame cut in every variant must be cut, every frame whole in every variant
-    must arrive whole, and every delivered part must start the model's frame."""
-    cut_always, whole_always, _ = prediction
-    reasons = prefix_reasons(rframes, llrs, m_llr, model_by_frame, truth)
-    got = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
-    cut, whole, open_frames = [], [], []
-    for frame, (start, stop) in sorted(model_by_frame.items()):
-        if rtl_first is None or frame < rtl_first:
-            continue
-        short = got.get(frame, 0) < stop - start
-        if (number, frame) in cut_always:
-            cut.append(frame)
-            if not short:
-                reasons.append(f"frame {frame} delivered whole, predicted cut")
-        elif (number, frame) in whole_always:
-            whole.append(frame)
-            if short:
-                reasons.append(f"frame {frame} cut with {got.get(frame, 0)} of {stop - start} symbols, "
-                               f"predicted whole")
-        else:
-            open_frames.append((frame, short))
-    return reasons, {"cut": cut, "whole": len(whole), "open": open_frames}
 
 
 def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first, flushed, stalls,
@@ -664,128 +519,8 @@ def read_drop_counts(directory, channels):
     return counts
 
 
-def corruptions(rtl, number, drops):
-    """Faulty versions of one channel's output, each of which the check must reject:
-    (name, table, drop counts)."""
-    rows = np.flatnonzero(rtl[:, 1] == number)
-    spans, _ = frames.split_frames(rtl[rows, 6])
-    lengths = [stop - start for start, stop in spans]
-    if len(spans) < 3:
-        return []
-    full = max(lengths)
-
-    # the first whole frame after a short one, else the second frame
-    pick = next((i for i in range(1, len(spans)) if lengths[i] == full and lengths[i - 1] < full), 1)
-    start, stop = spans[pick]
-    middle = rows[(start + stop) // 2]
-    result = []
-
-    table = np.delete(rtl, middle, axis=0)
-    result.append(("one symbol missing inside a whole frame", table, drops))
-
-    table = np.delete(rtl, rows[start + (stop - start) // 3:start + (stop - start) // 3 + 20], axis=0)
-    result.append(("a drop of 20 symbols that resumes before the next frame start", table, drops))
-
-    table = rtl.copy()
-    table[rows[start], 6] = 0
-    result.append(("a frame start flag lost", table, drops))
-
-    table = np.delete(rtl, rows[start:start + 8], axis=0)
-    table[rows[start + 8] - 8, 6] = 1
-    result.append(("a frame whose first 8 symbols are dropped", table, drops))
-
-    table = np.insert(rtl, rows[stop - 1] + 1, rtl[rows[start:stop]], axis=0)
-    result.append(("a frame delivered twice", table, drops))
-
-    if drops not in (None, "missing"):
-        result.append(("DROP_FRAMES one too high", rtl, (drops[0] + 1, drops[1])))
-        result.append(("DROP_SYMBOLS one too low", rtl, (drops[0], drops[1] - 1)))
-    return result
 
 
-def predict_cuts(rtl, model, meta, directory):
-    """Frames cut in every variant and whole in every variant of the output FIFO
-    prediction, fed with the model's symbols and the run's TREADY pattern."""
-    delays = []
-    for number in sorted({int(k) for k in meta["channels"]}):
-        truth, beats = load_truth(directory, number)
-        mine = rtl[rtl[:, 1] == number]
-        rframes, _ = rtl_frames(truth, beats, mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 0])
-        select = model["ch"] == number
-        m_frame, m_cycle = model["tx_frame"][select], model["cycle"][select]
-        starts = {int(m_frame[i]): i for i in np.flatnonzero(model["sof"][select] == 1)}
-        for item in rframes:
-            if item["frame"] in starts:
-                first = starts[item["frame"]]
-                length = min(item["stop"] - item["start"], len(m_cycle) - first)
-                delays.append(int(np.min(mine[item["start"]:item["start"] + length, 0]
-                                         - m_cycle[first:first + length])))
-    if not delays:
-        raise ValueError("no frame delivered, so no port delay")
-    delay = min(delays)
-
-    cycles = int(rtl[:, 0].max()) + 1 if len(rtl) else 0
-    ready, divisor_first = cuts.match_pattern(int(meta["seed"]), rtl[:, 0], cycles + STALL_MARGIN)
-    if ready is None:
-        raise ValueError("no draw order of the random TREADY pattern is high at every output beat")
-    arrivals = [(int(c), int(ch), int(f), bool(s)) for c, ch, f, s in
-                zip(model["cycle"], model["ch"], model["tx_frame"], model["sof"])]
-    print(f"cuts: TREADY pattern of seed {meta['seed']} matches all {len(rtl)} output beats "
-          f"({'divisor' if divisor_first else 'dividend'} drawn first), {int(np.sum(ready[:cycles]))} of "
-          f"{cycles} cycles ready, shortest delay from the model's cycle to the port {delay} cycles",
-          flush=True)
-    return cuts.predict(arrivals, ready, range(delay - cuts.ENTRY_SPREAD, delay + 1))
-
-
-TAIL_CUT = 40
-
-
-def cut_tail(rtl, number, truth, beats, prediction, drops):
-    """Copy of the output with the end of one frame that the prediction holds whole
-    removed, and drop counts raised to match."""
-    _, whole_always, _ = prediction
-    rows = np.flatnonzero(rtl[:, 1] == number)
-    mine = rtl[rows]
-    rframes, _ = rtl_frames(truth, beats, mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 0])
-    for item in rframes:
-        if (number, item["frame"]) in whole_always and item["stop"] - item["start"] > 2 * TAIL_CUT:
-            table = np.delete(rtl, rows[item["stop"] - TAIL_CUT:item["stop"]], axis=0)
-            if drops not in (None, "missing"):
-                drops = (drops[0] + 1, drops[1] + TAIL_CUT)
-            return table, drops
-    return None, drops
-
-
-FLIP_EVERY = 8
-
-
-def flip_signs(rtl, number, truth, beats, chosen):
-    """Copy of the output with the first LLR sign of every eighth symbol of one
-    channel's chosen frames flipped, few enough that each frame still aligns."""
-    table = rtl.copy()
-    rows = np.flatnonzero(table[:, 1] == number)
-    mine = table[rows]
-    rframes, _ = rtl_frames(truth, beats, mine[:, 2:5], mine[:, 5], mine[:, 6], mine[:, 0])
-    for item in rframes:
-        if item["frame"] in chosen:
-            picked = rows[item["start"]:item["stop"]:FLIP_EVERY]
-            table[picked, 2] = -table[picked, 2] - 1
-    return table
-
-
-def flip_model_signs(model, number, chosen):
-    """Copy of the model's output with the first LLR sign of every eighth symbol of
-    one channel's chosen frames flipped."""
-    changed = dict(model)
-    llr = model["llr0"].copy()
-    rows = np.flatnonzero(model["ch"] == number)
-    spans, _ = frames.split_frames(model["sof"][rows])
-    for start, stop in spans:
-        if int(model["tx_frame"][rows[start]]) in chosen:
-            picked = rows[start:stop:FLIP_EVERY]
-            llr[picked] = -llr[picked] - 1
-    changed["llr0"] = llr
-    return changed
 
 
 def range_text(pair):

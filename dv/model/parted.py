@@ -4,7 +4,9 @@ import os
 
 import numpy as np
 
-from . import scenario
+from . import frames, scenario
+from .outputs import error_bound, frame_esn0
+from .scenario import MOD_ORDER
 
 # On-time instants further apart than this fraction of a symbol part the loops
 PARTED_TIMING = 0.1
@@ -81,3 +83,31 @@ def one_sided_frames(owner, model_by_frame, released):
         rtl_only |= {f for f in members if f < first and f in released and f not in model_by_frame}
         model_only |= {f for f in members if f < first and f in model_by_frame and f not in released}
     return rtl_only, model_only
+
+
+def one_sided_reasons(rframes, llrs, mods, m_llr, model_by_frame, truth, rtl_only, model_only, m_beat):
+    """A frame that only one side released must be the transmitted frame it is taken
+    for, at the right rotation, and within the frame bound."""
+    reasons = []
+    for item in rframes:
+        if item["frame"] in rtl_only:
+            frame = item["frame"]
+            e, n = frames.symbol_errors(truth, frame, llrs[item["start"]:item["stop"]], mods[item["start"]])
+            limit = error_bound(n, MOD_ORDER[int(truth.frame_mod[frame])], frame_esn0(truth, frame))
+            if e > limit:
+                reasons.append(f"frame {frame}, released by the RTL only: {e} symbol errors in {n}, "
+                               f"frame bound {limit:.1f}")
+    for frame in sorted(model_only):
+        start, stop = model_by_frame[frame]
+        mod = truth.frame_mod[frame]
+        found, score = frames.align(truth, m_llr[start:stop], mod, int(m_beat[start]))
+        if found != frame:
+            reasons.append(f"frame {frame}, released by the model only, matches transmitted frame {found} "
+                           f"(score {score:.2f})")
+            continue
+        e, n = frames.symbol_errors(truth, frame, m_llr[start:stop], mod)
+        limit = error_bound(n, MOD_ORDER[int(mod)], frame_esn0(truth, frame))
+        if e > limit:
+            reasons.append(f"frame {frame}, released by the model only: {e} symbol errors in {n}, "
+                           f"frame bound {limit:.1f}")
+    return reasons
