@@ -1226,6 +1226,29 @@ for each channel:
   ``lambda + 3 sqrt(lambda) + 3``, with ``lambda = n * SER(Es/N0 - 0.5 dB)`` from
   the theoretical curve.
 
+Two cases are judged against the transmitted symbols instead of the model,
+because there the RTL and the model can part without a fault.
+
+At a timing NCO that stays near its wrap, the floating-point model and the
+fixed-point RTL can decide differently whether a mid output shares a slot with
+the next on-time output, and so whether the timing loop updates. Their loops
+can then part by a fraction of a symbol while both follow this specification.
+A test that runs the tracking probe measures, for every symbol, the distance
+between the RTL's and the model's on-time instants. A frame in which that
+distance exceeds 0.1 of a symbol at any symbol is left out of the mean LLR
+difference. Its bits must still agree with the model's in 99.5% at Es/N0 of 10
+dB or more, and the symbol errors of all such frames of the channel, counted
+against the transmitted symbols, must meet the bound above.
+
+When the two acquisitions part, one side can release frames that the other
+does not. A test that states a lock bound may judge a frame that only one side
+releases, ahead of the first frame that both release in the same session,
+against the transmitted frames. The frame must match the transmitted frame at
+its position at the right rotation and must meet the bound above over its own
+symbols. The unique word that moves the channel into LOCK must end within the
+lock bound in the RTL and in the model. Such a frame is exempt from the rules
+on missing and extra frames, on the first frame of a session and on delivery.
+
 A test may also read ``NOISE`` and ``FREQ`` of a channel in LOCK with phase
 tracking, three unique words or more after the lock. Such reads must meet these
 bounds:

@@ -249,13 +249,18 @@ roll-off 0.20. The command re-measures them and fails if a constant in
      - 50.18
      - per cycle per symbol
 
+The timing gains of a channel use the Gardner slope at its roll-off, 0.5813
+times the ratio that the specification lists under Loop gains
+(``loops.gardner_slope``). A channel line without ``blt_t`` gets 0.002 below
+roll-off 0.20 and 0.005 otherwise (``scenario.timing_blt``).
+
 A gain is encoded with the largest exponent that keeps the mantissa below
 256, so its relative error is at most 0.4 %. ``FLL_GAIN`` is ``2^-7 / Kd``
 of the channel's modulation, a loop gain of about 1/128 per symbol. The
 acquisition boosts are the largest values that keep the boosted bandwidth at
 or below 0.01: ``T_BOOST`` up to 1 and ``C_BOOST`` up to 2.
 
-.. list-table:: Defaults for ``blt_t = 0.005``, ``blt_c = 0.002`` and QPSK
+.. list-table:: Defaults for ``blt_t = 0.005``, ``blt_c = 0.002``, roll-off 0.20 and QPSK
    :header-rows: 1
 
    * - Register

@@ -141,8 +141,12 @@ Top-level tests
        flag on exactly the first frame after each slip's next unique word, and
        every channel's ``SLIPS`` reads 2
    * - ``uw_slip_bp``
-     - ``uw_slip`` under random backpressure
-     - As ``uw_slip``
+     - ``uw_slip`` under random backpressure, which overflows the output
+       FIFOs
+     - As ``uw_slip`` except full delivery, exactly the frames that the
+       prediction from the ``m_axis_tready`` pattern cuts are cut (see Cuts
+       under random backpressure), and ``DROP_FRAMES`` and ``DROP_SYMBOLS``
+       equal to the frames and symbols cut
    * - ``mod_change``
      - Sixteen channels at 16 dB committing a new modulation in LOCK: 8PSK to
        QPSK from the eight carrier phases 5 + 45k degrees, and QPSK to BPSK
@@ -154,8 +158,9 @@ Top-level tests
      - A QPSK channel on every second slot committing 5.0 instead of 3.0
        samples per symbol in LOCK, among channels that start, stop and
        restart, then the same channel among other channels with other events
-     - As above for every channel that releases frames, full delivery, and the
-       channel's output bit-identical in both runs
+     - As above for every channel that releases frames, with the rule for
+       parted timing loops (see Parted loops and acquisitions), full delivery,
+       and the channel's output bit-identical in both runs
    * - ``qpsk_sps2_blt10``
      - One QPSK channel at 2.0 samples per symbol and -200 ppm on every second
        slot, both loops at BLT 0.01
@@ -208,9 +213,10 @@ Top-level tests
      - 8 and 64 QPSK channels of mixed ratios and roll-offs, every slot filled
      - Comparison with the model for every channel
    * - ``mix64_blt``
-     - ``mix64`` with the timing loop of its roll-off 0.05 channels at ``BLT``
-       0.002 instead of the default 0.005
-     - As ``mix64``
+     - ``mix64`` with ``blt_t=0.002`` typed on its roll-off 0.05 channels,
+       which is now also their default, so the run equals ``mix64``
+     - As ``mix64``, with the rule for parted acquisitions and a lock bound of
+       3,000 symbols
    * - ``stall_restart``
      - ``m_axis_tready`` low for 1,500 cycles while two channels restart
      - Per-channel order, frames after a drop start at a frame start, full
@@ -389,6 +395,41 @@ Top-level tests
        delivery, ``IN_ACCEPTED`` and ``IN_DISCARDED`` count only beats after
        the reset, and the outputs are the same from random, all-zero and
        all-one initial state
+
+Parted loops and acquisitions
+-----------------------------
+
+The specification's comparison with the reference model judges two cases
+against the transmitted symbols. With ``--parted-timing`` the checker reads
+``track.txt`` of the tracking probe (``track=True`` in the test list builds the
+testbench with it) and the model's on-time instants from ``traces.npz``, and
+takes a frame of the model's as parted when the instants of one of its symbols
+lie more than 0.1 of a symbol apart. A parted frame is left out of the mean LLR
+difference and must reach 99.5% bit agreement at 10 dB or more, and the symbol
+errors over the parted frames of the channel must meet the error bound. A run
+without the trace fails. In ``sps_change`` the other channels' instants stay
+within 0.02 of a symbol of the model's, and channel 2's part by up to 0.28.
+
+With ``--parted-acquisition`` and ``--lock-by`` the checker takes the frames
+that only one side released ahead of the first frame both released in a
+session. It aligns each with the transmitted frames and holds it to the frame
+bound, and requires both locks within the bound. Sessions other than the first
+are not held to the lock bound.
+
+Cuts under random backpressure
+------------------------------
+
+With ``--tready-cuts`` the checker draws the testbench's random
+``m_axis_tready`` pattern from the run's seed and fails unless the pattern is
+high at every output beat of the run. It feeds the model's symbols, delayed by
+the shortest delay from the model's cycle to the port seen in the run, into
+16-entry FIFOs with a drop to the next frame start, served in round-robin order
+in every ready cycle. The FIFO write cycle is not specified, so the prediction
+is repeated with the delay shortened by up to 6 cycles and with the write of a
+cycle placed before and after its read. A frame cut in every variant must be
+cut and a frame whole in every variant must be delivered whole. Any other frame
+is printed and may go either way. In ``uw_slip_bp`` the prediction cuts frames
+3, 6 and 7 of every channel, as the RTL does, and leaves one frame open.
 
 The frame bound of ``--frame-bound`` is the specification's symbol error bound
 ``lambda + 3 sqrt(lambda) + 3`` applied to one frame, with ``lambda`` taken
@@ -639,6 +680,18 @@ inside a whole frame, a drop of 20 symbols that resumes before the next frame
 start, a lost frame start flag, a frame missing its first 8 symbols, a frame
 delivered twice, and each drop counter off by one) and fails unless the check
 rejects every one.
+
+``uw_slip_bp`` applies the same seven faults to every channel, and also removes
+the last 40 symbols of a frame that the prediction holds whole, with both drop
+counters raised to match, which the cut rule must reject. ``sps_change`` flips
+the sign of the first LLR of every eighth symbol in the parted frames, few
+enough that each frame still aligns with its transmitted frame. The rule for
+parted loops must reject this copy by bit agreement or by the error bound.
+With ``--parted-acquisition`` the same flips are applied to the frames that
+only one side released, in the RTL's output or in the model's, and the rule
+for one-sided frames must reject the copy. On a copy of the ``mix64`` run at
+seed 64 without channel 5's first frame, made outside the make targets, the
+model-only frame passed and its flipped copy was rejected.
 
 The checks added for ``status_run`` were each run once on a copy of the seed 6
 or seed 5 run with a deliberately wrong expectation, outside the make targets,

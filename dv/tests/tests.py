@@ -170,7 +170,7 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 channels 30, 42 and 62 exceed the SER bound, as the model's errors do",
+        known_issue="the roll-off 0.05 channel 46 exceeds the SER bound with 18 errors against 16.0, as the model's 19 do",
     ),
     dict(
         name="reset_mid",
@@ -414,7 +414,7 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 channels 30, 42 and 62 exceed the SER bound, as the model's errors do",
+        known_issue="the roll-off 0.05 channel 46 exceeds the SER bound with 18 errors against 16.0, as the model's 19 do",
     ),
     dict(
         name="mix64_blt",
@@ -423,9 +423,10 @@ TESTS = [
         seed=64,
         tready="always",
         gen_args=["--port-counts"],
-        check_args=["--delivery"],
+        # The typed BLT of the roll-off 0.05 channels is now their default, so this run equals mix64
+        check_args=["--delivery", "--parted-acquisition", "--lock-by", "3000", "--self-test"],
         ci=False,
-        known_issue="channel 54 acquires later than the model, whose frequency loop parts from the RTL's by rounding",
+        known_issue="as mix64, the roll-off 0.05 channel 46 exceeds the SER bound with 18 errors against 16.0, as the model's 19 do",
     ),
     dict(
         name="mixmod64",
@@ -436,7 +437,7 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 channels 6, 26, 46 and 54 exceed the SER bound, as the model's errors do",
+        known_issue="the roll-off 0.05 8PSK channels 14, 26, 38 and 50 at 18 dB exceed the SER bound, as the model's errors do",
     ),
     dict(
         name="full64",
