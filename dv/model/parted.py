@@ -44,7 +44,14 @@ def instant_gaps(directory, meta, number):
             continue
         symbols, _, times, _ = track
         both = (symbols >= 0) & (symbols < len(model_times))
-        gaps.append((symbols[both], np.abs(times[both] - model_times[symbols[both]]) / sps))
+        distance = np.abs(times[both] - model_times[symbols[both]]) / sps
+
+        # Refuse a session whose instants differ on most symbols, which would
+        # exempt its frames for a fault of the probe or of the session count
+        if len(distance) and float(np.median(distance)) > PARTED_TIMING:
+            raise ValueError(f"ch {number} session {session}: median distance of the on-time instants "
+                             f"{float(np.median(distance)):.3f} symbols, so the sessions do not line up")
+        gaps.append((symbols[both], distance))
     return gaps
 
 

@@ -110,7 +110,7 @@ known issues).
 | A channel on every second slot restarted after lock under random backpressure | The new session's 7,468 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
 | Output FIFO overflow of one channel under a stalled output | 4 frames cut, each up to its next frame start; `DROP_FRAMES` 4 and `DROP_SYMBOLS` 1,131, equal to what the output lacks against the model; the other channels unaffected | `make sim BUILD=small TEST=fifo_overflow SEED=91` |
 | Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 349,057 of 349,057 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
-| 64 QPSK channels of mixed ratios, with the timing loop of the 15 roll-off 0.05 channels at BLT 0.002 | 63 of 64 channels pass the comparison with the model, SER bound included. Channel 54 acquires on a different path from the model and releases frames that the model does not (a listed known issue) | `make sim BUILD=large TEST=mix64_blt SEED=64` |
+| 64 QPSK channels of mixed ratios, the 15 roll-off 0.05 channels at their default timing BLT of 0.002 with the Gardner slope of their roll-off | 63 of 64 channels pass the comparison with the model, SER bound included. Channel 46 (roll-off 0.05, Es/N0 11 dB) has 18 symbol errors against a bound of 16.0, and the model 19 (a listed known issue) | `make sim BUILD=large TEST=mix64 SEED=64` |
 | Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds (84,331 beats in the large build) | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
 | Bypass study, one unit removed or one loop opened at a time (run on the RTL before per-channel state moved into register-file tiles) | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail. The ingress AGC bypass does not, and on the present RTL it makes `level_low` and `level_high` fail on their `AGC_GAIN` reads only | `python3 scripts/bypass.py run`, and the AGC bypass applied to a copy with `make sim` |
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
