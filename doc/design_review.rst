@@ -109,8 +109,9 @@ through by hand on the RTL, and are not fixed.
        bit-identical to a clean start of the same channel at that beat among
        other traffic, and the ingress switch checker, which counts every
        channel's beats on its own. ``sps_change`` passes on its committing
-       channel 0 but stays a listed known issue for channel 2, which commits
-       nothing (see the known issues).
+       channel 0, and on channel 2, whose timing loop parts from the model's
+       at the NCO wrap, under the rule for parted timing loops of the
+       comparison with the reference model.
    * - DR8
      - An 8PSK slip in the middle of a 64-symbol unique word averages to half a
        slip in the soft correlation.
