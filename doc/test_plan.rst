@@ -515,13 +515,15 @@ Target 4 is measured on the RTL by ``make ber`` on three scenarios,
 samples per symbol, roll-off 0.20, carrier offset 0.031, 200 ppm, Es/N0 20 dB
 and both loops at BLT 0.002, on every second slot for 200,000 cycles.
 
-``make ber`` builds its own testbench (``build/tb_large_track``), in which the
-tracking probe ``dv/tb/probe/tb_track_probe.sv`` is bound into ``ipk_demod``.
-No other test compiles the probe, so ``make test`` and ``make sim`` run the
-same testbench as before. The probe reads the slot buses between the units
-and the ``mu`` and angle inputs of the interpolator and the derotators. It
-never drives a signal. The ``track_qpsk`` output with the probe is identical
-to the output of ``make sim BUILD=large TEST=track_qpsk SEED=1`` without it.
+The tracking probe ``dv/tb/probe/tb_track_probe.sv`` is bound into
+``ipk_demod`` in every top-level testbench, so that the tests that need it run
+in the same build as the others. It writes nothing unless the run is given
+``+track``, which ``make ber`` and the tests marked ``track=True`` do. The
+probe reads the slot buses between the units and the ``mu`` and angle inputs
+of the interpolator and the derotators. It never drives a signal. The
+``track_qpsk`` output with the probe is identical to the output of ``make sim
+BUILD=large TEST=track_qpsk SEED=1`` without it, and the ``uw_slip_bp`` output
+signature is the same with and without it.
 
 The probe writes ``track.txt`` in the run folder, with one line for every
 on-time symbol as it enters the frame sync:

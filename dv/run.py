@@ -40,7 +40,8 @@ SIM_TIMEOUT = 1800
 # The target 2 scenarios run about 31 million cycles
 BER_SIM_TIMEOUT = 4 * 3600
 CASES = os.path.join("dv", "tests", "cases")
-# Bound only into the testbench of make ber, where it writes track.txt
+# Bound into every testbench. It writes track.txt only when given +track, as
+# make ber and the tests with track=True do.
 TRACK_PROBE = "dv/tb/probe/tb_track_probe.sv"
 
 # Initial state of the main run, and of the X check reruns. All zeros against
@@ -151,10 +152,10 @@ def expand_file_list(args):
     return files
 
 
-def tb_sources(track=False):
+def tb_sources():
     sva = sorted(glob.glob("dv/sva/*.sv", root_dir=ROOT))
     tb = sorted(glob.glob("dv/tb/*.sv", root_dir=ROOT))
-    return RTL_ARGS + sva + tb + ([TRACK_PROBE] if track else [])
+    return RTL_ARGS + sva + tb + [TRACK_PROBE]
 
 
 # Testbench build
@@ -162,33 +163,32 @@ def tb_sources(track=False):
 BUILT = {}
 
 
-def build_tb(build, track=False):
+def build_tb(build):
     """Verilate tb_top for one build unless its sources and options are unchanged.
     A failed build is not retried within one run."""
-    key = (build, track)
-    if key not in BUILT:
+    if build not in BUILT:
         try:
-            BUILT[key] = (verilate(build, track), None)
+            BUILT[build] = (verilate(build), None)
         except StepFailed as error:
-            BUILT[key] = (None, str(error))
-    binary, error = BUILT[key]
+            BUILT[build] = (None, str(error))
+    binary, error = BUILT[build]
     if error:
         raise StepFailed(error)
     return binary
 
 
-def verilate(build, track=False):
+def verilate(build):
     params = BUILDS[build]
-    out_dir = os.path.join(build_root(build), f"tb_{build}_track" if track else f"tb_{build}")
-    label = f"{build} with the tracking probe" if track else build
+    out_dir = os.path.join(build_root(build), f"tb_{build}")
+    label = build
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
     command = (["verilator"] + VERILATOR_ARGS + (COVERAGE_ARGS if covered(build) else [])
                + [f"-G{name}={value}" for name, value in params.items()]
-               + tb_sources(track)
+               + tb_sources()
                + ["-Mdir", os.path.join(out_dir, "obj"), "-o", "tb_top"])
 
     digest = hashlib.sha256(" ".join(command).encode())
-    for path in expand_file_list(tb_sources(track)):
+    for path in expand_file_list(tb_sources()):
         try:
             with open(path, "rb") as handle:
                 digest.update(path.encode() + b"\0" + handle.read())
@@ -363,7 +363,7 @@ def run_test(test, build, seed, ber=False):
 
         # Simulation, repeated from all-zero and all-one initial state for an X check
         track = ber or bool(test.get("track"))
-        binary = build_tb(build, track=track)
+        binary = build_tb(build)
         signature = simulate(binary, test, test_dir, MAIN_INIT, "tb.log", track=track)
         out_path = os.path.join(ROOT, test_dir, "out.txt")
         if test.get("xcheck"):
