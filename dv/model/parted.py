@@ -26,6 +26,7 @@ def instant_gaps(directory, meta, number):
     """Per session of one channel: symbol numbers met by both and the distance of
     the RTL's on-time instant from the model's there, in symbols. Raises ValueError
     when the run has no tracking probe trace."""
+    # Import ber here, because it imports check, which imports this module
     from . import ber
 
     table = ber.read_track(directory)
