@@ -539,9 +539,52 @@ The slopes, measured on the reference model at ``A_ref`` with roll-off 0.20,
 are 0.5813 per symbol for the Gardner detector, ``2 pi`` per cycle for the
 decision-directed detector, and 12.57, 25.13 and 50.18 per cycle per symbol for
 the frequency discriminator at ``M`` = 2, 4 and 8. The reset values of
-``TLOOP``, ``CLOOP`` and ``ACQ`` give ``BLT`` = 0.005 for timing and 0.002 for
-the carrier with QPSK, acquisition boosts of 1 and 2, and a frequency-loop gain
-``K_f Kd`` of 2^-7 per symbol.
+``TLOOP``, ``CLOOP`` and ``ACQ`` give ``BLT`` = 0.005 for timing at roll-off
+0.20 and 0.002 for the carrier with QPSK, acquisition boosts of 1 and 2, and a
+frequency-loop gain ``K_f Kd`` of 2^-7 per symbol.
+
+The Gardner detector takes its timing information from the band edge, so its
+slope grows almost in proportion to the roll-off. You must compute ``TLOOP``
+with the slope at the channel's roll-off, 0.5813 times the ratio in the table
+below, taken linearly between the listed roll-offs and in proportion to the
+roll-off below 0.05. Only then does the loop have the ``BLT`` and the damping
+it was designed for. With the slope of roll-off 0.20, a channel at roll-off
+0.05 would get 0.22 of its design gain, a damping of about 0.33 and 32 degrees
+of phase margin. The ratios are measured on 4 x 40,000 noise-free QPSK symbols
+by ``python3 scripts/gardner_rolloff.py``, which fails when one of them drifts
+by more than 3% from the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Roll-off
+     - 0.05
+     - 0.10
+     - 0.15
+     - 0.20
+     - 0.25
+     - 0.30
+     - 0.35
+     - 0.50
+     - 0.75
+     - 1.00
+   * - Gardner slope over the slope at 0.20
+     - 0.220
+     - 0.482
+     - 0.745
+     - 1.000
+     - 1.248
+     - 1.490
+     - 1.728
+     - 2.413
+     - 3.438
+     - 4.265
+
+Below roll-off 0.20 the default timing ``BLT`` is 0.002 instead of 0.005.
+The detector's self-noise near DC does not fall with the roll-off as its slope
+does, so at the same ``BLT`` the timing jitter at roll-off 0.05 is 2.2 times
+that at 0.20 (7.4% against 3.3% of a symbol at ``BLT`` 0.005 and Es/N0 8.22
+dB, ``python3 scripts/gardner_rolloff.py``). At ``BLT`` 0.002 it is 4.3%.
 
 Both loops must be stable with the 16-symbol loop delay for ``BLT`` up to 0.01,
 with the gains above rounded to the register fields. In the symbol index, the
@@ -1239,6 +1282,29 @@ for each channel:
   ``lambda + 3 sqrt(lambda) + 3``, with ``lambda = n * SER(Es/N0 - 0.5 dB)`` from
   the theoretical curve.
 
+Two cases are judged against the transmitted symbols instead of the model,
+because there the RTL and the model can part without a fault.
+
+At a timing NCO that stays near its wrap, the floating-point model and the
+fixed-point RTL can decide differently whether a mid output shares a slot with
+the next on-time output, and so whether the timing loop updates. Their loops
+can then part by a fraction of a symbol while both follow this specification.
+A test that runs the tracking probe measures, for every symbol, the distance
+between the RTL's and the model's on-time instants. A frame in which that
+distance exceeds 0.1 of a symbol at any symbol is left out of the mean LLR
+difference. Its bits must still agree with the model's in 99.5% at Es/N0 of 10
+dB or more, and the symbol errors of all such frames of the channel, counted
+against the transmitted symbols, must meet the bound above.
+
+When the two acquisitions part, one side can release frames that the other
+does not. A test that states a lock bound may judge a frame that only one side
+releases, ahead of the first frame that both release in the same session,
+against the transmitted frames. The frame must match the transmitted frame at
+its position at the right rotation and must meet the bound above over its own
+symbols. The unique word that moves the channel into LOCK must end within the
+lock bound in the RTL and in the model. Such a frame is exempt from the rules
+on missing and extra frames, on the first frame of a session and on delivery.
+
 A test may also read ``NOISE`` and ``FREQ`` of a channel in LOCK with phase
 tracking, three unique words or more after the lock. Such reads must meet these
 bounds:
@@ -1368,7 +1434,8 @@ event or a global setting. ``#`` starts a comment.
      - Es/N0 in dB, noise over the whole input band
    * - ``blt_c``, ``blt_t``
      - 0.002, 0.005
-     - Carrier and timing loop bandwidths (tracking)
+     - Carrier and timing loop bandwidths (tracking). ``blt_t`` is 0.002 by
+       default below roll-off 0.20 (see Loop gains)
    * - ``uw``, ``frame``
      - 64, 512
      - Unique word and frame length in symbols

@@ -9,9 +9,13 @@ import sys
 import numpy as np
 
 from . import frames, theory
+from .cuts import check_cuts, predict_cuts
+from .faults import FLIP_EVERY, TAIL_CUT, corruptions, cut_tail, flip_model_signs, flip_signs
+from .outputs import (THEORY_MARGIN_DB, error_bound, frame_esn0, load_model, load_truth,  # noqa: F401
+                      prefix_reasons, read_rtl, rtl_frames, used_fields)
+from .parted import PARTED_TIMING, instant_gaps, one_sided_frames, one_sided_reasons, parted_frames
 from .scenario import MOD_ORDER
 from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS
-from .wavegen import Truth
 
 AGREEMENT_MIN = 0.995
 AGREEMENT_ESN0 = 10.0
@@ -20,72 +24,12 @@ LLR_DIFF_MAX = 3.0
 # by 10 steps or more, and single frames of passing runs reach about 5.
 FRAME_LLR_DIFF_MAX = 6.0
 FIRST_FRAME_SLACK = 2
-THEORY_MARGIN_DB = 0.5
 STALL_MARGIN = 2000
-PREFIX_SLACK = 2
-PREFIX_FRACTION = 0.01
 FIFO_DEPTH = 16
 
 
 class CheckError(Exception):
     pass
-
-
-def load_truth(directory, number):
-    with np.load(os.path.join(directory, "truth.npz")) as data:
-        fields = {name: data[f"{name}_{number}"] for name in
-                  ("symbols", "orders", "centres", "frame_start", "frame_uw", "frame_len",
-                   "frame_mod", "esn0", "jumps")}
-        beats = data[f"beats_{number}"]
-    return Truth(channel=number, carrier=None, **fields), beats
-
-
-def load_model(directory):
-    with np.load(os.path.join(directory, "model.npz")) as data:
-        columns = [str(c) for c in data["columns"]]
-        table = data["table"]
-    return {name: table[:, i] for i, name in enumerate(columns)}
-
-
-def read_rtl(path):
-    rows = []
-    problems = []
-    with open(path) as handle:
-        for lineno, line in enumerate(handle, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            try:
-                values = [int(f) for f in fields]
-            except ValueError:
-                problems.append(f"out.txt line {lineno}: not decimal: {line.strip()!r}")
-                continue
-            if len(values) != 8:
-                problems.append(f"out.txt line {lineno}: {len(values)} fields, expected 8")
-                continue
-            cycle, ch, l0, l1, l2, mod, sof, slip = values
-            if not all(-32 <= v <= 31 for v in (l0, l1, l2)) or mod not in (0, 1, 2, 3) \
-                    or sof not in (0, 1) or slip not in (0, 1) or ch < 0:
-                problems.append(f"out.txt line {lineno}: field out of range: {line.strip()!r}")
-                continue
-            rows.append(values)
-    table = np.array(rows, dtype=np.int64).reshape(-1, 8)
-    return table, problems
-
-
-def frame_esn0(truth, frame):
-    centre = truth.centres[min(truth.frame_start[frame], len(truth.centres) - 1)]
-    return float(truth.esn0[min(int(centre), len(truth.esn0) - 1)])
-
-
-def used_fields(mod):
-    return {2: 1, 4: 2, 8: 3}[MOD_ORDER[int(mod)]]
-
-
-def error_bound(symbols, order, esn0):
-    """Symbol errors allowed in a span by the specification's bound on theory."""
-    expected = symbols * theory.ser(order, esn0 - THEORY_MARGIN_DB)
-    return expected + 3 * math.sqrt(expected) + 3
 
 
 def slip_frames(truth):
@@ -152,19 +96,6 @@ def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, f
     return info, reasons
 
 
-def rtl_frames(truth, beats, llrs, mods, sofs, cycles):
-    spans, lead = frames.split_frames(sofs)
-    result = []
-    previous = -1
-    for start, stop in spans:
-        beat = int(np.searchsorted(beats, cycles[start])) - 1
-        frame, score = frames.align(truth, llrs[start:stop], mods[start], max(beat, 0), previous)
-        if frame >= 0:
-            previous = frame
-        result.append({"start": start, "stop": stop, "frame": frame, "score": score})
-    return result, lead
-
-
 def flushed_frames_of(model_by_frame, sessions, m_session):
     """Last frame of each session that a restart or commit ended."""
     flushed = set()
@@ -185,23 +116,7 @@ def check_stall(rframes, llrs, m_llr, m_cycle, model_by_frame, truth, rtl_first,
     frame, every frame away from a stall in full, and losses only on overflowing channels.
     On an overflowing channel the frames lost at one stall must be consecutive, and only
     the first of them may keep a prefix, because the FIFO drops up to the next frame start."""
-    reasons = []
-    for item in rframes:
-        frame = item["frame"]
-        if frame < 0 or frame not in model_by_frame:
-            continue
-        m_start, m_stop = model_by_frame[frame]
-        length = item["stop"] - item["start"]
-        if length > m_stop - m_start:
-            reasons.append(f"frame {frame}: {length} symbols delivered, the model released {m_stop - m_start}")
-            continue
-        width = used_fields(truth.frame_mod[frame])
-        differ = np.flatnonzero(np.any((llrs[item["start"]:item["stop"], :width] < 0)
-                                       != (m_llr[m_start:m_start + length, :width] < 0), axis=1))
-        if len(differ) > PREFIX_SLACK + PREFIX_FRACTION * length:
-            reasons.append(f"frame {frame}: {len(differ)} of {length} delivered symbols differ from "
-                           f"the start of the model's frame, first at symbol {differ[0]}")
-
+    reasons = prefix_reasons(rframes, llrs, m_llr, model_by_frame, truth)
     got = {f["frame"]: f["stop"] - f["start"] for f in rframes if f["frame"] >= 0}
     order = sorted(model_by_frame)
     lost_at = [[] for _ in stalls]
@@ -322,7 +237,7 @@ def lock_delay(truth, meta, frame):
 
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
                   stall=None, overflow=False, lock_by=None, ser_skip=(), drops=None,
-                  frame_llr=False):
+                  frame_llr=False, cut_prediction=None, parted_gaps=None, parted_acquisition=False):
     reasons = []
     info = {}
 
@@ -369,16 +284,27 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         rtl_session_first = firsts[owner[frame]][1] if frame in owner else None
         return rtl_session_first is not None and frame < rtl_session_first
 
+    # frames released by one side only while the acquisitions part, judged against
+    # the transmitted frames instead of the other side
+    rtl_only, model_only = set(), set()
+    if parted_acquisition:
+        rtl_only, model_only = one_sided_frames(owner, model_by_frame, released)
+        info["one_sided"] = (sorted(rtl_only), sorted(model_only))
+        reasons += one_sided_reasons(rframes, llrs, mods, m_llr, model_by_frame, truth, rtl_only,
+                                     model_only, model["beat"][select])
+        if lock_by is None:
+            reasons.append("the rule for parted acquisitions needs a lock bound (--lock-by)")
+
     # frames the model released inside the RTL's span must all be there
     if released and not allow_drops:
         missing = [f for f in model_by_frame if min(released) < f < max(released) and f not in released
-                   and not before_first(f)]
+                   and not before_first(f) and f not in model_only]
         if missing:
             reasons.append(f"{len(missing)} frames released by the model missing, first {missing[0]}")
 
     # frames the RTL released and the model did not, allowed only just before a
     # model session's first frame, where the two may lock a frame apart
-    extra = [f for f in sorted(released) if f not in model_by_frame
+    extra = [f for f in sorted(released) if f not in model_by_frame and f not in rtl_only
              and not any(f + step in model_by_frame for step in range(1, FIRST_FRAME_SLACK + 1))]
     if extra:
         reasons.append(f"{len(extra)} frames released by the RTL and not by the model, first {extra[0]}")
@@ -421,7 +347,7 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
             reasons.append(f"session {index}: model released frames from {model_session_first}, RTL none")
         elif model_session_first is None and rtl_session_first is not None:
             reasons.append(f"session {index}: RTL released frame {rtl_session_first}, model none")
-        elif model_session_first is not None \
+        elif model_session_first is not None and not parted_acquisition \
                 and abs(rtl_session_first - model_session_first) > FIRST_FRAME_SLACK:
             reasons.append(f"session {index}: first frame {rtl_session_first}, model {model_session_first}")
 
@@ -446,6 +372,12 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
                                           truth, rtl_first, flushed_frames, stall, overflow)
         reasons += stall_reasons
         info["lost_at_stall"] = lost
+
+    # frames cut by the output FIFOs under the TREADY pattern
+    if cut_prediction is not None:
+        cut_reasons, info["cuts"] = check_cuts(number, rframes, llrs, m_llr, model_by_frame, truth,
+                                               rtl_first, cut_prediction)
+        reasons += cut_reasons
 
     # DROP_FRAMES and DROP_SYMBOLS read at the end against the frames the output lacks
     if drops is not None:
@@ -480,7 +412,7 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         expected = delivered = flushed = 0
         short = []
         for frame, (start, stop) in sorted(model_by_frame.items()):
-            if rtl_first is None or frame < rtl_first or before_first(frame):
+            if rtl_first is None or frame < rtl_first or before_first(frame) or frame in model_only:
                 continue
             got = rtl_count.get(frame, 0)
             if frame in flushed_frames and got <= stop - start:
@@ -498,10 +430,18 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
             reasons.append(f"{len(short)} frames not delivered in full, first frame {frame} "
                            f"with {got} of {want} symbols")
 
+    # frames over which the timing loops have parted, judged without the LLR distance
+    parted = {}
+    if parted_gaps is not None:
+        parted = parted_frames(parted_gaps, model["symbol"][select], model["session"][select],
+                               model_by_frame)
+        info["parted"] = parted
+
     # agreement with the model over frames both released in full
     agree = total = 0
     diff_sum = diff_count = 0
     low_esn0 = False
+    stretch = {"agree": 0, "total": 0, "errors": 0, "symbols": 0, "lambda": 0.0, "low_esn0": False}
     for item in rframes:
         frame = item["frame"]
         if frame < 0 or frame not in model_by_frame:
@@ -513,6 +453,17 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         b = m_llr[m_start:m_start + length, :width]
         agree += int(np.sum((a < 0) == (b < 0)))
         total += a.size
+        if frame in parted:
+            e, n = frames.symbol_errors(truth, frame, llrs[item["start"]:item["stop"]], mods[item["start"]])
+            order = MOD_ORDER[int(truth.frame_mod[frame])]
+            stretch["agree"] += int(np.sum((a < 0) == (b < 0)))
+            stretch["total"] += a.size
+            stretch["errors"] += e
+            stretch["symbols"] += n
+            stretch["lambda"] += n * theory.ser(order, frame_esn0(truth, frame) - THEORY_MARGIN_DB)
+            stretch["low_esn0"] |= frame_esn0(truth, frame) < AGREEMENT_ESN0
+            low_esn0 |= frame_esn0(truth, frame) < AGREEMENT_ESN0
+            continue
         diff_sum += float(np.sum(np.abs(a - b)))
         diff_count += a.size
         if frame_llr and a.size and float(np.mean(np.abs(a - b))) > FRAME_LLR_DIFF_MAX:
@@ -528,6 +479,16 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         reasons.append(f"bit agreement {agreement:.4f} below {AGREEMENT_MIN}")
     if mean_diff is not None and mean_diff > LLR_DIFF_MAX:
         reasons.append(f"mean LLR difference {mean_diff:.2f} steps above {LLR_DIFF_MAX}")
+    if stretch["total"]:
+        stretch_agreement = stretch["agree"] / stretch["total"]
+        stretch_bound = stretch["lambda"] + 3 * math.sqrt(stretch["lambda"]) + 3
+        info["parted_stretch"] = (stretch_agreement, stretch["errors"], stretch["symbols"], stretch_bound)
+        if not stretch["low_esn0"] and stretch_agreement < AGREEMENT_MIN:
+            reasons.append(f"bit agreement {stretch_agreement:.4f} below {AGREEMENT_MIN} over the frames "
+                           f"where the timing loops parted")
+        if stretch["errors"] > stretch_bound:
+            reasons.append(f"{stretch['errors']} symbol errors in {stretch['symbols']} symbols where the "
+                           f"timing loops parted, bound {stretch_bound:.1f}")
 
     sessions = meta["sessions"]
     info["lock"] = sessions[0]["lock_symbol"] if sessions else None
@@ -558,43 +519,8 @@ def read_drop_counts(directory, channels):
     return counts
 
 
-def corruptions(rtl, number, drops):
-    """Faulty versions of one channel's output, each of which the check must reject:
-    (name, table, drop counts)."""
-    rows = np.flatnonzero(rtl[:, 1] == number)
-    spans, _ = frames.split_frames(rtl[rows, 6])
-    lengths = [stop - start for start, stop in spans]
-    if len(spans) < 3:
-        return []
-    full = max(lengths)
 
-    # the first whole frame after a short one, else the second frame
-    pick = next((i for i in range(1, len(spans)) if lengths[i] == full and lengths[i - 1] < full), 1)
-    start, stop = spans[pick]
-    middle = rows[(start + stop) // 2]
-    result = []
 
-    table = np.delete(rtl, middle, axis=0)
-    result.append(("one symbol missing inside a whole frame", table, drops))
-
-    table = np.delete(rtl, rows[start + (stop - start) // 3:start + (stop - start) // 3 + 20], axis=0)
-    result.append(("a drop of 20 symbols that resumes before the next frame start", table, drops))
-
-    table = rtl.copy()
-    table[rows[start], 6] = 0
-    result.append(("a frame start flag lost", table, drops))
-
-    table = np.delete(rtl, rows[start:start + 8], axis=0)
-    table[rows[start + 8] - 8, 6] = 1
-    result.append(("a frame whose first 8 symbols are dropped", table, drops))
-
-    table = np.insert(rtl, rows[stop - 1] + 1, rtl[rows[start:stop]], axis=0)
-    result.append(("a frame delivered twice", table, drops))
-
-    if drops not in (None, "missing"):
-        result.append(("DROP_FRAMES one too high", rtl, (drops[0] + 1, drops[1])))
-        result.append(("DROP_SYMBOLS one too low", rtl, (drops[0], drops[1] - 1)))
-    return result
 
 
 def range_text(pair):
@@ -638,6 +564,17 @@ def main(argv=None):
                              "the symbol error bound")
     parser.add_argument("--allow-silent", default="",
                         help="channels (such as 1-63) that may release no frame in this run")
+    parser.add_argument("--tready-cuts", action="store_true",
+                        help="predict the frames that the output FIFOs cut under the random TREADY "
+                             "pattern of the run's seed, and require exactly those cuts")
+    parser.add_argument("--parted-timing", action="store_true",
+                        help="judge the frames where the tracking probe shows the on-time instants of "
+                             "the RTL and the model apart by more than the bound by bit agreement and "
+                             "the error bound, not by the LLR distance")
+    parser.add_argument("--parted-acquisition", action="store_true",
+                        help="judge frames that only one of the RTL and the model released before "
+                             "their first common frame of a session against the transmitted frames, "
+                             "with both locks held to --lock-by")
     parser.add_argument("--slips", action="store_true",
                         help="require slip flags, in the RTL and the model, exactly on the first frame "
                              "after each carrier jump's next unique word and nowhere else")
@@ -685,6 +622,13 @@ def main(argv=None):
             failures.append(f"drop counts could not be read: {error}")
             drop_counts = {number: "missing" for number in known}
 
+    prediction = None
+    if args.tready_cuts:
+        try:
+            prediction = predict_cuts(rtl, model, meta, directory)
+        except (OSError, KeyError, ValueError) as error:
+            failures.append(f"cut prediction could not run: {error}")
+
     header = (f"{'ch':>3} {'mod':>4} {'EsN0':>5} {'frames':>7} {'symbols':>8} {'SER':>9} "
               f"{'theory':>9} {'lock':>6} {'agree':>7} {'dLLR':>5}  result")
     print(header)
@@ -693,11 +637,15 @@ def main(argv=None):
         info_meta = meta["channels"][str(number)]
         try:
             truth, beats = load_truth(directory, number)
-            options = dict(allow_drops=args.allow_drops or stall is not None, delivery=args.delivery,
+            options = dict(allow_drops=args.allow_drops or stall is not None or args.tready_cuts,
+                           delivery=args.delivery, cut_prediction=prediction,
                            stall=stall, overflow=number in overflow, drops=drop_counts.get(number),
-                           frame_llr=args.frame_llr, lock_by=args.lock_by, ser_skip=ser_skip)
+                           frame_llr=args.frame_llr, lock_by=args.lock_by, ser_skip=ser_skip,
+                           parted_acquisition=args.parted_acquisition)
+            if args.parted_timing:
+                options["parted_gaps"] = instant_gaps(directory, meta, number)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta, **options)
-        except (KeyError, ValueError, IndexError) as error:
+        except (KeyError, ValueError, IndexError, OSError) as error:
             info, reasons = {}, [f"check could not run: {error}"]
 
         # frame bounds and slip flags
@@ -750,6 +698,24 @@ def main(argv=None):
             for access, symbol, beat in session.get("commits_applied", []):
                 print(f"    commit: ch {number} session {index}, written in cycle {access}, "
                       f"new fields from symbol {symbol}", flush=True)
+        if info.get("one_sided") and any(info["one_sided"]):
+            rtl_side, model_side = info["one_sided"]
+            print(f"    one-sided: ch {number} frames {rtl_side} released by the RTL only and "
+                  f"{model_side} by the model only, before their first common frame", flush=True)
+        if args.parted_timing and "parted" in info:
+            largest = max((gap for gaps in options["parted_gaps"] for gap in gaps[1]), default=0.0)
+            print(f"    parted: ch {number} instants up to {largest:.3f} symbols apart, frames beyond "
+                  f"{PARTED_TIMING} {sorted(info['parted'])}", flush=True)
+            if "parted_stretch" in info:
+                agreement, errors, symbols, bound = info["parted_stretch"]
+                print(f"    parted: ch {number} agreement {agreement:.4f} and {errors} symbol errors in "
+                      f"{symbols} symbols over those frames, bound {bound:.1f}", flush=True)
+        if "cuts" in info:
+            cut_info = info["cuts"]
+            print(f"    cuts: ch {number} frames {cut_info['cut']} cut as predicted, {cut_info['whole']} whole "
+                  f"as predicted, {len(cut_info['open'])} left open by the prediction"
+                  + "".join(f", {frame} {'cut' if short else 'whole'}" for frame, short in cut_info["open"]),
+                  flush=True)
         if args.drop_counts and "drop_frames" in info:
             read = info.get("drop_read")
             print(f"    drops: ch {number} read {'-' if read is None else read[0]} frames and "
@@ -760,7 +726,7 @@ def main(argv=None):
             delivered[number] = (info.get("expected", 0), info.get("delivered", 0), info.get("flushed", 0))
 
         # the check must reject faulty copies of an overflowing channel's output
-        if args.self_test and number in overflow and not reasons:
+        if args.self_test and (number in overflow or prediction is not None) and not reasons:
             cases = corruptions(rtl, number, options["drops"])
             if not cases:
                 failures.append(f"ch {number}: self-test found too few frames to corrupt")
@@ -771,6 +737,50 @@ def main(argv=None):
                       f"{'rejected, ' + caught[0] if caught else 'NOT rejected'}", flush=True)
                 if not caught:
                     failures.append(f"ch {number}: self-test case '{name}' passes the check")
+
+        # a frame predicted whole and cut short, with counters that agree with the cut
+        if args.self_test and prediction is not None and not reasons:
+            table, drops = cut_tail(rtl, number, truth, beats, prediction, options["drops"])
+            if table is None:
+                failures.append(f"ch {number}: self-test found no delivered frame predicted whole")
+            else:
+                _, caught = check_channel(number, truth, beats, table, model, info_meta,
+                                          **dict(options, drops=drops))
+                caught = [reason for reason in caught if "predicted whole" in reason]
+                print(f"    self-test: ch {number}, last {TAIL_CUT} symbols of a frame predicted whole "
+                      f"removed: {'rejected, ' + caught[0] if caught else 'NOT rejected by the cut rule'}",
+                      flush=True)
+                if not caught:
+                    failures.append(f"ch {number}: self-test with a frame predicted whole cut short "
+                                    f"passes the cut rule")
+
+        # the one-sided frames must fail their rule with signs flipped on either side
+        if args.self_test and info.get("one_sided") and any(info["one_sided"]) and not reasons:
+            rtl_side, model_side = info["one_sided"]
+            table, changed = rtl, model
+            if rtl_side:
+                table = flip_signs(rtl, number, truth, beats, set(rtl_side))
+            if model_side:
+                changed = flip_model_signs(model, number, set(model_side))
+            _, caught = check_channel(number, truth, beats, table, changed, info_meta, **options)
+            caught = [reason for reason in caught if "only" in reason]
+            print(f"    self-test: ch {number}, one LLR sign in {FLIP_EVERY} flipped in the one-sided frames: "
+                  f"{'rejected, ' + '; '.join(caught) if caught else 'NOT rejected by the one-sided rule'}",
+                  flush=True)
+            if not caught:
+                failures.append(f"ch {number}: self-test with flipped signs in the one-sided frames passes")
+
+        # the parted-loop rule must reject the frames it exempts with their signs flipped
+        if args.self_test and info.get("parted") and not reasons:
+            table = flip_signs(rtl, number, truth, beats, set(info["parted"]))
+            _, caught = check_channel(number, truth, beats, table, model, info_meta, **options)
+            caught = [reason for reason in caught if "timing loops parted" in reason]
+            print(f"    self-test: ch {number}, one LLR sign in {FLIP_EVERY} flipped in the parted frames: "
+                  f"{'rejected, ' + '; '.join(caught) if caught else 'NOT rejected by the parted-loop rule'}",
+                  flush=True)
+            if not caught:
+                failures.append(f"ch {number}: self-test with flipped signs in the parted frames passes "
+                                f"the parted-loop rule")
 
     if args.delivery:
         expected = sum(totals[0] for totals in delivered.values())

@@ -23,6 +23,7 @@
 #   session      the channel's session in the test compared with the alone run,
 #                from 0; without it the channel must have one session
 #   ber_args     run dv.model.ber after the check with these options
+#   track        build the testbench with the tracking probe and write track.txt
 
 TESTS = [
     dict(
@@ -169,7 +170,7 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 channels 30, 42 and 62 exceed the SER bound, as the model's errors do",
+        known_issue="the roll-off 0.05 channel 46 exceeds the SER bound with 18 errors against 16.0, as the model's 19 do",
     ),
     dict(
         name="reset_mid",
@@ -413,7 +414,7 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 channels 30, 42 and 62 exceed the SER bound, as the model's errors do",
+        known_issue="the roll-off 0.05 channel 46 exceeds the SER bound with 18 errors against 16.0, as the model's 19 do",
     ),
     dict(
         name="mix64_blt",
@@ -422,9 +423,10 @@ TESTS = [
         seed=64,
         tready="always",
         gen_args=["--port-counts"],
-        check_args=["--delivery"],
+        # The typed BLT of the roll-off 0.05 channels is now their default, so this run equals mix64
+        check_args=["--delivery", "--parted-acquisition", "--lock-by", "3000", "--self-test"],
         ci=False,
-        known_issue="channel 54 acquires later than the model, whose frequency loop parts from the RTL's by rounding",
+        known_issue="as mix64, the roll-off 0.05 channel 46 exceeds the SER bound with 18 errors against 16.0, as the model's 19 do",
     ),
     dict(
         name="mixmod64",
@@ -435,7 +437,7 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 channels 6, 26, 46 and 54 exceed the SER bound, as the model's errors do",
+        known_issue="the roll-off 0.05 8PSK channels 14, 26, 38 and 50 at 18 dB exceed the SER bound, as the model's errors do",
     ),
     dict(
         name="full64",
@@ -622,10 +624,11 @@ TESTS = [
         build="small",
         seed=11,
         tready="random",
-        gen_args=["--slip-count"],
-        check_args=["--delivery", "--slips", "--frame-bound"],
+        # The random TREADY pattern overflows the output FIFOs, so the check predicts the
+        # frames cut from the pattern and holds the cuts and the drop counters to it
+        gen_args=["--slip-count", "--drop-counts"],
+        check_args=["--slips", "--frame-bound", "--tready-cuts", "--drop-counts", "--self-test"],
         ci=True,
-        known_issue="the random TREADY pattern leaves fewer ready cycles than symbols, so the FIFOs overflow legitimately and full delivery is impossible",
     ),
     dict(
         name="mod_change",
@@ -645,10 +648,12 @@ TESTS = [
         build="small",
         seed=52,
         tready="always",
-        # The channels around the watched one start and stop, and may not lock
-        check_args=["--delivery", "--allow-silent", "1-7"],
+        # The channels around the watched one start and stop, and may not lock. Channel 2's
+        # timing loop parts from the model's at the NCO wrap, so its frames there are judged
+        # by the parted-loop rule, which the self-test shows can fail.
+        track=True,
+        check_args=["--delivery", "--allow-silent", "1-7", "--parted-timing", "--self-test"],
         ci=True,
-        known_issue="channel 2's timing loop parts from the model's at the NCO wrap, 4.43 LLR steps on its only frame",
     ),
 ]
 
