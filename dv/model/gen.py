@@ -21,6 +21,8 @@ AGC_READ_TOLERANCE = 8
 TRANSFER_CYCLES = 2
 APPLY_CYCLES = 18
 IRQ_SETTLE = 4
+# Random stream of the samples of discarded extra beats, apart from every channel's
+EXTRA_STREAM = 1000
 
 
 def event_counts(events):
@@ -145,7 +147,7 @@ def model_frames(truth, outputs, sessions):
     return rows
 
 
-def write_slots(path, owner, channel_samples, channel_beats):
+def write_slots(path, owner, channel_samples, channel_beats, seed):
     table = np.zeros((len(owner), 4), dtype=np.int64)
     table[:, 0] = owner >= 0
     table[:, 1] = np.where(owner >= 0, owner, 0)
@@ -153,6 +155,12 @@ def write_slots(path, owner, channel_samples, channel_beats):
         cycles = channel_beats[number]
         table[cycles, 2] = i
         table[cycles, 3] = q
+
+    # Fill the beats that the input rule discards with full-scale noise, so that one
+    # taken by mistake shows in the channel's output
+    extra = schedule.extra_beats(owner)
+    noise = np.random.default_rng([int(seed), EXTRA_STREAM]).integers(-32768, 32768, (len(extra), 2))
+    table[extra, 2:4] = noise
     np.savetxt(path, table, fmt="%d")
 
 
@@ -225,6 +233,9 @@ def main(argv=None):
     owner = schedule.build(scen)
     program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe, traffic_reset)
     log(f"schedule built, {len(program.transfers)} APB transfers")
+    extra_cycles = schedule.extra_beats(owner)
+    if len(extra_cycles):
+        log(f"{len(extra_cycles)} extra beats break the input rule, first in cycle {extra_cycles[0]}")
 
     # SLIPS expected per channel
     slip_counts = {}
@@ -301,7 +312,7 @@ def main(argv=None):
         log(f"  ch {number}: {len(aligned)} model frames, {symbols} symbols, {errors} symbol errors")
 
     # stimulus files
-    write_slots(os.path.join(args.out, "slots.txt"), owner, channel_samples, channel_beats)
+    write_slots(os.path.join(args.out, "slots.txt"), owner, channel_samples, channel_beats, seed)
     lines = program.lines()
     port_counts = None
     if args.port_counts:
@@ -309,7 +320,7 @@ def main(argv=None):
         counted = owner if traffic_reset is None else owner[traffic_reset + registers.RESET_LENGTH:]
         sent = int(np.sum(counted >= 0))
         port_counts = {"sent": sent, "accepted": accepted, "discarded": sent - accepted}
-        cycle = max(scen.cycles, program.transfers[-1].cycle + registers.TRANSFER_GAP) + COUNT_READ_DELAY
+        cycle = max(len(owner), program.transfers[-1].cycle + registers.TRANSFER_GAP) + COUNT_READ_DELAY
         lines.append(f"{cycle} R {registers.ADDR_IN_ACCEPTED:04x} {accepted & 0xFFFFFFFF:08x} ok")
         lines.append(f"{cycle + registers.TRANSFER_GAP} R {registers.ADDR_IN_DISCARDED:04x} "
                      f"{(sent - accepted) & 0xFFFFFFFF:08x} ok")

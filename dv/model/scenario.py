@@ -9,7 +9,7 @@ MOD_NAMES = {0: "bpsk", 1: "qpsk", 2: "8psk", 3: "qpsk"}
 
 TX_FIELDS = ("cfo", "sto", "esn0", "level", "phase", "slip")
 # Keys that act once at their event and are not carried to later settings
-EVENT_ONLY = ("slip",)
+EVENT_ONLY = ("slip", "burst")
 FRAME_FIELDS = ("mod", "sps", "rolloff", "uw", "frame")
 
 
@@ -35,6 +35,7 @@ class Channel:
     slots: tuple = None
     llr_shift: int = 3
     miss: int = 3
+    wave: int = None
     line: int = 0
 
 
@@ -51,6 +52,7 @@ class Event:
 class Scenario:
     seed: int = 1
     cycles: int = 100000
+    start: int = 0
     channels: dict = field(default_factory=dict)
     events: list = field(default_factory=list)
     path: str = ""
@@ -96,6 +98,13 @@ def _parse_value(key, text, lineno):
         return (a, b)
     if key in ("uw", "frame", "llr_shift", "miss"):
         return _number(text, key, lineno, integer=True)
+    if key in ("wave", "burst"):
+        value = _number(text, key, lineno, integer=True)
+        if key == "wave" and not 0 <= value < 64:
+            raise ScenarioError(f"line {lineno}: wave must name a channel from 0 to 63, not {value}")
+        if key == "burst" and not 2 <= value <= 64:
+            raise ScenarioError(f"line {lineno}: burst must be 2 to 64 beats, not {value}")
+        return value
     if key in ("sps", "rolloff", "cfo", "esn0", "blt_c", "blt_t", "level", "phase", "slip"):
         return _number(text, key, lineno)
     raise ScenarioError(f"line {lineno}: unknown key '{key}'")
@@ -140,7 +149,7 @@ def parse(text, num_ch=64, max_sps=32, path=""):
             continue
         word = tokens[0]
 
-        if word in ("seed", "cycles"):
+        if word in ("seed", "cycles", "start"):
             if len(tokens) != 2:
                 raise ScenarioError(f"line {lineno}: '{word}' takes one number")
             value = _number(tokens[1], word, lineno, integer=True)
@@ -157,8 +166,9 @@ def parse(text, num_ch=64, max_sps=32, path=""):
             if number in scen.channels:
                 raise ScenarioError(f"line {lineno}: channel {number} defined twice")
             fields = _fields(tokens[2:], lineno)
-            if "slip" in fields:
-                raise ScenarioError(f"line {lineno}: slip is an event, not a channel setting")
+            for key in EVENT_ONLY:
+                if key in fields:
+                    raise ScenarioError(f"line {lineno}: {key} is an event, not a channel setting")
             ch = replace(Channel(number=number, line=lineno), **fields)
             _check_channel(ch, lineno, max_sps)
             scen.channels[number] = ch
@@ -179,8 +189,11 @@ def parse(text, num_ch=64, max_sps=32, path=""):
                 event = Event(cycle, number, rest[0], line=lineno)
             else:
                 fields = _fields(rest, lineno)
-                if "slots" in fields:
-                    raise ScenarioError(f"line {lineno}: slots cannot change in an event")
+                for key in ("slots", "wave"):
+                    if key in fields:
+                        raise ScenarioError(f"line {lineno}: {key} cannot change in an event")
+                if "burst" in fields and len(fields) > 1:
+                    raise ScenarioError(f"line {lineno}: burst takes no other field")
                 event = Event(cycle, number, "fields", fields, line=lineno)
             scen.events.append(event)
 

@@ -59,13 +59,57 @@ def build(scen, cycles=None):
                     turn = (turn + attempt + 1) % count
                     break
 
+    # hold every channel back until the first cycle with traffic
+    owner[:scen.start] = IDLE
+
     # check the channelizer rule
     same = (owner[1:] == owner[:-1]) & (owner[1:] != IDLE)
     if np.any(same):
         cycle = int(np.flatnonzero(same)[0]) + 1
         raise ScheduleError(f"ch {owner[cycle]} has beats in cycles {cycle - 1} and {cycle}")
+    return insert_bursts(scen, owner)
+
+
+def insert_bursts(scen, owner):
+    """Break the channelizer rule on purpose. A burst of n beats starts at the
+    channel's first beat at or after the event and fills the n - 1 cycles after it
+    with beats of the channel, and every later slot moves back by as many cycles.
+    The input rule keeps every second beat of the burst, so the channel's next beats
+    move into those cycles and their own cycles are left idle. The channel then
+    receives the same samples in the same order as without the burst."""
+    for event in scen.events:
+        length = event.fields.get("burst")
+        if length is None:
+            continue
+        after = np.flatnonzero(owner[event.cycle:] == event.channel)
+        if not len(after):
+            raise ScheduleError(f"line {event.line}: ch {event.channel} has no beat at or after "
+                                f"cycle {event.cycle} to start a burst")
+        cycle = event.cycle + int(after[0])
+        owner = np.insert(owner, cycle + 1, np.full(length - 1, event.channel, dtype=owner.dtype))
+        moved = np.flatnonzero(owner[cycle + length:] == event.channel)[:(length - 1) // 2]
+        if len(moved) < (length - 1) // 2:
+            raise ScheduleError(f"line {event.line}: ch {event.channel} has too few beats after the burst")
+        owner[cycle + length + moved] = IDLE
     return owner
 
 
+def rule_accepted(owner):
+    """True for every beat that the ingress keeps under the input rule: a beat whose
+    channel equals that of the beat accepted in the previous cycle is discarded."""
+    keep = owner != IDLE
+    repeat = np.flatnonzero((owner[1:] == owner[:-1]) & (owner[1:] != IDLE)) + 1
+    for cycle in repeat:
+        if keep[cycle - 1]:
+            keep[cycle] = False
+    return keep
+
+
+def extra_beats(owner):
+    """Cycles of the beats that the input rule discards."""
+    return np.flatnonzero((owner != IDLE) & ~rule_accepted(owner))
+
+
 def beat_cycles(owner, channel):
-    return np.flatnonzero(owner == channel)
+    """Cycles of the channel's beats that pass the input rule."""
+    return np.flatnonzero((owner == channel) & rule_accepted(owner))

@@ -75,10 +75,13 @@ def _segments(scen, channel, cycles):
 
 def generate(scen, channel, cycles, seed):
     """Samples for every beat of the channel, as int16 I and Q, and the truth."""
-    # Separate streams keep a shorter run a prefix of a longer one.
-    rng = channel_rng(seed, channel, 0)
-    payload_rng = channel_rng(seed, channel, 1)
-    noise_rng = channel_rng(seed, channel, 2)
+    # Separate streams keep a shorter run a prefix of a longer one. A channel with
+    # wave set draws the streams of that channel, so both send the same samples.
+    source = scen.channels[channel].wave
+    source = channel if source is None else source
+    rng = channel_rng(seed, source, 0)
+    payload_rng = channel_rng(seed, source, 1)
+    noise_rng = channel_rng(seed, source, 2)
     nbeats = len(cycles)
     changes = _segments(scen, channel, cycles)
     base = changes[0][1]
