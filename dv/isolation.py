@@ -8,6 +8,8 @@ import sys
 
 import numpy as np
 
+from dv.model import schedule
+
 
 class CompareError(Exception):
     pass
@@ -33,8 +35,10 @@ def session(directory, channel, index=None):
 
 
 def channel_samples(directory, channel):
+    """Samples of the channel's beats that the input rule keeps."""
     table = np.loadtxt(os.path.join(directory, "slots.txt"), dtype=np.int64, ndmin=2)
-    mine = table[(table[:, 0] == 1) & (table[:, 1] == channel)]
+    owner = np.where(table[:, 0] == 1, table[:, 1], schedule.IDLE)
+    mine = table[(owner == channel) & schedule.rule_accepted(owner)]
     return mine[:, 2:4]
 
 
@@ -70,26 +74,29 @@ def session_starts(directory, channel):
     return [item["start_beat"] for item in sessions]
 
 
-def compare(mix_dir, alone_dir, channel, index=None, whole=False):
+def compare(mix_dir, alone_dir, channel, index=None, whole=False, alone_channel=None):
     # check that both runs give the channel the same accepted samples
+    alone_channel = channel if alone_channel is None else alone_channel
     if whole:
         # every session of the channel, which must start at the same beats in both runs
-        both = [session_starts(d, channel) for d in (mix_dir, alone_dir)]
+        both = [session_starts(mix_dir, channel), session_starts(alone_dir, alone_channel)]
         if not both[0] or both[0] != both[1]:
             raise CompareError(f"sessions start at beats {both[0]} in the mix and {both[1]} alone")
         starts = [both[0][0], both[1][0]]
     else:
-        sessions = [session(mix_dir, channel, index), session(alone_dir, channel)]
+        sessions = [session(mix_dir, channel, index), session(alone_dir, alone_channel)]
         starts = [item["start_beat"] for item in sessions]
     if starts[0] != starts[1]:
         raise CompareError(f"sessions start at beat {starts[0]} in the mix and {starts[1]} alone")
-    inputs = [channel_samples(d, channel)[starts[0]:] for d in (mix_dir, alone_dir)]
+    inputs = [channel_samples(mix_dir, channel)[starts[0]:],
+              channel_samples(alone_dir, alone_channel)[starts[0]:]]
     if len(inputs[0]) != len(inputs[1]):
         raise CompareError(f"{len(inputs[0])} accepted beats in the mix, {len(inputs[1])} alone")
     if not np.array_equal(inputs[0], inputs[1]):
         first = int(np.flatnonzero(np.any(inputs[0] != inputs[1], axis=1))[0])
         raise CompareError(f"input samples differ from session beat {first}")
-    print(f"isolation: ch {channel}, {len(inputs[0])} identical input beats from beat {starts[0]}",
+    against = "" if alone_channel == channel else f" and ch {alone_channel} alone"
+    print(f"isolation: ch {channel}{against}, {len(inputs[0])} identical input beats from beat {starts[0]}",
           flush=True)
 
     # compare output beats in order, cycles ignored
@@ -97,7 +104,7 @@ def compare(mix_dir, alone_dir, channel, index=None, whole=False):
         mix = channel_beats(mix_dir, channel)
     else:
         mix = session_beats(mix_dir, channel, sessions[0]["access"])
-    alone = channel_beats(alone_dir, channel)
+    alone = channel_beats(alone_dir, alone_channel)
     frames = sum(1 for _, fields in alone if fields[4] == 1)
     print(f"isolation: {len(mix)} output beats in the mix, {len(alone)} alone, "
           f"{frames} frame starts alone", flush=True)
@@ -116,6 +123,9 @@ def compare(mix_dir, alone_dir, channel, index=None, whole=False):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Compare one channel's output in a mix and alone")
     parser.add_argument("--channel", type=int, required=True)
+    parser.add_argument("--alone-channel", type=int, default=None,
+                        help="channel of the alone run that sends the same samples, if not the same "
+                             "number")
     parser.add_argument("--session", type=int, default=None,
                         help="session of the channel in the mix run to compare, from 0")
     parser.add_argument("mix_dir")
@@ -125,7 +135,7 @@ def main(argv=None):
                              "beats in both runs")
     args = parser.parse_args(argv)
     try:
-        compare(args.mix_dir, args.alone_dir, args.channel, args.session, args.whole)
+        compare(args.mix_dir, args.alone_dir, args.channel, args.session, args.whole, args.alone_channel)
     except (CompareError, OSError, KeyError, ValueError) as error:
         print(f"isolation: FAIL: {error}")
         return 1

@@ -399,6 +399,8 @@ def run_test(test, build, seed, ber=False):
         if "alone" in test:
             alone = {key: value for key, value in test.items() if key not in ("alone", "known_issue")}
             alone.update(name=test["name"] + "_alone", scen=test["alone"])
+            if "alone_gen_args" in test:
+                alone["gen_args"] = test["alone_gen_args"]
             result, reason, _ = run_test(alone, build, seed)
             if result != "PASS":
                 raise StepFailed(f"run alone failed: {reason}")
@@ -406,8 +408,23 @@ def run_test(test, build, seed, ber=False):
             session_args = ["--session", str(test["session"])] if "session" in test else []
             if test.get("whole"):
                 session_args.append("--whole")
-            python_step("isolation", ["dv.isolation", "--channel", str(test["channel"])]
-                        + session_args + [test_dir, alone_dir], test_dir)
+            if "alone_channel" in test:
+                session_args += ["--alone-channel", str(test["alone_channel"])]
+            if "channels" not in test:
+                python_step("isolation", ["dv.isolation", "--channel", str(test["channel"])]
+                            + session_args + [test_dir, alone_dir], test_dir)
+
+            # Compare every listed channel before reporting the ones that differ
+            differ = []
+            for number in test.get("channels", []):
+                try:
+                    python_step(f"isolation_ch{number}", ["dv.isolation", "--channel", str(number)]
+                                + session_args + [test_dir, alone_dir], test_dir)
+                except StepFailed:
+                    differ.append(number)
+            if differ:
+                raise StepFailed(f"isolation failed for ch {', '.join(map(str, differ))}, see "
+                                 f"{os.path.relpath(os.path.join(ROOT, test_dir), ROOT)}/isolation_ch*.log")
         result, reason = "PASS", ""
     except StepFailed as error:
         result, reason = "FAIL", str(error)
