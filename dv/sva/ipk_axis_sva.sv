@@ -56,14 +56,6 @@ module ipk_axis_sva #(
       m_axis_tvalid && out_mod != MOD_8PSK |-> llr2 == 6'd0 && (out_mod != MOD_BPSK || llr1 == 6'd0))
   else $error("axis: unused LLR field nonzero, modulation %0d", out_mod);
 
-  // Input channel never in two consecutive cycles
-  a_s_channel_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid |=> !s_axis_tvalid || s_axis_tuser != $past(
-      s_axis_tuser
-  ))
-  else $error("axis: stimulus has channel %0d in two consecutive cycles", s_axis_tuser);
-
   // Stream cases reached
   c_m_stall :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);

@@ -18,8 +18,12 @@
 #   check_args   extra options of dv.model.check (--delivery)
 #   alone        scenario with one channel of the test alone or among other
 #                channels; its output beats for that channel must equal those of the test
+#   alone_gen_args  gen_args of the alone run, when they differ from the test's
 #   whole        compare every session of the channel, starting at the same beats
 #   channel      the channel compared with the alone run
+#   channels     list of channels compared with the alone run, instead of channel
+#   alone_channel  channel of the alone run that sends the same samples as the
+#                compared ones (scenario key wave), if not the same number
 #   session      the channel's session in the test compared with the alone run,
 #                from 0; without it the channel must have one session
 #   ber_args     run dv.model.ber after the check with these options
@@ -649,6 +653,21 @@ TESTS = [
         check_args=["--delivery", "--allow-silent", "1-7"],
         ci=True,
         known_issue="channel 2's timing loop parts from the model's at the NCO wrap, 4.43 LLR steps on its only frame",
+    ),
+    dict(
+        name="input_spacing",
+        scen="scen/input_spacing.txt",
+        alone="scen/input_spacing_alone.txt",
+        channels=list(range(24)) + [40],
+        build="large",
+        seed=91,
+        tready="always",
+        # Bursts of channels 0, 5, 12, 23 and 40 break the input rule. Every channel's
+        # output must equal the run without the bursts.
+        gen_args=["--port-counts", "--checks", "dv.tests.spacing_checks"],
+        alone_gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
     ),
 ]
 
