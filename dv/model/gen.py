@@ -23,6 +23,8 @@ APPLY_CYCLES = 18
 IRQ_SETTLE = 4
 # Random stream of the samples of discarded extra beats, apart from every channel's
 EXTRA_STREAM = 1000
+# Model runs that may move an apply behind other channels' sessions
+APPLY_WAIT_PASSES = 4
 
 
 def event_counts(events):
@@ -69,8 +71,8 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
             control = controls[index]
             index += 1
             if control.kind in ("enable", "restart", "commit"):
-                start = int(np.searchsorted(beats, control.access + APPLY_DELAY))
-                active = {"start": start, "words": control.words, "access": control.access}
+                start = int(np.searchsorted(beats, control.begins + APPLY_DELAY))
+                active = {"start": start, "words": control.words, "access": control.begins}
             continue
 
         # find where the session ends and which commits it sees
@@ -86,7 +88,7 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
                 stop_index += 1
                 continue
             # a beat in the access cycle itself still belongs to the old session
-            end = int(np.searchsorted(beats, control.access, side="right"))
+            end = int(np.searchsorted(beats, control.begins, side="right"))
             ended_by = control.kind
             break
 
@@ -126,6 +128,33 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
         active = None
         index = stop_index
     return sessions
+
+
+def apply_waits(controls, sessions_of, log):
+    """Start every apply by restart in the first cycle of its access phase that
+    carries no other channel's switch beat of a session, and return the channels
+    whose applies moved."""
+    switches = {}
+    for number, sessions in sessions_of.items():
+        for previous, session in zip(sessions, sessions[1:]):
+            if previous.restart_beat is not None:
+                switches.setdefault(session.access, set()).add(number)
+            elif previous.stop_commit is not None and previous.stop_commit[0] in switches:
+                raise ValueError(f"ch {number}: a commit in SEARCH that waits for sessions is not modelled")
+    moved = set()
+    for control in controls:
+        if control.kind not in ("enable", "restart"):
+            continue
+        start = control.access
+        while switches.get(start, set()) - {control.channel}:
+            start += 1
+        start = None if start == control.access else start
+        if start != control.start:
+            control.start = start
+            moved.add(control.channel)
+            log(f"  ch {control.channel}: {control.kind} at cycle {control.access} starts in cycle "
+                f"{control.begins}, after the sessions of other channels")
+    return moved
 
 
 def model_frames(truth, outputs, sessions):
@@ -252,9 +281,32 @@ def main(argv=None):
         channel_samples[number] = (i, q)
         channel_beats[number] = beats
         truths[number] = truth
-        samples = i.astype(float) + 1j * q.astype(float)
-        sessions = channel_sessions(number, beats, samples, program.controls, program.coef_sets, log,
-                                    info["stages"])
+        all_sessions[number] = channel_sessions(number, beats, i.astype(float) + 1j * q.astype(float),
+                                                program.controls, program.coef_sets, log, info["stages"])
+
+    # run again every channel whose apply waits for other channels' sessions
+    for _ in range(APPLY_WAIT_PASSES):
+        try:
+            moved = apply_waits(program.controls, all_sessions, log)
+        except ValueError as error:
+            print(f"gen: {error}", file=sys.stderr)
+            return 2
+        if not moved:
+            break
+        for number in moved:
+            i, q = channel_samples[number]
+            all_sessions[number] = channel_sessions(number, channel_beats[number],
+                                                    i.astype(float) + 1j * q.astype(float),
+                                                    program.controls, program.coef_sets, log,
+                                                    info["stages"])
+    else:
+        print("gen: the applies that wait for sessions do not settle", file=sys.stderr)
+        return 2
+
+    for number in sorted(scen.channels):
+        beats = channel_beats[number]
+        truth = truths[number]
+        sessions = all_sessions[number]
         # a reset clears the input counters, so only later sessions count
         first_beat = 0 if traffic_reset is None else int(np.searchsorted(beats, traffic_reset))
         accepted += sum(s.stop - s.start for s in sessions if s.start >= first_beat)

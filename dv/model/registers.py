@@ -269,6 +269,12 @@ class Control:
     kind: str
     words: dict
     transfer: Transfer = None
+    # Cycle t in which an apply by restart starts, when other channels' sessions delay it
+    start: int = None
+
+    @property
+    def begins(self):
+        return self.access if self.start is None else self.start
 
 
 class ProgramError(Exception):

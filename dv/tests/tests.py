@@ -669,6 +669,39 @@ TESTS = [
         check_args=["--delivery"],
         ci=True,
     ),
+    dict(
+        name="restart_bus",
+        scen="scen/restart_bus.txt",
+        alone="scen/restart_bus_alone.txt",
+        channel=7,
+        session=1,
+        build="small",
+        seed=71,
+        tready="always",
+        # Sessions of channels 0 to 6 at switch beats in seven consecutive cycles meet
+        # the restart of channel 7 in the middle
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="restart_table",
+        scen="scen/restart_table.txt",
+        alone="scen/restart_table_alone.txt",
+        channels=list(range(20)),
+        alone_channel=0,
+        session=1,
+        build="large",
+        seed=73,
+        tready="always",
+        # Restarts of channels 13 to 19 within 256 cycles of their sessions, each after
+        # 16 restarts or sessions, must be refused. Every session at a switch beat must
+        # equal a clean start of the same samples.
+        gen_args=["--port-counts", "--checks", "dv.tests.restart_table_checks"],
+        alone_gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
 ]
 
 # Unit tests that fail only from random initial state, with a one-line reason.
