@@ -60,8 +60,8 @@ CHANNEL = [
     ("UW_MISSES", 0x5C, "RO", 0, FULL),
     ("LOSSES", 0x60, "RO", 0, FULL),
     ("SYMBOLS_OUT", 0x64, "RO", 0, FULL),
-    ("CH_IRQ_STATUS", 0x68, "W1C", 0, 0xF),
-    ("CH_IRQ_ENABLE", 0x6C, "RW", 0, 0xF),
+    ("CH_IRQ_STATUS", 0x68, "W1C", 0, 0x1F),
+    ("CH_IRQ_ENABLE", 0x6C, "RW", 0, 0x1F),
 ]
 SHADOWS = [row for row in CHANNEL if row[2] == "shadow"]
 CHANNEL_OFFSETS = {row[1] for row in CHANNEL}
@@ -316,7 +316,7 @@ def build_program(build, seed):
     for channel in range(num_ch):
         value = pattern(rng)
         prog.write(ch_addr(channel, 0x6C), value)
-        prog.ch_irq_enable[channel] = value & 0xF
+        prog.ch_irq_enable[channel] = value & 0x1F
     for channel in range(num_ch):
         prog.check_channel(channel, "CH_IRQ_ENABLE")
     for value in (FULL, 0x5, 0x2, 0):
