@@ -1331,6 +1331,13 @@ event or a global setting. ``#`` starts a comment.
    * - ``slip``
      - none
      - Jump of the transmitted carrier phase in degrees, ``at`` lines only
+   * - ``wave``
+     - own
+     - Channel whose payload, noise and timing streams the channel draws, so
+       that two channels with the same settings send the same samples
+   * - ``burst``
+     - none
+     - ``n`` beats of the channel in consecutive cycles, ``at`` lines only
 
 ``at T`` lines take effect at cycle ``T``. ``off`` clears ENABLE, ``on`` sets it,
 ``restart`` writes RESTART, and field changes write the shadow registers and
@@ -1344,3 +1351,10 @@ after ``T``. Place such an event well inside a payload, so that this frame is
 also the one at which the committed fields take effect in the receiver. A new
 ``sps`` takes effect one frame later, because the receiver first releases the
 start of that frame at the old rate and then starts a new session.
+
+``start N`` holds every channel's input back until cycle ``N``. A burst
+starts with the channel's first beat at or after ``T`` and fills the next
+``n - 1`` cycles with beats of the channel, which moves every later slot back
+by ``n - 1`` cycles. The input rule keeps the odd beats of the burst, which
+carry the channel's next samples, and the cycles that those samples would have
+used stay empty. The even beats carry full-scale noise.

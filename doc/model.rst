@@ -81,6 +81,11 @@ transfer follows 24 cycles later. A beat of the channel in cycle ``t`` still
 goes to the old session, beats in ``t + 1`` to ``t + 16`` are discarded, and
 the new session starts with the first beat in cycle ``t + 17`` or later. The
 model ends a session at a disable write by the same rule.
+An apply whose access phase meets switch beats of other channels' sessions
+starts in the first cycle without one. The model finds those beats in a first
+run over every channel and runs the delayed channels again. A commit in SEARCH
+that would wait in this way is not modelled, and ``gen`` fails on it. The model
+takes only the beats that the input rule accepts.
 
 The testbench compares a read under its mask (all ones when it is left out).
 Read data ``beats`` expects the output beats that the testbench has seen, and

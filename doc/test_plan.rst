@@ -276,6 +276,52 @@ Top-level tests
      - The session that the commit starts is bit-identical to the clean start,
        ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, and the comparison with
        the model and full delivery pass
+   * - ``commit_rows``
+     - A channel on every second slot commits a new ``SPS`` and new loop gains
+       in LOCK, so that the commit write copies the configuration words while
+       the channel's beats read them, then the same channel started clean with
+       the committed fields at the switch beat that the model computes
+     - The session that the commit starts is bit-identical to the clean start,
+       ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, and the comparison with
+       the model and full delivery pass
+   * - ``input_spacing``
+     - Twenty-four channels of the large build share three of every four slots
+       and channel 40 takes the fourth. Channels 0, 5, 12, 23 and 40 send
+       bursts of 2 to 8 beats in consecutive cycles, in acquisition and in
+       LOCK, whose even beats carry full-scale noise. The same run without the
+       bursts follows.
+     - Every channel's output is bit-identical in both runs, so the discarded
+       beats change no channel and the accepted odd beats of a burst continue
+       their channel. ``SPACING`` is set on exactly the five channels, ``irq``
+       rises within three cycles of a discarded beat of channel 5 with only
+       its ``SPACING`` enabled, both before and after a clearing write, and
+       ``IRQ_CHANNELS0``, ``DISCARD`` and ``IN_DISCARDED`` follow the first
+       burst. ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact at the end, and
+       the comparison with the model and full delivery pass.
+   * - ``restart_bus``
+     - Channels 0 to 6 of the small build send the same waveform from the same
+       beat and commit a new ``SPS`` in LOCK, so their switch beats fall in
+       seven consecutive cycles. Channel 7 is restarted with its access phase
+       in the third of them. The same channel 7 started clean at the beat that
+       the model gives follows.
+     - The apply waits for the sessions, and the restarted session is
+       bit-identical to the clean start. Every other session passes the
+       comparison with the model and full delivery, ``IN_ACCEPTED`` and
+       ``IN_DISCARDED`` are exact, and the control checker's bound on the
+       restart pulse holds.
+   * - ``restart_table``
+     - Twenty channels of the large build send the same waveform from the same
+       beat and commit a new ``SPS`` in LOCK, so their sessions fall in twenty
+       consecutive cycles, 57 to 188 cycles after APB restarts of three other
+       channels. The sessions of channels 13 to 19 each follow 16 restarts or
+       sessions within 256 cycles. Each of these channels is restarted 100 to
+       204 cycles after its switch beat. Channel 0 started clean at the switch
+       beat follows.
+     - Every restart is refused with ``PSLVERR`` after a ``STATUS`` read with
+       ``RESTART_BUSY`` at 1, which reads 0 again 256 cycles after the last
+       switch beat. Every session at a switch beat is bit-identical to the
+       clean start, so no sample of an older epoch counts in it, and the
+       comparison with the model and full delivery pass.
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset
@@ -409,6 +455,16 @@ the build and seed. The scenario tests add their reads through ``dv.model.gen
 --checks`` with the modules ``dv.tests.irq_checks``, ``dv.tests.drop_checks``,
 ``dv.tests.commit_checks`` and ``dv.tests.counters``, which place each read
 from the cycles of the model's events, three frames after a lock.
+``dv.tests.spacing_checks`` places the reads and ``irq`` checks of
+``input_spacing`` around the bursts, and ``dv.tests.restart_table_checks``
+the refused restarts of ``restart_table`` after the model's switch beats.
+
+A test with an ``alone`` scenario runs that scenario after the test and compares
+the channel's output beats, in order and without their cycles, with those of
+the alone run (``python3 -m dv.isolation``). Both sessions must start at the
+same beat of the channel and receive the same accepted samples from there on.
+The channels that send the same waveform (scenario key ``wave``) in
+``restart_table`` are each compared with one clean start of channel 0.
 ``dv.tests.status_checks`` adds the reads of ``status_run``, and
 ``dv/tests/irq_timing.py``, ``dv/tests/read_carry.py`` and
 ``dv/tests/agc_limit.py`` write their own programs.

@@ -702,6 +702,21 @@ TESTS = [
         check_args=["--delivery"],
         ci=True,
     ),
+    dict(
+        name="commit_rows",
+        scen="scen/commit_rows.txt",
+        alone="scen/commit_rows_alone.txt",
+        channel=0,
+        session=1,
+        build="small",
+        seed=77,
+        tready="always",
+        # The commit write of channel 0 copies its configuration words while the
+        # channel's beats read them, every second cycle
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
 ]
 
 # Unit tests that fail only from random initial state, with a one-line reason.
