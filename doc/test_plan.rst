@@ -322,6 +322,16 @@ Top-level tests
        switch beat. Every session at a switch beat is bit-identical to the
        clean start, so no sample of an older epoch counts in it, and the
        comparison with the model and full delivery pass.
+   * - ``switch_posts``
+     - Channels 0 to 7 of the large build send the same waveform from the same
+       beat and commit a new ``SPS`` in LOCK, so their switch posts reach the
+       ingress in eight consecutive cycles. A commit write of channel 8 copies
+       its configuration words over the same cycles. Channel 0 started clean
+       at the switch beat follows.
+     - Every one of the eight sessions is bit-identical to the clean start, so
+       no post is lost and every channel switches at its beat. The ingress
+       checker finds no lost post, and the comparison with the model, full
+       delivery and the input counters pass.
    * - ``reset_apb``
      - Register reset values, an unmapped address, an APB access and an input
        beat in the first cycle after reset
@@ -464,7 +474,8 @@ the channel's output beats, in order and without their cycles, with those of
 the alone run (``python3 -m dv.isolation``). Both sessions must start at the
 same beat of the channel and receive the same accepted samples from there on.
 The channels that send the same waveform (scenario key ``wave``) in
-``restart_table`` are each compared with one clean start of channel 0.
+``restart_table`` and ``switch_posts`` are each compared with one clean start
+of channel 0.
 ``dv.tests.status_checks`` adds the reads of ``status_run``, and
 ``dv/tests/irq_timing.py``, ``dv/tests/read_carry.py`` and
 ``dv/tests/agc_limit.py`` write their own programs.

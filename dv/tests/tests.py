@@ -703,6 +703,23 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="switch_posts",
+        scen="scen/switch_posts.txt",
+        alone="scen/switch_posts_alone.txt",
+        channels=list(range(8)),
+        alone_channel=0,
+        session=1,
+        build="large",
+        seed=75,
+        tready="always",
+        # Switch posts of channels 0 to 7 in eight consecutive cycles meet the
+        # configuration words of a commit of channel 8
+        gen_args=["--port-counts"],
+        alone_gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
         name="commit_rows",
         scen="scen/commit_rows.txt",
         alone="scen/commit_rows_alone.txt",
