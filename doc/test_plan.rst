@@ -324,10 +324,11 @@ Top-level tests
        comparison with the model and full delivery pass.
    * - ``switch_posts``
      - Channels 0 to 7 of the large build send the same waveform from the same
-       beat and commit a new ``SPS`` in LOCK, so their switch posts reach the
-       ingress in eight consecutive cycles. A commit write of channel 8 copies
-       its configuration words over the same cycles. Channel 0 started clean
-       at the switch beat follows.
+       beat and commit a new ``SPS`` in LOCK. Ten channels share the slots, so
+       the switch posts reach the ingress in eight consecutive cycles, each in
+       the cycle of a beat of its own channel. A commit write of channel 8
+       copies its configuration words over the same cycles. Channel 0 started
+       clean at the switch beat follows.
      - Every one of the eight sessions is bit-identical to the clean start, so
        no post is lost and every channel switches at its beat. The ingress
        checker finds no lost post, and the comparison with the model, full

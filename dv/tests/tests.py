@@ -679,7 +679,9 @@ TESTS = [
         seed=71,
         tready="always",
         # Sessions of channels 0 to 6 at switch beats in seven consecutive cycles meet
-        # the restart of channel 7 in the middle
+        # the restart of channel 7 in the middle. Every channel then acquires again,
+        # so the output stops for about 10,000 cycles.
+        quiet=20000,
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=True,
@@ -712,8 +714,8 @@ TESTS = [
         build="large",
         seed=75,
         tready="always",
-        # Switch posts of channels 0 to 7 in eight consecutive cycles meet the
-        # configuration words of a commit of channel 8
+        # Switch posts of channels 0 to 7 in eight consecutive cycles, each with a beat
+        # of its channel, meet the configuration words of a commit of channel 8
         gen_args=["--port-counts"],
         alone_gen_args=["--port-counts"],
         check_args=["--delivery"],
