@@ -276,6 +276,14 @@ Top-level tests
      - The session that the commit starts is bit-identical to the clean start,
        ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, and the comparison with
        the model and full delivery pass
+   * - ``apply_rows``
+     - A channel on every second slot commits a new ``SPS`` and new loop gains
+       in SEARCH, which applies them by a restart whose first beat of the new
+       session comes in cycle ``t + 17``, then the same channel started clean
+       with the committed fields at that beat
+     - The session after the apply is bit-identical to the clean start,
+       ``IN_ACCEPTED`` and ``IN_DISCARDED`` are exact, and the comparison with
+       the model and full delivery pass
    * - ``commit_rows``
      - A channel on every second slot commits a new ``SPS`` and new loop gains
        in LOCK, so that the commit write copies the configuration words while

@@ -722,6 +722,21 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="apply_rows",
+        scen="scen/apply_rows.txt",
+        alone="scen/apply_rows_alone.txt",
+        channel=0,
+        session=1,
+        build="small",
+        seed=79,
+        tready="always",
+        # A commit in SEARCH applies new fields by a restart while the channel's beats
+        # arrive every second cycle, the first of the new session in cycle t + 17
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
         name="commit_rows",
         scen="scen/commit_rows.txt",
         alone="scen/commit_rows_alone.txt",
