@@ -322,8 +322,8 @@ Top-level tests
        beat and commit a new ``SPS`` in LOCK, so their sessions fall in twenty
        consecutive cycles, 57 to 188 cycles after APB restarts of three other
        channels. The sessions of channels 13 to 19 each follow 16 restarts or
-       sessions within 256 cycles. Each of these channels is restarted 100 to
-       204 cycles after its switch beat. Channel 0 started clean at the switch
+       sessions within 256 cycles. Each of these channels is restarted 109 to
+       199 cycles after its switch beat. Channel 0 started clean at the switch
        beat follows.
      - Every restart is refused with ``PSLVERR`` after a ``STATUS`` read with
        ``RESTART_BUSY`` at 1, which reads 0 again 256 cycles after the last

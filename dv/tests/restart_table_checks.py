@@ -6,7 +6,7 @@ CTRL = 0x00
 STATUS = 0x40
 RESTART_BUSY = 0x10
 
-# The restart follows the switch beat by this many cycles, inside the 256-cycle rule
+# The checks start this many cycles after the first crowded switch beat, inside the 256-cycle rule
 RESTART_AFTER = 100
 GUARD = 256
 GAP = 8
@@ -49,7 +49,7 @@ def checks(run):
     if not crowded:
         raise ValueError("no session at a switch beat follows 16 restarts or sessions within 256 cycles")
 
-    # Restart each of them 100 cycles after its switch beat, which the 256-cycle rule refuses
+    # Restart each of them within 256 cycles of its switch beat, which the rule refuses
     lines = []
     now = crowded[0][0] + RESTART_AFTER
     for cycle, number in crowded:
