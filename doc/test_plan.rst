@@ -477,6 +477,10 @@ from the cycles of the model's events, three frames after a lock.
 ``dv.tests.spacing_checks`` places the reads and ``irq`` checks of
 ``input_spacing`` around the bursts, and ``dv.tests.restart_table_checks``
 the refused restarts of ``restart_table`` after the model's switch beats.
+``dv.tests.crowd_checks`` adds no read. It fails the generation of
+``restart_bus``, ``restart_table`` and ``switch_posts`` when the model no
+longer places at least seven switch beats, and seven of the beats that the
+switch posts come from, in consecutive cycles.
 
 A test with an ``alone`` scenario runs that scenario after the test and compares
 the channel's output beats, in order and without their cycles, with those of

@@ -682,7 +682,8 @@ TESTS = [
         # the restart of channel 7 in the middle. Every channel then acquires again,
         # so the output stops for about 10,000 cycles.
         quiet=20000,
-        gen_args=["--port-counts"],
+        gen_args=["--port-counts", "--checks", "dv.tests.crowd_checks"],
+        alone_gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=True,
     ),
@@ -699,7 +700,8 @@ TESTS = [
         # Restarts of channels 13 to 19 within 256 cycles of their sessions, each after
         # 16 restarts or sessions, must be refused. Every session at a switch beat must
         # equal a clean start of the same samples.
-        gen_args=["--port-counts", "--checks", "dv.tests.restart_table_checks"],
+        gen_args=["--port-counts", "--checks", "dv.tests.restart_table_checks",
+                  "--checks", "dv.tests.crowd_checks"],
         alone_gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=True,
@@ -716,7 +718,7 @@ TESTS = [
         tready="always",
         # Switch posts of channels 0 to 7 in eight consecutive cycles, each with a beat
         # of its channel, meet the configuration words of a commit of channel 8
-        gen_args=["--port-counts"],
+        gen_args=["--port-counts", "--checks", "dv.tests.crowd_checks"],
         alone_gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=True,
