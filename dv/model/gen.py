@@ -21,6 +21,10 @@ AGC_READ_TOLERANCE = 8
 TRANSFER_CYCLES = 2
 APPLY_CYCLES = 18
 IRQ_SETTLE = 4
+# Random stream of the samples of discarded extra beats, apart from every channel's
+EXTRA_STREAM = 1000
+# Model runs that may move an apply behind other channels' sessions
+APPLY_WAIT_PASSES = 4
 
 
 def event_counts(events):
@@ -67,8 +71,8 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
             control = controls[index]
             index += 1
             if control.kind in ("enable", "restart", "commit"):
-                start = int(np.searchsorted(beats, control.access + APPLY_DELAY))
-                active = {"start": start, "words": control.words, "access": control.access}
+                start = int(np.searchsorted(beats, control.begins + APPLY_DELAY))
+                active = {"start": start, "words": control.words, "access": control.begins}
             continue
 
         # find where the session ends and which commits it sees
@@ -84,7 +88,7 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
                 stop_index += 1
                 continue
             # a beat in the access cycle itself still belongs to the old session
-            end = int(np.searchsorted(beats, control.access, side="right"))
+            end = int(np.searchsorted(beats, control.begins, side="right"))
             ended_by = control.kind
             break
 
@@ -126,6 +130,33 @@ def channel_sessions(number, beats, samples, controls, coef_sets, log, stages=3)
     return sessions
 
 
+def apply_waits(controls, sessions_of, log):
+    """Start every apply by restart in the first cycle of its access phase that
+    carries no other channel's switch beat of a session, and return the channels
+    whose applies moved."""
+    switches = {}
+    for number, sessions in sessions_of.items():
+        for previous, session in zip(sessions, sessions[1:]):
+            if previous.restart_beat is not None:
+                switches.setdefault(session.access, set()).add(number)
+            elif previous.stop_commit is not None and previous.stop_commit[0] in switches:
+                raise ValueError(f"ch {number}: a commit in SEARCH that waits for sessions is not modelled")
+    moved = set()
+    for control in controls:
+        if control.kind not in ("enable", "restart"):
+            continue
+        start = control.access
+        while switches.get(start, set()) - {control.channel}:
+            start += 1
+        start = None if start == control.access else start
+        if start != control.start:
+            control.start = start
+            moved.add(control.channel)
+            log(f"  ch {control.channel}: {control.kind} at cycle {control.access} starts in cycle "
+                f"{control.begins}, after the sessions of other channels")
+    return moved
+
+
 def model_frames(truth, outputs, sessions):
     """Group released symbols into frames and align each to the truth."""
     rows = []
@@ -145,7 +176,7 @@ def model_frames(truth, outputs, sessions):
     return rows
 
 
-def write_slots(path, owner, channel_samples, channel_beats):
+def write_slots(path, owner, channel_samples, channel_beats, seed):
     table = np.zeros((len(owner), 4), dtype=np.int64)
     table[:, 0] = owner >= 0
     table[:, 1] = np.where(owner >= 0, owner, 0)
@@ -153,6 +184,12 @@ def write_slots(path, owner, channel_samples, channel_beats):
         cycles = channel_beats[number]
         table[cycles, 2] = i
         table[cycles, 3] = q
+
+    # Fill the beats that the input rule discards with full-scale noise, so that one
+    # taken by mistake shows in the channel's output
+    extra = schedule.extra_beats(owner)
+    noise = np.random.default_rng([int(seed), EXTRA_STREAM]).integers(-32768, 32768, (len(extra), 2))
+    table[extra, 2:4] = noise
     np.savetxt(path, table, fmt="%d")
 
 
@@ -225,6 +262,9 @@ def main(argv=None):
     owner = schedule.build(scen)
     program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe, traffic_reset)
     log(f"schedule built, {len(program.transfers)} APB transfers")
+    extra_cycles = schedule.extra_beats(owner)
+    if len(extra_cycles):
+        log(f"{len(extra_cycles)} extra beats break the input rule, first in cycle {extra_cycles[0]}")
 
     # SLIPS expected per channel
     slip_counts = {}
@@ -241,9 +281,32 @@ def main(argv=None):
         channel_samples[number] = (i, q)
         channel_beats[number] = beats
         truths[number] = truth
-        samples = i.astype(float) + 1j * q.astype(float)
-        sessions = channel_sessions(number, beats, samples, program.controls, program.coef_sets, log,
-                                    info["stages"])
+        all_sessions[number] = channel_sessions(number, beats, i.astype(float) + 1j * q.astype(float),
+                                                program.controls, program.coef_sets, log, info["stages"])
+
+    # run again every channel whose apply waits for other channels' sessions
+    for _ in range(APPLY_WAIT_PASSES):
+        try:
+            moved = apply_waits(program.controls, all_sessions, log)
+        except ValueError as error:
+            print(f"gen: {error}", file=sys.stderr)
+            return 2
+        if not moved:
+            break
+        for number in moved:
+            i, q = channel_samples[number]
+            all_sessions[number] = channel_sessions(number, channel_beats[number],
+                                                    i.astype(float) + 1j * q.astype(float),
+                                                    program.controls, program.coef_sets, log,
+                                                    info["stages"])
+    else:
+        print("gen: the applies that wait for sessions do not settle", file=sys.stderr)
+        return 2
+
+    for number in sorted(scen.channels):
+        beats = channel_beats[number]
+        truth = truths[number]
+        sessions = all_sessions[number]
         # a reset clears the input counters, so only later sessions count
         first_beat = 0 if traffic_reset is None else int(np.searchsorted(beats, traffic_reset))
         accepted += sum(s.stop - s.start for s in sessions if s.start >= first_beat)
@@ -301,7 +364,7 @@ def main(argv=None):
         log(f"  ch {number}: {len(aligned)} model frames, {symbols} symbols, {errors} symbol errors")
 
     # stimulus files
-    write_slots(os.path.join(args.out, "slots.txt"), owner, channel_samples, channel_beats)
+    write_slots(os.path.join(args.out, "slots.txt"), owner, channel_samples, channel_beats, seed)
     lines = program.lines()
     port_counts = None
     if args.port_counts:
@@ -309,7 +372,7 @@ def main(argv=None):
         counted = owner if traffic_reset is None else owner[traffic_reset + registers.RESET_LENGTH:]
         sent = int(np.sum(counted >= 0))
         port_counts = {"sent": sent, "accepted": accepted, "discarded": sent - accepted}
-        cycle = max(scen.cycles, program.transfers[-1].cycle + registers.TRANSFER_GAP) + COUNT_READ_DELAY
+        cycle = max(len(owner), program.transfers[-1].cycle + registers.TRANSFER_GAP) + COUNT_READ_DELAY
         lines.append(f"{cycle} R {registers.ADDR_IN_ACCEPTED:04x} {accepted & 0xFFFFFFFF:08x} ok")
         lines.append(f"{cycle + registers.TRANSFER_GAP} R {registers.ADDR_IN_DISCARDED:04x} "
                      f"{(sent - accepted) & 0xFFFFFFFF:08x} ok")

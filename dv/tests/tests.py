@@ -18,8 +18,12 @@
 #   check_args   extra options of dv.model.check (--delivery)
 #   alone        scenario with one channel of the test alone or among other
 #                channels; its output beats for that channel must equal those of the test
+#   alone_gen_args  gen_args of the alone run, when they differ from the test's
 #   whole        compare every session of the channel, starting at the same beats
 #   channel      the channel compared with the alone run
+#   channels     list of channels compared with the alone run, instead of channel
+#   alone_channel  channel of the alone run that sends the same samples as the
+#                compared ones (scenario key wave), if not the same number
 #   session      the channel's session in the test compared with the alone run,
 #                from 0; without it the channel must have one session
 #   ber_args     run dv.model.ber after the check with these options
@@ -653,6 +657,105 @@ TESTS = [
         # by the parted-loop rule, which the self-test shows can fail.
         track=True,
         check_args=["--delivery", "--allow-silent", "1-7", "--parted-timing", "--self-test"],
+        ci=True,
+    ),
+    dict(
+        name="input_spacing",
+        scen="scen/input_spacing.txt",
+        alone="scen/input_spacing_alone.txt",
+        channels=list(range(24)) + [40],
+        build="large",
+        seed=91,
+        tready="always",
+        # Bursts of channels 0, 5, 12, 23 and 40 break the input rule. Every channel's
+        # output must equal the run without the bursts.
+        gen_args=["--port-counts", "--checks", "dv.tests.spacing_checks"],
+        alone_gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="restart_bus",
+        scen="scen/restart_bus.txt",
+        alone="scen/restart_bus_alone.txt",
+        channel=7,
+        session=1,
+        build="small",
+        seed=71,
+        tready="always",
+        # Sessions of channels 0 to 6 at switch beats in seven consecutive cycles meet
+        # the restart of channel 7 in the middle. Every channel then acquires again,
+        # so the output stops for about 10,000 cycles.
+        quiet=20000,
+        gen_args=["--port-counts", "--checks", "dv.tests.crowd_checks"],
+        alone_gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="restart_table",
+        scen="scen/restart_table.txt",
+        alone="scen/restart_table_alone.txt",
+        channels=list(range(20)),
+        alone_channel=0,
+        session=1,
+        build="large",
+        seed=73,
+        tready="always",
+        # Restarts of channels 13 to 19 within 256 cycles of their sessions, each after
+        # 16 restarts or sessions, must be refused. Every session at a switch beat must
+        # equal a clean start of the same samples.
+        gen_args=["--port-counts", "--checks", "dv.tests.restart_table_checks",
+                  "--checks", "dv.tests.crowd_checks"],
+        alone_gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="switch_posts",
+        scen="scen/switch_posts.txt",
+        alone="scen/switch_posts_alone.txt",
+        channels=list(range(8)),
+        alone_channel=0,
+        session=1,
+        build="large",
+        seed=75,
+        tready="always",
+        # Switch posts of channels 0 to 7 in eight consecutive cycles, each with a beat
+        # of its channel, meet the configuration words of a commit of channel 8
+        gen_args=["--port-counts", "--checks", "dv.tests.crowd_checks"],
+        alone_gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="apply_rows",
+        scen="scen/apply_rows.txt",
+        alone="scen/apply_rows_alone.txt",
+        channel=0,
+        session=1,
+        build="small",
+        seed=79,
+        tready="always",
+        # A commit in SEARCH applies new fields by a restart while the channel's beats
+        # arrive every second cycle, the first of the new session in cycle t + 17
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="commit_rows",
+        scen="scen/commit_rows.txt",
+        alone="scen/commit_rows_alone.txt",
+        channel=0,
+        session=1,
+        build="small",
+        seed=77,
+        tready="always",
+        # The commit write of channel 0 copies its configuration words while the
+        # channel's beats read them, every second cycle
+        gen_args=["--port-counts"],
+        check_args=["--delivery"],
         ci=True,
     ),
 ]
