@@ -19,10 +19,10 @@ RTL_F := dv/lint/waivers.vlt -f rtl/ipk.f -f rtl/ipk_macros.f
 all: lint test elab
 
 lint:
-	@for build in large small; do \
-	  echo "lint: verilator -Wall, $$build build"; \
-	  $(VERILATOR) --lint-only -Wall $(PARAMS_$$build) $(RTL_F) --top-module ipk_demod || exit 1; \
-	done
+	@echo "lint: verilator -Wall, large build"
+	@$(VERILATOR) --lint-only -Wall $(PARAMS_large) $(RTL_F) --top-module ipk_demod
+	@echo "lint: verilator -Wall, small build"
+	@$(VERILATOR) --lint-only -Wall $(PARAMS_small) $(RTL_F) --top-module ipk_demod
 	@bash scripts/lint_slang.sh
 
 elab:

@@ -46,6 +46,8 @@ module ipk_carrier_back #(
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
   // Place the configuration bank above the channel index
+  // A build with fewer channels uses only the low bits of the channel number
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic [CH_W:0] bank_row;
     input bank;
     input [CH_W-1:0] channel;
@@ -55,6 +57,7 @@ module ipk_carrier_back #(
       bank_row[IDX_W-1:0] = channel[IDX_W-1:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam integer POW_W = 16;
   localparam integer POW_FRAC = 10;
