@@ -14,7 +14,8 @@ from .receiver import run_session
 LOCK_LIMIT = 3000
 HIT_FRACTION = 0.95
 MAX_JOBS = 2
-SLIP_LIMIT = 2
+FRAMES_AFTER_LOCK = 20
+SLIPPING_PER_100 = 1
 SLOT_PERIOD = 2
 
 
@@ -55,8 +56,8 @@ def run_trial(job):
 
     _words, cfg = trial_config(settings)
 
-    # run long enough to see MISS_LIMIT unique words after a late lock
-    symbols = settings.limit + (cfg.miss_limit + 1) * settings.frame
+    # run on for the stated number of frames after a lock at the deadline
+    symbols = settings.limit + max(settings.frames_after, cfg.miss_limit + 1) * settings.frame
     cycles = int(SLOT_PERIOD * settings.sps * (1 + 1e-6 * abs(settings.sto)) * symbols) + 4096
     text = (f"seed {seed}\ncycles {cycles}\n"
             f"ch 0 mod=qpsk sps={settings.sps} rolloff=0.20 cfo={cfo:+.6f} sto={settings.sto}ppm "
@@ -90,6 +91,8 @@ def parse_args(argv):
     parser.add_argument("--limit", type=int, default=LOCK_LIMIT, help="lock deadline in symbols")
     parser.add_argument("--frame", type=int, default=256)
     parser.add_argument("--uw", type=int, default=32)
+    parser.add_argument("--frames-after", type=int, default=FRAMES_AFTER_LOCK,
+                        help="frames run after a lock at the deadline, for slips and losses of lock")
     parser.add_argument("--fll-loop", type=float, help="FLL loop gain per symbol, FLL_GAIN times the QPSK slope")
     parser.add_argument("--t-boost", type=int)
     parser.add_argument("--c-boost", type=int)
@@ -148,23 +151,35 @@ def summarize(results, limit, log=print):
     if good:
         log(f"acq: lock symbol median {int(np.median(good))}, 90th percentile "
             f"{int(np.percentile(good, 90))}, worst {max(good)}")
-    slipping = [row for row in results if locked(row, limit) and row[6] > SLIP_LIMIT]
-    log(f"acq: {len(slipping)} of the locked trials slip more than {SLIP_LIMIT} times after lock")
+    slipping = [row for row in results if row[3] is not None and row[6] > 0]
+    losing = [row for row in results if row[3] is not None and row[3] <= limit and row[5]]
+    log(f"acq: {len(slipping)} trials slip after lock, {len(losing)} lose lock after a lock in time")
     for row in misses:
         log(f"acq: miss {describe(row)}")
-    return len(good), misses
+    for row in slipping:
+        log(f"acq: slip {describe(row)}")
+    return len(good), misses, slipping, losing
 
 
 def main(argv=None):
     args = parse_args(argv)
     results = run(args)
-    good, _misses = summarize(results, args.limit)
+    good, _misses, slipping, losing = summarize(results, args.limit)
     needed = math.ceil(HIT_FRACTION * len(results))
+    slip_bound = SLIPPING_PER_100 * len(results) // 100
+    failed = False
     if good < needed:
         print(f"FAIL: {good} of {len(results)} locked, {needed} needed")
-        return 1
-    print(f"PASS: {good} of {len(results)} locked, {needed} needed")
-    return 0
+        failed = True
+    if len(slipping) > slip_bound:
+        print(f"FAIL: {len(slipping)} trials slip after lock, at most {slip_bound} allowed")
+        failed = True
+    if losing:
+        print(f"FAIL: {len(losing)} trials lose lock after a lock in time")
+        failed = True
+    if not failed:
+        print(f"PASS: {good} of {len(results)} locked, {needed} needed, {len(slipping)} slipping, none losing lock")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
