@@ -157,9 +157,8 @@ it was accepted. While the channel stays enabled and is not being applied, beats
 1, 3, 5 and every later odd beat of the run are accepted and the even beats are
 discarded. A beat discarded by the rule also sets the ``SPACING``
 event of its channel (see Counters and interrupts), even when the channel is
-disabled or being applied in that cycle. The ingress reports such a beat to the
-control unit on ``spacing_valid``, with the channel on ``spacing_ch`` (6 bits),
-in the cycle after the beat, which is the cycle of its ``IN_DISCARDED`` count.
+disabled or being applied in that cycle. The event is raised in the cycle after
+the beat, the same cycle in which ``IN_DISCARDED`` counts it.
 
 Output stream
 -------------
