@@ -43,12 +43,13 @@ through by hand on the RTL, and both are fixed.
      - M-th power delay-and-multiply discriminator on on-time symbols, search
        on the sum of four partial-correlation magnitudes, and a frequency and
        phase load from the first soft unique word.
-     - Target 3 trial set in the reference model (``python3 -m dv.model.acq
-       --trials 100``): 96 to 100 of 100 with the register defaults on three
-       seed sets at five input levels from -45 to -3 dBFS. On the RTL, 98 of
+     - Target 3 trial sets in the reference model (``python3 -m dv.model.acq
+       --trials 100``), which run 20 frames past the deadline: 96 of 100 lock
+       in time and hold lock from seed 1 at -20 dBFS, and 93 to 99 in the 18
+       sets run before at five levels from -45 to -3 dBFS. On the RTL, 98 of
        100 trials of ``scen/acq50.txt`` (two runs of 50 channels, ``make ber``)
-       lock within 3,000 symbols. Lock losses after lock at 6 dB are listed in
-       the known issues.
+       lock within 3,000 symbols. Slips and losses of lock after lock at 6 dB
+       are a listed missed target.
    * - DR3
      - A channel at 3.7 samples per symbol reaches the interpolator with noise
        between 1.4 and 1.85 times the symbol rate, which folds into the matched
