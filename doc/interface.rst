@@ -1167,6 +1167,16 @@ reset value, disables every channel and marks every context fresh. RAM contents
 are never relied on. The first cycle after reset accepts an input beat (which is
 discarded, since no channel is enabled) and an APB access.
 
+You must hold ``rst_n`` low for at least 16 cycles. Whatever the flip-flops and
+RAMs hold at power-up, ``m_axis_tvalid``, ``s_apb_pready``, ``s_apb_pslverr``
+and ``irq`` are known from the first cycle after reset, and so is every
+flip-flop of control state. Control state is every valid bit, the per-channel
+fresh, enable, epoch, armed, pending, lock state and interrupt bits, the sticky
+event bits, and the pointers, full flags, discard flags and fill levels of the
+FIFOs, queues, mailboxes and restart table. Every other flip-flop and every RAM
+bit may stay unknown after reset until a valid slot or a register write sets it,
+and no control output or control state may depend on it before then.
+
 Comparison with the reference model
 ===================================
 
