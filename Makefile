@@ -14,7 +14,11 @@ PARAMS_large := -GNUM_CH=64 -GMAX_SPS=32
 PARAMS_small := -GNUM_CH=8 -GMAX_SPS=16
 RTL_F := dv/lint/waivers.vlt -f rtl/ipk.f -f rtl/ipk_macros.f
 
-.PHONY: all lint elab test coverage unit sim ber synth mutants formal clean
+# Small-build netlist of make xreset, synthesized again when the RTL changes
+NETLIST_SMALL := build/orfs_small/results/asap7/ipk_demod_small/base/1_2_yosys.v
+RTL_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/*/*.v rtl/*/*.vh rtl/*/*.f) syn/config.mk
+
+.PHONY: all lint elab test coverage unit sim ber synth mutants formal xreset clean
 
 all: lint test elab
 
@@ -54,3 +58,9 @@ synth:
 
 formal:
 	@bash scripts/formal.sh
+
+$(NETLIST_SMALL): $(RTL_SOURCES)
+	@bash scripts/synth.sh small
+
+xreset: $(NETLIST_SMALL)
+	@$(PYTHON) scripts/xreset.py --netlist $(NETLIST_SMALL)
