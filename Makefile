@@ -4,6 +4,8 @@ BUILD ?= large
 TEST ?= qpsk_sps4
 SEED ?= 1
 SCEN ?= scen/qpsk_single.txt
+GATE_TEST ?= restart_post
+GATE_SEED ?= 19
 UNIT ?= ctx_pipe
 JOBS ?= 4
 PYTHON ?= python3
@@ -14,11 +16,11 @@ PARAMS_large := -GNUM_CH=64 -GMAX_SPS=32
 PARAMS_small := -GNUM_CH=8 -GMAX_SPS=16
 RTL_F := dv/lint/waivers.vlt -f rtl/ipk.f -f rtl/ipk_macros.f
 
-# Small-build netlist of make xreset, synthesized again when the RTL changes
+# Small-build netlist of make gate and make xreset, synthesized again when the RTL changes
 NETLIST_SMALL := build/orfs_small/results/asap7/ipk_demod_small/base/1_2_yosys.v
 RTL_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/*/*.v rtl/*/*.vh rtl/*/*.f) syn/config.mk
 
-.PHONY: all lint elab test coverage unit sim ber synth mutants formal xreset clean
+.PHONY: all lint elab test coverage unit sim ber synth mutants formal gate xreset clean
 
 all: lint test elab
 
@@ -61,6 +63,9 @@ formal:
 
 $(NETLIST_SMALL): $(RTL_SOURCES)
 	@bash scripts/synth.sh small
+
+gate: $(NETLIST_SMALL)
+	@$(PYTHON) dv/run.py gate --netlist $(NETLIST_SMALL) --test $(GATE_TEST) --seed $(GATE_SEED)
 
 xreset: $(NETLIST_SMALL)
 	@$(PYTHON) scripts/xreset.py --netlist $(NETLIST_SMALL)

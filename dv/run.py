@@ -64,6 +64,19 @@ COVERAGE = False
 COVERAGE_BUILDS = ("small",)
 # Lines of a test run in a worker process, printed as one block when it ends
 BUFFER = None
+# Synthesized netlist that replaces the RTL in make gate, and the platform's cell models
+NETLIST = None
+CELL_MODELS = ("asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
+               "asap7sc7p5t_SIMPLE_RVT_TT_201020.v")
+# The netlist's ipk_demod has its parameters folded in, so the testbench's
+# parameter override finds nothing to set there. DFG optimization is turned off
+# because its time grows steeply with the depth of a chain of cells.
+GATE_ARGS = ["-Wno-PINNOTFOUND", "-fno-dfg"]
+# The small build's netlist holds some 380,000 cells, which Verilator takes far
+# longer to build and run than the RTL
+GATE_BUILD_TIMEOUT = 4 * 3600
+GATE_SIM_TIMEOUT = 4 * 3600
 
 
 def say(text):
@@ -78,6 +91,8 @@ def covered(build=None):
 
 
 def build_root(build=None):
+    if NETLIST:
+        return os.path.join("build", "gate")
     return os.path.join("build", "cov") if covered(build) else "build"
 
 
@@ -154,7 +169,24 @@ def expand_file_list(args):
 def tb_sources(track=False):
     sva = sorted(glob.glob("dv/sva/*.sv", root_dir=ROOT))
     tb = sorted(glob.glob("dv/tb/*.sv", root_dir=ROOT))
+    if NETLIST:
+        return gate_sources() + tb
     return RTL_ARGS + sva + tb + ([TRACK_PROBE] if track else [])
+
+
+def gate_sources():
+    """Return the netlist, the cell models and the macro models. The bound
+    checkers of dv/sva look at RTL signals that the netlist does not keep, so
+    they are left out."""
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home:
+        raise StepFailed("FLOW_HOME is not set, so the cell models cannot be found")
+    cell_dir = os.path.join(flow_home, "platforms", "asap7", "verilog", "stdcell")
+    cells = [os.path.join(cell_dir, name) for name in CELL_MODELS]
+    for path in [NETLIST] + cells:
+        if not os.path.exists(path):
+            raise StepFailed(f"missing {path}")
+    return [NETLIST] + cells + ["rtl/macros/fakeregfile_64x64.v", "rtl/macros/fakeregfile_128x64.v"]
 
 
 # Testbench build
@@ -181,8 +213,11 @@ def verilate(build, track=False):
     params = BUILDS[build]
     out_dir = os.path.join(build_root(build), f"tb_{build}_track" if track else f"tb_{build}")
     label = f"{build} with the tracking probe" if track else build
+    if NETLIST:
+        label = f"{build} netlist"
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
     command = (["verilator"] + VERILATOR_ARGS + (COVERAGE_ARGS if covered(build) else [])
+               + (GATE_ARGS if NETLIST else [])
                + [f"-G{name}={value}" for name, value in params.items()]
                + tb_sources(track)
                + ["-Mdir", os.path.join(out_dir, "obj"), "-o", "tb_top"])
@@ -207,7 +242,7 @@ def verilate(build, track=False):
         os.remove(stamp_path)
     start = time.time()
     log_path = os.path.join(ROOT, out_dir, "build.log")
-    code = run_logged(command, log_path, BUILD_TIMEOUT, echo=False)
+    code = run_logged(command, log_path, GATE_BUILD_TIMEOUT if NETLIST else BUILD_TIMEOUT, echo=False)
     if code != 0 or not os.path.exists(binary):
         for line in tail(log_path):
             say("    " + line.rstrip())
@@ -570,6 +605,25 @@ def command_ber(args):
     return 0 if result == "PASS" else 1
 
 
+def command_gate(args):
+    global NETLIST
+    NETLIST = os.path.abspath(args.netlist)
+    if not os.path.exists(NETLIST):
+        say(f"gate: no netlist at {args.netlist}")
+        return 1
+    test = find_test(args.test)
+    if test is None:
+        say(f"gate: no test or scenario named {args.test}")
+        return 1
+    if test.get("build", "small") != "small":
+        say(f"gate: {args.test} is a test of the {test['build']} build, and the netlist is the small build")
+        return 1
+    say(f"gate: {os.path.relpath(NETLIST, ROOT)} in place of the RTL, bound checkers left out")
+    test["sim_timeout"] = GATE_SIM_TIMEOUT
+    result, _, _ = run_test(test, "small", args.seed)
+    return 0 if result == "PASS" else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description="Build and run the demodulator tests.")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -587,8 +641,12 @@ def main():
     ber.add_argument("--build", choices=sorted(BUILDS), default="large")
     ber.add_argument("--scen", required=True)
     ber.add_argument("--seed", type=int, default=1)
+    gate = commands.add_parser("gate", help="run one test of the small build on its synthesized netlist")
+    gate.add_argument("--netlist", required=True)
+    gate.add_argument("--test", required=True)
+    gate.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    handlers = {"test": command_test, "sim": command_sim, "ber": command_ber}
+    handlers = {"test": command_test, "sim": command_sim, "ber": command_ber, "gate": command_gate}
     sys.exit(handlers[args.command](args))
 
 
