@@ -83,7 +83,9 @@ through by hand on the RTL, and are not fixed.
        initial state with the same results. ``qpsk_sps4`` runs from random,
        all-zero and all-one initial state, RAMs included, with the same
        output, and ``qpsk_reenable`` and ``restart_bp`` restart a locked
-       channel. The gate-level run from X is not done yet.
+       channel. ``make xreset`` starts the small build's netlist from X
+       through a reset with idle inputs. No restart has been run on the
+       netlist from X.
    * - DR6
      - A restart in LOCK with symbols waiting in the output FIFO and 40 slots of
        the channel in flight. Old slots seed the new contexts, FIFO pointers

@@ -14,8 +14,16 @@ Features not yet built
 
    * - Item
      - Reason
-   * - The gate-level run from X and layout.
+   * - Layout.
      - Not built yet.
+   * - A run of ``make gate``, the top-level test ``restart_post`` on the
+       small build's netlist.
+     - The Verilator build of the 383,863-cell netlist did not finish. A first
+       build with the default options was stopped after 33 minutes in
+       Verilator itself, and a second one without DFG optimization had not
+       finished either when it was stopped (load average about 20 on 8
+       cores). A chain of 3,000 ``AND2x2`` cells alone takes Verilator over
+       150 seconds with DFG optimization and 14 seconds without.
 
 Missed targets
 ==============
@@ -638,3 +646,38 @@ Weaknesses
      - The control unit test drives the switch and session reports by hand.
        ``commit_sps``, ``commit_uw``, ``commit_pending`` and ``commit_lock``
        run the whole path.
+   * - ``make xreset`` checks a reset from X with idle inputs only. A reset in
+       mid-traffic and a channel restart have not been run on the netlist from
+       X.
+     - The Icarus run of the small build's netlist takes 1.5 to 3 minutes
+       for 99 cycles, most of it to compile. A traffic run from X would also
+       need the top-level testbench, which Icarus does not compile.
+   * - The control state of ``make xreset`` is found by netlist names
+       (``dv/gate/control_state.txt``). A flip-flop of control state that
+       synthesis renames after a unit port outside those patterns is checked
+       as other state, whose unknown bits are counted but pass.
+     - Synthesis keeps the register name or takes the name of the port that
+       the flip-flop drives. Every pattern must match a flip-flop and unnamed
+       flip-flops count as control state, but a new renaming is not caught.
+   * - The reset length of 16 cycles in the specification is the length that
+       every testbench applies, not a need of the logic.
+     - In ``make xreset`` the four control outputs are known after the first
+       reset edge. Shorter resets have not been checked.
+   * - The small build synthesizes to more cells than the large build
+       (383,863 against 362,289, with 30,336 flip-flops against 23,844), and
+       its 52 register-file tiles use 18.1% of their bits.
+     - With 8 channels a per-channel array of up to 128 bits a row holds 1,024
+       bits or fewer, so the RAM wrapper keeps it in flip-flops (10,648 of the
+       30,336), and an array in tiles fills 8 of each tile's 64 rows. The rest
+       of the difference in cells has not been broken down (``bash
+       scripts/synth.sh small``, ``build/orfs_small/units.rpt``).
+   * - ``make gate`` does not check that the netlist it is given is the small
+       build's. The testbench's parameters have nothing to set in a netlist,
+       and that warning is turned off for the netlist run.
+     - The make target passes the small build's netlist from ``scripts/synth.sh
+       small``, but ``python3 dv/run.py gate --netlist`` takes any file.
+   * - The netlist runs of ``make gate`` and ``make xreset`` are zero-delay.
+       Verilator and Icarus Verilog skip the cells' timing blocks, and
+       ``make gate`` runs with two-state values.
+     - Timing is checked by static timing analysis only.
+

@@ -613,6 +613,48 @@ with the symbol gain free and held at 0, and checks that the mid output ahead
 of on-time output 352 keeps the gain of block 10 while the mid output after it
 takes the gain of block 11. It is not in the continuous-integration list.
 
+Netlist checks
+==============
+
+Two checks run the small build's synthesized netlist with the ASAP7
+standard-cell models of the platform and the project's own models of the
+register-file macros. Both first run ``scripts/synth.sh small`` when the netlist
+is missing or older than the RTL. They are not in the continuous-integration
+list, because the synthesis alone takes about half an hour.
+
+``make gate`` runs one top-level test with the netlist in place of the RTL.
+By default this is ``restart_post`` with seed 19, the shortest test of the
+small build that compares a locked channel's frames with the reference model.
+It also restarts channel 0 twice and compares the channel's output with a run
+of that channel alone. ``GATE_TEST`` and ``GATE_SEED`` name another test of the
+small build. The test passes on the same comparison as in ``make sim``. The
+bound checkers are left out, because they look at RTL signals that the netlist
+does not keep. Verilator runs the netlist with two-state values from random
+initial state, so this test does not look for unknown values. It has not yet
+completed a run (see the known issues).
+
+``make xreset`` runs the netlist in Icarus Verilog from unknown state, every
+flip-flop and RAM bit X at time 0. It holds ``rst_n`` low with idle inputs for
+the 16 cycles of the specification and fails on any X on ``m_axis_tvalid``,
+``s_apb_pready``, ``s_apb_pslverr`` or ``irq`` in the last reset cycle or in
+any of the 83 cycles after it, naming the signal and the cycle. It also fails
+on any X in a flip-flop of control state in the first cycle after reset and in
+the last cycle of the run. Nine register reads start in the first cycle after
+reset. ``ID``, ``IRQ_STATUS``, ``IRQ_ENABLE``, the three port counters,
+``IRQ_CHANNELS0`` and channel 0's ``CTRL`` must return their reset values, and
+a read of the unmapped address 0x0100 must end with ``PSLVERR``.
+
+``dv/gate/control_state.txt`` maps the specification's control state to
+netlist names as glob patterns, since synthesis names a flip-flop after the
+unit port that it drives where there is one. Flip-flops that synthesis left
+without a name are checked as control state. The check fails on a line of the
+list that is not one pattern, on a pattern that matches no flip-flop, on a
+sequential cell other than a flip-flop, on a flip-flop of the netlist text that
+the script did not read, and on a missing netlist. A copy of the netlist in
+which ``irq_reg`` takes its own value in place of its reset logic, made by hand
+outside the make targets, failed the check on ``irq`` in every checked cycle
+and on that flip-flop.
+
 Drop counts
 ===========
 

@@ -79,6 +79,8 @@ and for synthesis the OpenROAD flow scripts with ASAP7 (`FLOW_HOME`).
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs applied to a copy) against the unit tests |
 | `make formal` | SymbiYosys proofs at 4 channels |
 | `make synth` | Synthesis of the large build with its units kept as modules, timing at the slow and fast corners, and cells, flip-flops and tile use per unit (`build/orfs_large/units.rpt`) |
+| `make xreset` | The small build's synthesized netlist started from X in Icarus Verilog, failing on an unknown control output or control-state flip-flop after reset (outside the continuous integration, synthesizes the small build first when the RTL is newer) |
+| `make gate` | One top-level test of the small build (`restart_post`, seed 19, or `GATE_TEST=` and `GATE_SEED=`) on its synthesized netlist in Verilator (outside the continuous integration) |
 
 Scenario files live in `dv/tests/cases/scen/`. The software register header is
 `sw/ipk_regs.h`.
@@ -121,6 +123,8 @@ known issues).
 | Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target, and 93 to 99 on nine further sets, of which one at -20 dBFS misses it (see the known issues). RTL: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
 | Target 4, Es/N0 20 dB, BLT 0.002, on the RTL | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.16% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.137% of a symbol and 0.019 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Synthesis of the large build at 333 MHz, units kept as modules | 362,289 cells (23,844 flip-flops), 112 register-file tiles with 67.2% of their bits used, area 72,325 um2, worst setup slack +611.8 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
+| Synthesis of the small build at 333 MHz, units kept as modules | 383,863 cells (30,336 flip-flops), 52 register-file tiles with 18.1% of their bits used, area 60,891 um2, worst setup slack +697.3 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair, in about 30 minutes | `bash scripts/synth.sh small` (run by `make xreset` and `make gate`) |
+| Reset from X, small build's netlist, 16 reset cycles with idle inputs | `m_axis_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq` known from the first reset edge and in all 83 cycles after reset, all 831 control-state flip-flops known, 9 register reads from the first cycle after reset as specified. 21,125 of the other 29,505 flip-flops are still X in the first cycle after reset | `make xreset` |
 
 `make synth` keeps the eleven units as modules so that it can count them, which
 costs about 7% in cells against a flat synthesis of the same RTL.
