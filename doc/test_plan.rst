@@ -652,8 +652,8 @@ list that is not one pattern, on a pattern that matches no flip-flop, on a
 sequential cell other than a flip-flop, on a flip-flop of the netlist text that
 the script did not read, and on a missing netlist. A copy of the netlist in
 which ``irq_reg`` takes its own value in place of its reset logic, made by hand
-outside the make targets, failed the check on ``irq`` in every checked cycle
-and on that flip-flop.
+outside the make targets, failed the check on ``irq`` in each of the 83 cycles
+after reset and on that flip-flop.
 
 Drop counts
 ===========

@@ -200,6 +200,12 @@ def main():
         if line.startswith("xreset:") or line.startswith("XRESET"):
             print(line, flush=True)
     lines = result.stdout.splitlines()
+
+    # Require both state checks to have seen every flip-flop of the list
+    counts = re.findall(r"of (\d+) control-state flip-flops unknown, \d+ of (\d+) other", result.stdout)
+    if len(counts) != 2 or any((int(c), int(o)) != (control_count, len(flops) - control_count) for c, o in counts):
+        fail(f"the testbench checked {counts} control-state and other flip-flops, expected "
+             f"{control_count} and {len(flops) - control_count} twice")
     if result.returncode != 0 or "XRESET PASS" not in lines or "XRESET FAIL" in lines:
         fail(f"vvp exited with {result.returncode}, see {os.path.relpath(os.path.join(args.out, 'sim.log'), ROOT)}")
     print("xreset: PASS", flush=True)

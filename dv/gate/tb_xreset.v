@@ -4,13 +4,14 @@
 
 module tb_xreset;
 
+  // Reset length of the specification and run lengths
   localparam integer RESET_CYCLES = 16;
   localparam integer IDLE_CYCLES = 64;
   localparam integer READ_LIMIT = 16;
   localparam integer READS = 9;
   localparam integer ADDR_W = 16;
   localparam integer DATA_W = 32;
-  localparam integer NAME_W = 8 * 64;
+  localparam integer NAME_W = 8 * 160;
 
   reg                  clk;
   reg                  rst_n;
@@ -106,7 +107,7 @@ module tb_xreset;
     end
   endtask
 
-  // Check every flip-flop of the name list
+  // Check every flip-flop, the control state against the name list
   task check_state;
     begin
       control_flops   = 0;
