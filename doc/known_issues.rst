@@ -19,11 +19,13 @@ Features not yet built
    * - A run of ``make gate``, the top-level test ``restart_post`` on the
        small build's netlist.
      - The Verilator build of the 383,863-cell netlist did not finish. A first
-       build with the default options was stopped after 33 minutes in
-       Verilator itself, and a second one without DFG optimization had not
-       finished either when it was stopped (load average about 20 on 8
-       cores). A chain of 3,000 ``AND2x2`` cells alone takes Verilator over
-       150 seconds with DFG optimization and 14 seconds without.
+       build with the default options was stopped after 33 minutes, and a
+       second one without DFG optimization after 53 minutes (44 minutes of
+       processor time), both still in Verilator before any C++ was written,
+       with a load average of about 20 on 8 cores. A chain of 3,000
+       ``AND2x2`` cells alone takes Verilator over 150 seconds with DFG
+       optimization and 14 seconds without, and a chain of 9,000 over 120
+       seconds without.
 
 Missed targets
 ==============
