@@ -16,8 +16,10 @@ Features not yet built
      - Reason
    * - LAYOUT_FEATURE
      - LAYOUT_REASON
-   * - GATE_FEATURE
-     - GATE_REASON
+   * - A run of ``make gate``, the top-level test ``restart_post`` on the small
+       build's netlist.
+     - The Verilator build of the 383,863-cell netlist did not finish in two
+       attempts (33 and 53 minutes, on a loaded machine).
 
 Missed targets
 ==============
@@ -297,6 +299,29 @@ Weaknesses
        outputs from ``A + 16`` to the switch beat with the new interval.
      - These symbols belong to the frame that the session at the switch beat
        cuts.
+   * - ``make xreset`` checks a reset from X with idle inputs only.
+     - The top-level testbench, which a traffic run would need, does not
+       compile in Icarus Verilog.
+   * - ``make xreset`` finds control state by netlist names, so a control
+       flip-flop that synthesis renames outside the listed patterns is checked
+       as other state.
+     - Synthesis names a flip-flop after its register or after the unit port
+       it drives. Every pattern must match a flip-flop.
+   * - The reset length of 16 cycles is the length that every testbench
+       applies. Shorter resets have not been checked.
+     - In ``make xreset`` the control outputs are known after the first reset
+       edge.
+   * - The small build synthesizes to more cells and flip-flops than the large
+       build (383,863 and 30,336 against 362,289 and 23,844).
+     - With 8 channels many per-channel arrays hold 1,024 bits or fewer, so the
+       RAM wrapper keeps them in flip-flops (10,648 of them). The rest of the
+       difference has not been broken down.
+   * - ``python3 dv/run.py gate --netlist`` does not check that the netlist is
+       the small build's.
+     - ``make gate`` passes the small build's netlist.
+   * - The netlist runs are zero-delay, and ``make gate`` runs with two-state
+       values.
+     - Timing rests on static timing analysis.
    * - The switch checker of the ingress compares the switch beat with the
        timing front's post, not with a beat it computes.
      - A wrong post is caught only by the output comparison.
