@@ -40,6 +40,9 @@ and its own register writes.
 - Unique-word search, verification and lock with loss-of-lock, noise estimate
   and max-log LLRs.
 - Per-channel output FIFOs with drop to the next frame on overflow.
+- An input rule enforced at the ingress: a beat of the channel accepted in the
+  previous cycle is discarded, counted and raised as a channel event, so no
+  context behind the ingress sees one channel in consecutive cycles.
 - Every per-channel array of more than 1,024 bits in ASAP7 `fakeregfile_64x64`
   and `fakeregfile_128x64` register-file tiles behind one RAM wrapper with a bit
   write mask, and every context read and written through one context pipe with
@@ -89,15 +92,15 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 
 Results are listed only where they were measured, with the command that
 measured them. Target 2 is missed at one of its 24 points with one of three
-seeds, and target 3 in two of its trial sets of the reference model (see the
-known issues).
+seeds, target 3 in two of its trial sets of the reference model, and a locked
+channel at the target 3 conditions can still slip (see the known issues).
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
 | Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
 | Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 112 register-file tiles, small build 52 | `make elab` |
-| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 53 top-level tests pass and 2 fail as listed known issues (`sps_change`, `uw_slip_bp`) | `make test` |
-| Coverage of the unit tests and the small build's top-level tests | 100% of 378 statement blocks and 96.7% of 629 branch arms of `rtl/`; 25 of 25 cover points hit | `make coverage` after `make test` |
+| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 61 top-level tests pass | `make test` |
+| Coverage of the unit tests and the small build's top-level tests | 100% of 377 statement blocks and 97.0% of 623 branch arms of `rtl/`; 27 of 27 cover points hit | `make coverage` after `make test` |
 | One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.46e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.11 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
 | The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 46 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.16 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
 | BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 27 model frames each, lock at symbol 1,070, 100% bit agreement, 0.34 and 0.17 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
@@ -109,6 +112,11 @@ known issues).
 | A commit of `SPS` (2.00 to 2.0004) in LOCK, with a new session at the switch beat | All model frames of both channels delivered, 100% bit agreement, and the channel's 1,824 output beats from switch beat 5,331 on bit-identical to a clean start of the channel at that beat | `make sim BUILD=small TEST=commit_sps SEED=33` |
 | Modulation change in LOCK, 8PSK to QPSK, QPSK to BPSK and QPSK to 8PSK, from every ambiguity (16 channels) | 49,280 of 49,280 symbols delivered, every frame within the error bound of one frame | `make sim BUILD=large TEST=mod_change SEED=51` |
 | Cycle slips of 45 degrees (8PSK) and 90 degrees (QPSK) before, inside and after a unique word | Every slip flagged on exactly the expected frame and counted once in `SLIPS`, 20,739 of 20,739 symbols delivered | `make sim BUILD=small TEST=uw_slip SEED=11` |
+| Bursts of one channel in consecutive cycles among 25 channels at full rate | Every second beat of a burst discarded, counted in `IN_DISCARDED` and raised as a `SPACING` event; every channel's output bit-identical to the same run without the extra beats | `make sim BUILD=large TEST=input_spacing SEED=91` |
+| Seven sessions at switch beats in consecutive cycles with an APB restart of another channel among them, and 17 or more restarts and sessions within 256 cycles | The restart waits for the switch beats and its new session is bit-identical to a clean start; `RESTART_BUSY` and the 256-cycle rule hold for every channel | `make sim BUILD=small TEST=restart_bus SEED=71`, `make sim BUILD=large TEST=restart_table SEED=73` |
+| Switch posts of eight channels in consecutive cycles, meeting configuration words | No post lost, every channel's output from its switch beat bit-identical to a clean start | `make sim BUILD=large TEST=switch_posts SEED=75` |
+| Six channels that start, stop and restart, one of them committing `SPS` 3.0 to 5.0, and one whose timing NCO stays near its wrap | Every channel passes the comparison with the model, the last under the rule for timing loops that part at the wrap | `make sim BUILD=small TEST=sps_change SEED=52` |
+| `uw_slip` under random `m_axis_tready` | Exactly the frames that 16-entry FIFOs with round-robin service cut under the test's own `tready` pattern are cut and counted | `make sim BUILD=small TEST=uw_slip_bp SEED=11` |
 | A channel on every second slot restarted after lock under random backpressure | The new session's 7,468 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
 | Output FIFO overflow of one channel under a stalled output | 4 frames cut, each up to its next frame start; `DROP_FRAMES` 4 and `DROP_SYMBOLS` 1,131, equal to what the output lacks against the model; the other channels unaffected | `make sim BUILD=small TEST=fifo_overflow SEED=91` |
 | Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 349,057 of 349,057 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
