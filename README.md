@@ -172,6 +172,18 @@ loss over the same frames differs from the RTL's by at most 0.03 dB.
 | 15.9 | 0.39 | 0.30 | 0.32 |
 | 31.9 | 0.43 | 0.27 | 0.29 |
 
+## Release status
+
+This block is not yet release 1.0. Every feature of the requirements is built
+and runs at the top level, but these items stand between it and a release:
+
+- A locked QPSK channel at Es/N0 6 dB can still slip after lock, and target 3
+  is missed in two trial sets of the reference model.
+- After a timing slip of one symbol in LOCK, frames can be released with their
+  payload shifted by one symbol until the channel loses lock.
+- LAYOUT_STATUS
+- `make gate` has not completed a run on the small build's netlist.
+
 ## Known issues
 
 See [doc/known_issues.rst](doc/known_issues.rst).
