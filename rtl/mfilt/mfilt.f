@@ -1,2 +1,3 @@
 rtl/mfilt/ipk_symbol_gain.v
+rtl/mfilt/ipk_rrc_filter.v
 rtl/mfilt/ipk_matched_filter.v
