@@ -14,7 +14,7 @@ PARAMS_large := -GNUM_CH=64 -GMAX_SPS=32
 PARAMS_small := -GNUM_CH=8 -GMAX_SPS=16
 RTL_F := dv/lint/waivers.vlt -f rtl/ipk.f -f rtl/ipk_macros.f
 
-.PHONY: all lint elab test coverage unit sim ber synth mutants formal clean
+.PHONY: all lint elab test coverage unit sim ber synth pnr mutants formal clean
 
 all: lint test elab
 
@@ -51,6 +51,13 @@ mutants:
 
 synth:
 	@bash scripts/synth.sh large
+
+# Every unit that fits one layout run, the matched filter in two parts
+PNR_UNITS := demapper output timing_back decimator timing_front rrc_filter symbol_gain \
+  carrier_front carrier_back ingress control frame_sync
+
+pnr:
+	@bash scripts/pnr.sh $(if $(filter command line,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
 
 formal:
 	@bash scripts/formal.sh

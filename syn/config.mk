@@ -1,8 +1,16 @@
 # OpenROAD flow configuration for ipk_demod on ASAP7
 
 export PLATFORM = asap7
+
+# Lay out one unit or sub-module of the large build when IPK_UNIT names it
+export IPK_UNIT ?=
+ifeq ($(IPK_UNIT),)
 export DESIGN_NAME = ipk_demod
 export DESIGN_NICKNAME = ipk_demod_$(IPK_BUILD)
+else
+export DESIGN_NAME = ipk_$(IPK_UNIT)
+export DESIGN_NICKNAME = ipk_$(IPK_UNIT)
+endif
 
 export IPK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export IPK_BUILD ?= large
@@ -11,7 +19,27 @@ export VERILOG_FILES = $(shell sed -n 's|^\(rtl/.*\.v\)$$|$(IPK_ROOT)/\1|p' $(IP
 export VERILOG_INCLUDE_DIRS = $(IPK_ROOT)/rtl $(IPK_ROOT)/rtl/decim
 export SDC_FILE = $(IPK_ROOT)/syn/constraint.sdc
 
-ifeq ($(IPK_BUILD),small)
+# Parameters of the units and sub-modules as the large build sets them
+IPK_PARAMS_control = NUM_CH 64 MAX_SPS 32 NUM_HB 3
+IPK_PARAMS_ingress = NUM_CH 64 NUM_HB 3
+IPK_PARAMS_decimator = NUM_CH 64 NUM_HB 3
+IPK_PARAMS_timing_front = NUM_CH 64 NUM_HB 3
+IPK_PARAMS_carrier_front = NUM_CH 64
+IPK_PARAMS_matched_filter = NUM_CH 64
+IPK_PARAMS_rrc_filter = NUM_CH 64
+IPK_PARAMS_timing_back = NUM_CH 64 NUM_HB 3
+IPK_PARAMS_carrier_back = NUM_CH 64
+IPK_PARAMS_frame_sync = NUM_CH 64
+IPK_PARAMS_demapper = NUM_CH 64
+IPK_PARAMS_output = NUM_CH 64
+IPK_PARAMS_symbol_gain = NUM_CH 64 SUM_W 34 PART_NUM 3 PART_W 32 LAST_W 29
+
+ifneq ($(IPK_UNIT),)
+ifeq ($(origin IPK_PARAMS_$(IPK_UNIT)),undefined)
+$(error IPK_UNIT $(IPK_UNIT) has no parameter list in syn/config.mk)
+endif
+export VERILOG_TOP_PARAMS = $(IPK_PARAMS_$(IPK_UNIT))
+else ifeq ($(IPK_BUILD),small)
 export VERILOG_TOP_PARAMS = NUM_CH 8 MAX_SPS 16
 else
 export VERILOG_TOP_PARAMS = NUM_CH 64 MAX_SPS 32
@@ -25,8 +53,10 @@ export SYNTH_ARGS = -noabc
 # still cross the unit ports through the hierarchical optimization.
 IPK_UNITS = control ingress decimator timing_front carrier_front matched_filter \
   timing_back carrier_back frame_sync demapper output
+ifeq ($(IPK_UNIT),)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(IPK_UNITS),ipk_$(unit)$$ipk_demod.u_$(unit))
 export SYNTH_OPT_HIER = 1
+endif
 # Constant tables such as the demapper's 512 x 15 rotation ROM are inferred as
 # memories and mapped to logic, and every RAM over 1,024 bits is a macro already
 export SYNTH_MEMORY_MAX_BITS = 8192
@@ -45,3 +75,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# Raise the buffer budget of the timing repair after clock tree and global route
+export PRE_CTS_TCL = $(IPK_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(IPK_ROOT)/syn/pnr_repair.tcl
+
+# Write setup and hold slack per corner and the unrouted nets after the final report
+export POST_FINAL_REPORT_TCL = $(IPK_ROOT)/syn/pnr_corners.tcl
