@@ -18,7 +18,7 @@ SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+)
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
 AREA = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 CELL_TOTAL = re.compile(r"^\s*Total\s+(\d+)\s+([\d.]+)\s*$")
-CELL_ROW = re.compile(r"^\s*(Tap cell|Fill cell|Macro|[A-Z][\w -]*?)\s+(\d+)\s+([\d.]+)\s*$")
+CELL_ROW = re.compile(r"^\s*([A-Z][\w -]*?)\s+(\d+)\s+([\d.]+)\s*$")
 
 
 class ReportError(Exception):
@@ -49,7 +49,7 @@ def read_metric(path, key):
 
 
 def read_usage(lines, log):
-    """Return cells without fill and tap cells, the macros, and the area from the final report."""
+    """Return the standard cells other than fill and tap cells, and the macros."""
     start = [i for i, line in enumerate(lines) if line.startswith("Cell type report:")]
     if not start:
         raise ReportError(f"{log} has no cell type report")
@@ -70,8 +70,9 @@ def read_usage(lines, log):
         rows[found.group(1).strip()] = int(found.group(2))
     if total is None:
         raise ReportError(f"{log}: cell type report has no total")
+    macros = rows.get("Macro", 0)
     physical = rows.get("Fill cell", 0) + rows.get("Tap cell", 0)
-    return total - physical, rows.get("Macro", 0)
+    return total - physical - macros, macros
 
 
 def read_run(work):

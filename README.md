@@ -79,6 +79,7 @@ and for synthesis the OpenROAD flow scripts with ASAP7 (`FLOW_HOME`).
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs applied to a copy) against the unit tests |
 | `make formal` | SymbiYosys proofs at 4 channels |
 | `make synth` | Synthesis of the large build with its units kept as modules, timing at the slow and fast corners, and cells, flip-flops and tile use per unit (`build/orfs_large/units.rpt`) |
+| `make pnr UNIT=output` | Layout of one unit or sub-module of the large build through the OpenROAD flow (`build/pnr/<unit>`), then its cells, area, slack per corner, router violations and unrouted nets; without `UNIT`, every unit in turn |
 
 Scenario files live in `dv/tests/cases/scen/`. The software register header is
 `sw/ipk_regs.h`.
