@@ -14,8 +14,13 @@ Features not yet built
 
    * - Item
      - Reason
-   * - The gate-level run from X and layout.
+   * - The gate-level run from X.
      - Not built yet.
+   * - Layout of every unit but the demapper. The ingress, control,
+       carrier front, carrier back and frame sync have not been started, and
+       the frame sync (65,360 cells) has no split into sub-modules yet.
+     - One layout of 25,000 cells took about 100 minutes on the shared
+       machine, and the units that were changing were left to the end.
 
 Missed targets
 ==============
@@ -98,10 +103,15 @@ Missed targets
        (``make synth``, units kept as modules).
      - The multipliers are not yet shared or narrowed.
    * - Timing at 333 MHz after layout.
-     - Worst setup slack +611.8 ps at the slow corner after synthesis, with
-       ideal clock and wires; worst hold slack -102.3 ps at tile write pins at
-       the fast corner before clock tree and hold repair (``make synth``).
-     - No placement or routing has been run.
+     - The demapper, routed with no router violation and no unrouted net,
+       has worst setup slack +1185.4 ps at the slow corner and +1712.9 ps at
+       the fast corner, and worst hold slack +87.2 ps at the slow corner and
+       -7.2 ps at the fast corner, with -316.0 ps total (the flow of
+       ``make pnr UNIT=demapper``, see the README). No other unit has been
+       routed yet.
+     - The hold repair works on estimated wires and the final report on
+       extracted ones. The repair now aims 20 ps above the constraint, and
+       the demapper has not been laid out again with it.
 
 Failing tests
 =============
@@ -638,3 +648,24 @@ Weaknesses
      - The control unit test drives the switch and session reports by hand.
        ``commit_sps``, ``commit_uw``, ``commit_pending`` and ``commit_lock``
        run the whole path.
+   * - The port delays of a unit layout are given against the ideal clock,
+       so the hold repair pads every input path by the unit's whole clock
+       insertion delay. The output unit needed 3,396 hold buffers at clock
+       tree synthesis, a quarter of its 13,703 instances, and stopped with
+       RSZ-0060 under the flow's default buffer budget.
+     - In the assembled block the neighbour's register sits on the same
+       clock tree, so these buffers are not needed there. Modelling the
+       neighbour's insertion delay would ease the hold constraint of the
+       ports, which has not been decided, so the repair budget was raised
+       instead.
+   * - The raised repair budget replaces the flow's ``repair_timing_helper``
+       procedure from a hook script.
+     - The flow has no setting for ``-max_buffer_percent``. A new flow
+       version that renames the procedure makes the hook fail.
+   * - Each unit layout meets its port budget of a quarter period on each
+       side, but no run times the paths between units as they will be
+       assembled.
+     - A port path that spends more than its quarter on both sides passes
+       both unit layouts. Not every unit output comes straight from a
+       register. The partial sums from ``ipk_rrc_filter`` to
+       ``ipk_symbol_gain``, for example, pass two adder levels.

@@ -161,6 +161,30 @@ loss over the same frames differs from the RTL's by at most 0.03 dB.
 | 15.9 | 0.39 | 0.30 | 0.32 |
 | 31.9 | 0.43 | 0.27 | 0.29 |
 
+### Layout
+
+The large build synthesizes to about 362,000 cells, far above the 40,000 cells
+that one run of the OpenROAD flow can lay out on ASAP7 here, so the block is
+laid out unit by unit. `make pnr UNIT=<unit>` lays out one unit of the large
+build (64 channels) from `syn/config.mk` and `syn/constraint.sdc` and then
+prints its figures with `scripts/pnr_report.py`, which fails on a negative
+slack, a router violation, an unrouted net or a report that it cannot read.
+A unit above about 50,000 cells is laid out by its sub-modules, so the matched
+filter runs as `rrc_filter` (delay line, folded taps and first adder levels)
+and `symbol_gain`. Every unit port is timed as facing a register stage of the
+neighbouring unit, as the SDC states. Slack is in ps, WC is the slow corner
+and BC the fast corner, and a positive worst slack is shown as it is.
+
+| Unit | RTL commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC (TNS) | Router violations | Unrouted nets | Run time | Peak memory | Result | Measured by |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| demapper | 6bca2b6 | 23,573 | 2,810 | 45.0% | +1185.4 | +87.2 | +1712.9 | -7.2 (-316.0) | 0 | 0 | 102 min | 6.5 GB | Fails hold at BC | The flow of `make pnr UNIT=demapper` before the hold margin and the repair budget were added, its final report stage run again for the slack per corner |
+
+The cells are standard cells without fill and tap cells, and the area includes
+the register-file tiles. The demapper ran before the hold repair margin of
+20 ps was added to `syn/config.mk`, and its extracted wires left it 7.2 ps short
+of the hold constraint at the fast corner. The other units have not been laid
+out yet (see the known issues).
+
 ## Known issues
 
 See [doc/known_issues.rst](doc/known_issues.rst).
