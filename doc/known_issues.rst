@@ -16,10 +16,13 @@ Features not yet built
      - Reason
    * - The gate-level run from X.
      - Not built yet.
-   * - Layout of every unit but the demapper. The ingress, control,
-       carrier front, carrier back and frame sync have not been started, and
-       the frame sync (65,360 cells) has no split into sub-modules yet.
-     - One layout of 25,000 cells took about 100 minutes on the shared
+   * - Layout of every unit but the demapper and the output unit. The
+       timing back and the decimator were still in layout when these figures
+       were written. The timing front, the matched filter's two parts, the
+       ingress, control, carrier front, carrier back and frame sync have not
+       been started, and the frame sync (65,360 cells) has no split into
+       sub-modules yet.
+     - One layout of 24,000 cells took about 100 minutes on the shared
        machine, and the units that were changing were left to the end.
 
 Missed targets
@@ -103,15 +106,15 @@ Missed targets
        (``make synth``, units kept as modules).
      - The multipliers are not yet shared or narrowed.
    * - Timing at 333 MHz after layout.
-     - The demapper, routed with no router violation and no unrouted net,
-       has worst setup slack +1185.4 ps at the slow corner and +1712.9 ps at
-       the fast corner, and worst hold slack +87.2 ps at the slow corner and
-       -7.2 ps at the fast corner, with -316.0 ps total (the flow of
-       ``make pnr UNIT=demapper``, see the README). No other unit has been
+     - The demapper and the output unit route with no router violation and
+       no unrouted net and meet setup at both corners, but miss hold at the
+       fast corner by 7.2 ps (-316.0 ps total) and 18.0 ps (-243.6 ps
+       total). The figures are in the README (``make pnr UNIT=output``, and
+       the flow of ``make pnr UNIT=demapper``). No other unit has been
        routed yet.
      - The hold repair works on estimated wires and the final report on
        extracted ones. The repair now aims 20 ps above the constraint, and
-       the demapper has not been laid out again with it.
+       neither unit has been laid out again with it.
 
 Failing tests
 =============
