@@ -52,7 +52,7 @@ mutants:
 synth:
 	@bash scripts/synth.sh large
 
-# Every unit that fits one layout run, the matched filter in two parts
+# Units in layout order, the matched filter in two parts
 PNR_UNITS := demapper output timing_back decimator timing_front rrc_filter symbol_gain \
   carrier_front carrier_back ingress control frame_sync
 

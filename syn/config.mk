@@ -77,8 +77,8 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
 # Repair hold to 20 ps above the constraint. The repair works on estimated
-# wires, and the extracted wires of the final report left the first demapper
-# layout 7 ps short of the hold constraint at the fast corner.
+# wires, and the extracted wires of the final report can leave a path some ps
+# short of the hold constraint at the fast corner.
 export HOLD_SLACK_MARGIN = 20
 
 # Raise the buffer budget of the timing repair after clock tree and global route
