@@ -64,7 +64,9 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 # Register-file macros behind ipk_ram_1r1w
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-export MACRO_PLACE_HALO = 2 2
+# Keep 5 um around each tile, because with 2 um two clock buffers of the
+# decimator found no legal site between its 21 tiles after clock tree synthesis
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
