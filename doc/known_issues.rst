@@ -18,7 +18,10 @@ Features not yet built
      - Not built yet.
    * - Layout of every unit but the demapper and the output unit. The
        timing back and the decimator were still in layout when these figures
-       were written. The timing front, the matched filter's two parts, the
+       were written. The first decimator layout stopped after clock tree
+       synthesis (DPL-0036, two clock buffers with no legal site between its
+       21 tiles), and the second runs with a 5 um halo around each tile
+       instead of 2 um, which the output unit did not have yet. The timing front, the matched filter's two parts, the
        ingress, control, carrier front, carrier back and frame sync have not
        been started, and the frame sync (65,360 cells) has no split into
        sub-modules yet.
