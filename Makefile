@@ -20,7 +20,7 @@ RTL_F := dv/lint/waivers.vlt -f rtl/ipk.f -f rtl/ipk_macros.f
 NETLIST_SMALL := build/orfs_small/results/asap7/ipk_demod_small/base/1_2_yosys.v
 RTL_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/*/*.v rtl/*/*.vh rtl/*/*.f) syn/config.mk
 
-.PHONY: all lint elab test coverage unit sim ber synth mutants formal gate xreset clean
+.PHONY: all lint elab test coverage unit sim ber synth pnr mutants formal gate xreset clean
 
 all: lint test elab
 
@@ -57,6 +57,13 @@ mutants:
 
 synth:
 	@bash scripts/synth.sh large
+
+# Units in layout order, the matched filter in two parts
+PNR_UNITS := demapper output timing_back decimator timing_front rrc_filter symbol_gain \
+  carrier_front carrier_back ingress control frame_sync
+
+pnr:
+	@bash scripts/pnr.sh $(if $(filter command line,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
 
 formal:
 	@bash scripts/formal.sh

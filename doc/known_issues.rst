@@ -14,8 +14,14 @@ Features not yet built
 
    * - Item
      - Reason
-   * - LAYOUT_FEATURE
-     - LAYOUT_REASON
+   * - Layout of every unit but the demapper and the output unit. The timing
+       front, the matched filter's two parts, the ingress, control, carrier
+       front, carrier back and frame sync have not been started, and the frame
+       sync (65,360 cells) has no split into sub-modules yet. Layouts of the
+       timing back and the decimator were still running when this list was
+       written.
+     - One layout of 24,000 cells took about 100 minutes on the shared
+       machine, and the units that were changing were left to the end.
    * - A run of ``make gate``, the top-level test ``restart_post`` on the small
        build's netlist.
      - The Verilator build of the 383,863-cell netlist did not finish in two
@@ -57,8 +63,13 @@ Missed targets
    * - Cell count of about 55,000 and 70 register-file tiles expected by the
        architecture. 362,289 cells and 112 tiles (``make synth``).
      - The multipliers are not yet shared or narrowed.
-   * - TIMING_TARGET
-     - TIMING_REASON
+   * - Timing at 333 MHz after layout. The demapper and the output unit route
+       with no router violation and meet setup at both corners, but miss hold
+       at the fast corner by 7.2 ps and 18.0 ps (``make pnr UNIT=output``,
+       figures in the README).
+     - The hold repair works on estimated wires and the final report on
+       extracted ones. The repair now aims 20 ps above the constraint, and
+       neither unit has been laid out again with it.
 
 Failing tests
 =============
@@ -334,3 +345,18 @@ Weaknesses
      - A change of either latency stops the posts from meeting their beats.
        The input-sample check of the isolation comparison catches a wrong
        clean start.
+   * - The port delays of a unit layout are given against the ideal clock, so
+       the hold repair pads every input by the unit's whole clock insertion
+       delay (3,396 hold buffers in the output unit).
+     - In the assembled block the neighbour's register sits on the same clock
+       tree. Modelling its insertion delay would ease the hold constraint of
+       the ports, which has not been decided, so the repair budget was raised.
+   * - The raised repair budget replaces the flow's ``repair_timing_helper``
+       procedure from a hook script.
+     - The flow has no setting for it. A flow version that renames the
+       procedure makes the hook fail.
+   * - No run times the paths between units as they will be assembled.
+     - Each unit layout meets a port budget of a quarter period on each side,
+       and not every unit output comes straight from a register (the partial
+       sums from ``ipk_rrc_filter`` to ``ipk_symbol_gain`` pass two adder
+       levels).

@@ -82,6 +82,7 @@ and for synthesis the OpenROAD flow scripts with ASAP7 (`FLOW_HOME`).
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs applied to a copy) against the unit tests |
 | `make formal` | SymbiYosys proofs at 4 channels |
 | `make synth` | Synthesis of the large build with its units kept as modules, timing at the slow and fast corners, and cells, flip-flops and tile use per unit (`build/orfs_large/units.rpt`) |
+| `make pnr UNIT=output` | Layout of one unit or sub-module of the large build through the OpenROAD flow (`build/pnr/<unit>`), then its cells, area, slack per corner, router violations and unrouted nets; without `UNIT`, every unit in turn |
 | `make xreset` | The small build's synthesized netlist started from X in Icarus Verilog, failing on an unknown control output or control-state flip-flop after reset (outside the continuous integration, synthesizes the small build first when the RTL is newer) |
 | `make gate` | One top-level test of the small build (`restart_post`, seed 19, or `GATE_TEST=` and `GATE_SEED=`) on its synthesized netlist in Verilator (outside the continuous integration) |
 
@@ -172,6 +173,33 @@ loss over the same frames differs from the RTL's by at most 0.03 dB.
 | 15.9 | 0.39 | 0.30 | 0.32 |
 | 31.9 | 0.43 | 0.27 | 0.29 |
 
+### Layout
+
+The large build synthesizes to about 362,000 cells, far above the 40,000 cells
+that one run of the OpenROAD flow can lay out on ASAP7 here, so the block is
+laid out unit by unit. `make pnr UNIT=<unit>` lays out one unit of the large
+build (64 channels) from `syn/config.mk` and `syn/constraint.sdc` and then
+prints its figures with `scripts/pnr_report.py`, which fails on a negative
+slack, a router violation, an unrouted net or a report that it cannot read.
+A unit above about 50,000 cells is laid out by its sub-modules, so the matched
+filter runs as `rrc_filter` (delay line, folded taps and first adder levels)
+and `symbol_gain`. Every unit port is timed as facing a register stage of the
+neighbouring unit, as the SDC states. Slack is in ps, WC is the slow corner
+and BC the fast corner, and a positive worst slack is shown as it is.
+
+| Unit | RTL commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC (TNS) | Router violations | Unrouted nets | Run time | Peak memory | Result | Measured by |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| demapper | 6bca2b6 | 23,573 | 2,810 | 45.0% | +1185.4 | +87.2 | +1712.9 | -7.2 (-316.0) | 0 | 0 | 102 min | 6.5 GB | Fails hold at BC | The flow of `make pnr UNIT=demapper` before the hold margin and the repair budget were added, its final report stage run again for the slack per corner |
+| output | 549e4d3 | 12,734 | 3,647 | 44.0% | +893.7 | +100.5 | +1249.2 | -18.0 (-243.6) | 0 | 0 | 80 min | 4.7 GB | Fails hold at BC | `make pnr UNIT=output` before the hold margin was added |
+
+The cells are standard cells without fill, tap and the 8 register-file tiles
+of the output unit, and the area includes the tiles. Both units ran before the
+hold repair margin of 20 ps was added to `syn/config.mk`. Their extracted wires
+left the demapper 7.2 ps short of the hold constraint at the fast corner
+between two of its registers, and the output unit 18.0 ps short at an address
+pin of a tile. The other units have not been laid out yet (see the known
+issues).
+
 ## Release status
 
 This block is not yet release 1.0. Every feature of the requirements is built
@@ -181,7 +209,9 @@ and runs at the top level, but these items stand between it and a release:
   is missed in two trial sets of the reference model.
 - After a timing slip of one symbol in LOCK, frames can be released with their
   payload shifted by one symbol until the channel loses lock.
-- LAYOUT_STATUS
+- Only the demapper and the output unit have been laid out, and both miss
+  hold at the fast corner by a few picoseconds. The other units have not
+  been laid out.
 - `make gate` has not completed a run on the small build's netlist.
 
 ## Known issues
