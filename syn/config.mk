@@ -64,9 +64,14 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 # Register-file macros behind ipk_ram_1r1w
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-# Keep 5 um around each tile, because with 2 um two clock buffers of the
-# decimator found no legal site between its 21 tiles after clock tree synthesis
+# Keep 5 um around the decimator's 21 tiles, where with 2 um two clock buffers
+# found no legal site after clock tree synthesis. The output unit's macro
+# placement finds no tiling with 5 um, so the other units keep 2 um.
+ifeq ($(IPK_UNIT),decimator)
 export MACRO_PLACE_HALO = 5 5
+else
+export MACRO_PLACE_HALO = 2 2
+endif
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
