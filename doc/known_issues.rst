@@ -17,9 +17,11 @@ Features not yet built
    * - Layout of every unit but the demapper and the output unit. The timing
        front, the matched filter's two parts, the ingress, control, carrier
        front, carrier back and frame sync have not been started, and the frame
-       sync (65,360 cells) has no split into sub-modules yet. Layouts of the
-       timing back and the decimator were still running when this list was
-       written.
+       sync (65,360 cells) has no split into sub-modules yet. The layouts of
+       the timing back and the decimator were stopped before they finished,
+       and the decimator's first run stopped after clock tree synthesis with
+       two clock buffers that found no legal site between its 21 tiles
+       (DPL-0036), so it now runs with a halo of 5 um.
      - One layout of 24,000 cells took about 100 minutes on the shared
        machine, and the units that were changing were left to the end.
    * - A run of ``make gate``, the top-level test ``restart_post`` on the small
