@@ -46,7 +46,8 @@ Missed targets
    * - Target 3, 95 of 100 trials locked within 3,000 symbols. The reference
        model locks 93 to 99 in 18 sets, with 94 at -45 dBFS from seed 1 and 93
        at -20 dBFS from seed 5101 (``python3 -m dv.model.acq --trials 100
-       --seed 5101``). The RTL locks 98 of the 100 channels of ``acq50.txt``
+       --seed 5101``). The RTL, before the input rule and the restart changes,
+       locked 98 of the 100 channels of ``acq50.txt``
        (``make ber BUILD=large SCEN=scen/acq50.txt``).
      - The margin is small, and any small change of the loops moves trials
        near the limit to either side. Some misses lock in time and then lose
@@ -57,13 +58,12 @@ Missed targets
      - The model loses lock at the same points. The other 21 points were
        measured before the held commits, the switch beat and the level hold
        were added, and were not run again.
-   * - Flip-flop budget of 20,000 for the large build. 23,844 after synthesis
-       (``make synth``), before the post row of the ingress (640) and the
-       per-channel restart counters (288 more) were added.
+   * - Flip-flop budget of 20,000 for the large build. 24,884 after synthesis
+       (``make synth``).
      - The coefficient sets, the matched filter's pipeline and the frame
        sync's unique-word evaluation hold most of them.
    * - Cell count of about 55,000 and 70 register-file tiles expected by the
-       architecture. 362,289 cells and 112 tiles (``make synth``).
+       architecture. 368,721 cells and 112 tiles (``make synth``).
      - The multipliers are not yet shared or narrowed.
    * - Timing at 333 MHz after layout. The demapper and the output unit route
        with no router violation and meet setup at both corners, but miss hold
@@ -324,8 +324,9 @@ Weaknesses
        applies. Shorter resets have not been checked.
      - In ``make xreset`` the control outputs are known after the first reset
        edge.
-   * - The small build synthesizes to more cells and flip-flops than the large
-       build (383,863 and 30,336 against 362,289 and 23,844).
+   * - The small build synthesized to more cells and flip-flops than the large
+       build (383,863 and 30,336 against 362,289 and 23,844, both on the RTL
+       before the input rule and the restart changes).
      - With 8 channels many per-channel arrays hold 1,024 bits or fewer, so the
        RAM wrapper keeps them in flip-flops (10,648 of them). The rest of the
        difference has not been broken down.

@@ -102,11 +102,11 @@ channel at the target 3 conditions can still slip (see the known issues).
 | Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 112 register-file tiles, small build 52 | `make elab` |
 | Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 61 top-level tests pass | `make test` |
 | Coverage of the unit tests and the small build's top-level tests | 100% of 377 statement blocks and 97.0% of 623 branch arms of `rtl/`; 27 of 27 cover points hit | `make coverage` after `make test` |
-| One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.46e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.11 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
-| The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 46 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.16 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
-| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 27 model frames each, lock at symbol 1,070, 100% bit agreement, 0.34 and 0.17 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
+| One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.36e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.11 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
+| The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 46 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.18 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
+| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 27 model frames each, lock at symbol 1,070, 100% bit agreement, 0.30 and 0.19 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
 | One QPSK channel at -45 and at -3 dBFS | Lock at about symbol 1,067 and 2,091 (model 1,070 and 2,094, bound 3,000), `AGC_GAIN` within 8 steps of 1/64 of the model's gain | `make sim BUILD=large TEST=level_low SEED=45`, `make sim BUILD=large TEST=level_high SEED=3` |
-| The same channel stepped from -35 to -5 dBFS in LOCK and back, with the loops held while the symbol level is off | Stays in LOCK, all 27 model frames delivered, 99.94% bit agreement and 0.14 steps mean LLR difference | `make sim BUILD=large TEST=input_step_30db SEED=30` |
+| The same channel stepped from -35 to -5 dBFS in LOCK and back, with the loops held while the symbol level is off | Stays in LOCK, all 27 model frames delivered, 99.95% bit agreement and 0.12 steps mean LLR difference | `make sim BUILD=large TEST=input_step_30db SEED=30` |
 | Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 172,206 of 172,206 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
 | A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 52 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
 | Commits held in LOCK and applied at the next unique word | Two commits of `LLR_SHIFT` and `MISS_LIMIT` on one channel: all 46 model frames, 100% bit agreement. Four commits written in mid-frame, at a unique-word end and one cycle after it: the new fields start at exactly the model's symbols, with `COMMIT_PENDING` and 8 refused writes as specified | `make sim BUILD=large TEST=commit_lock SEED=21`, `make sim BUILD=small TEST=commit_uw SEED=23` |
@@ -129,11 +129,11 @@ channel at the target 3 conditions can still slip (see the known issues).
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
 | Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Every point within 0.5 dB of theory at seeds 2 and 3 of the 2.8 points (table below). At seed 1 the BPSK channel at 2.8 loses lock twice and misses with 2.72 dB. The points other than 2.8 ran before the held commits, the switch beat and the level hold were added | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`, and `make ber BUILD=large SCEN=scen/ser_sps28.txt` for seed 1) |
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
-| Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target, and 93 to 99 on nine further sets, of which one at -20 dBFS misses it (see the known issues). RTL: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
-| Target 4, Es/N0 20 dB, BLT 0.002, on the RTL | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.16% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.137% of a symbol and 0.019 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
-| Synthesis of the large build at 333 MHz, units kept as modules | 362,289 cells (23,844 flip-flops), 112 register-file tiles with 67.2% of their bits used, area 72,325 um2, worst setup slack +611.8 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
-| Synthesis of the small build at 333 MHz, units kept as modules | 383,863 cells (30,336 flip-flops), 52 register-file tiles with 18.1% of their bits used, area 60,891 um2, worst setup slack +697.3 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair, in about 30 minutes | `bash scripts/synth.sh small` (run by `make xreset` and `make gate`) |
-| Reset from X, small build's netlist, 16 reset cycles with idle inputs | `m_axis_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq` known from the first reset edge and in all 83 cycles after reset, all 831 control-state flip-flops known, 9 register reads from the first cycle after reset as specified. 21,125 of the other 29,505 flip-flops are still X in the first cycle after reset | `make xreset` |
+| Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target, and 93 to 99 on nine further sets, of which one at -20 dBFS misses it (see the known issues). RTL, before the input rule and the restart changes: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
+| Target 4, Es/N0 20 dB, BLT 0.002, on the RTL before the input rule and the restart changes | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.16% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.137% of a symbol and 0.019 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
+| Synthesis of the large build at 333 MHz, units kept as modules | 368,721 cells (24,884 flip-flops), 112 register-file tiles with 67.0% of their bits used, area 73,178 um2, worst setup slack +764.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
+| Synthesis of the small build at 333 MHz, units kept as modules, on the RTL before the input rule, the restart changes and the file splits | 383,863 cells (30,336 flip-flops), 52 register-file tiles with 18.1% of their bits used, area 60,891 um2, worst setup slack +697.3 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair, in about 30 minutes | `bash scripts/synth.sh small` (run by `make xreset` and `make gate`) |
+| Reset from X, small build's netlist (the synthesis of the row above), 16 reset cycles with idle inputs | `m_axis_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq` known from the first reset edge and in all 83 cycles after reset, all 831 control-state flip-flops known, 9 register reads from the first cycle after reset as specified. 21,125 of the other 29,505 flip-flops are still X in the first cycle after reset | `make xreset` |
 
 `make synth` keeps the eleven units as modules so that it can count them, which
 costs about 7% in cells against a flat synthesis of the same RTL.
@@ -142,19 +142,19 @@ The per-unit figures of the same run (`make synth`, `build/orfs_large/units.rpt`
 
 | Unit | Cells | Flip-flops | Tiles | Tile bits | Bits used | Used |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: |
-| ingress | 14,278 | 1,587 | 5 | 20,480 | 11,328 | 55.3% |
+| ingress | 17,653 | 2,221 | 5 | 20,480 | 10,688 | 52.2% |
 | decimator | 34,839 | 3,780 | 21 | 86,016 | 80,128 | 93.2% |
-| timing_front | 36,578 | 1,439 | 14 | 90,112 | 52,864 | 58.7% |
-| carrier_front | 26,854 | 1,432 | 11 | 77,824 | 33,984 | 43.7% |
-| matched_filter | 78,394 | 4,334 | 14 | 57,344 | 52,992 | 92.4% |
-| timing_back | 25,543 | 1,039 | 4 | 20,480 | 14,848 | 72.5% |
-| carrier_back | 28,668 | 2,042 | 4 | 20,480 | 12,608 | 61.6% |
-| frame_sync | 65,360 | 3,636 | 12 | 57,344 | 46,464 | 81.0% |
-| demapper | 20,217 | 989 | 0 | 0 | 0 | - |
-| output | 8,751 | 833 | 8 | 65,536 | 22,528 | 34.4% |
-| control | 22,800 | 2,733 | 19 | 81,920 | 60,096 | 73.4% |
+| timing_front | 36,452 | 1,439 | 14 | 90,112 | 52,864 | 58.7% |
+| carrier_front | 26,135 | 1,432 | 11 | 77,824 | 33,984 | 43.7% |
+| matched_filter | 79,009 | 4,334 | 14 | 57,344 | 52,992 | 92.4% |
+| timing_back | 26,033 | 1,039 | 4 | 20,480 | 14,848 | 72.5% |
+| carrier_back | 28,449 | 2,046 | 4 | 20,480 | 12,608 | 61.6% |
+| frame_sync | 65,432 | 3,636 | 12 | 57,344 | 46,464 | 81.0% |
+| demapper | 20,765 | 989 | 0 | 0 | 0 | - |
+| output | 8,719 | 833 | 8 | 65,536 | 22,528 | 34.4% |
+| control | 25,228 | 3,135 | 19 | 81,920 | 60,096 | 73.4% |
 | top level | 7 | 0 | 0 | 0 | 0 | - |
-| block | 362,289 | 23,844 | 112 | 577,536 | 387,840 | 67.2% |
+| block | 368,721 | 24,884 | 112 | 577,536 | 387,200 | 67.0% |
 
 The loss against theory of every target 2 point, in dB, from the same runs
 (`make ber BUILD=large SCEN=scen/ser_wide.txt` for 31.9 and for BPSK and QPSK
