@@ -14,9 +14,10 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Layout of every unit but the output unit. The timing
-       front, the matched filter's two parts, the ingress, control, carrier
-       front, carrier back and frame sync have not been started, and the frame
+   * - A clean layout of every unit but the output unit. The demapper missed
+       hold (see the missed targets). The timing front, the matched filter's
+       two parts, the ingress, control, carrier front, carrier back and frame
+       sync have not been started, and the frame
        sync (65,360 cells) has no split into sub-modules yet. The layouts of
        the timing back and the decimator were stopped before they finished,
        and the decimator's first run stopped after clock tree synthesis with
