@@ -14,10 +14,9 @@ Features not yet built
 
    * - Item
      - Reason
-   * - A clean layout of every unit but the output unit. The demapper missed
-       hold (see the missed targets). The timing front, the matched filter's
-       two parts, the ingress, control, carrier front, carrier back and frame
-       sync have not been started, and the frame
+   * - A layout of every unit but the demapper and the output unit. The timing
+       front, the matched filter's two parts, the ingress, control, carrier
+       front, carrier back and frame sync have not been started, and the frame
        sync (65,360 cells) has no split into sub-modules yet. The layouts of
        the timing back and the decimator were stopped before they finished,
        and the decimator's first run stopped after clock tree synthesis with
@@ -66,15 +65,10 @@ Missed targets
    * - Cell count of about 55,000 and 70 register-file tiles expected by the
        architecture. 368,721 cells and 112 tiles (``make synth``).
      - The multipliers are not yet shared or narrowed.
-   * - Timing at 333 MHz after layout. The output unit meets it at both
-       corners (``make pnr UNIT=output``). The demapper routes with no router
-       violation and meets setup, but missed hold at the fast corner by 7.2 ps
-       in a run before the hold repair margin was added (figures in the
-       README). No other unit has been laid out.
-     - The hold repair works on estimated wires and the final report on
-       extracted ones. The repair now aims 20 ps above the constraint, which
-       cleared the output unit's miss of 18.0 ps. The demapper has not been
-       laid out again with it.
+   * - Timing at 333 MHz after layout. The demapper and the output unit meet
+       it at both corners (``make pnr UNIT=demapper``, ``make pnr
+       UNIT=output``). No other unit has been laid out.
+     - See the features not yet built.
 
 Failing tests
 =============

@@ -189,18 +189,17 @@ and BC the fast corner, and a positive worst slack is shown as it is.
 
 | Unit | RTL commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC (TNS) | Router violations | Unrouted nets | Run time | Peak memory | Result | Measured by |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
-| demapper | 6bca2b6 | 23,573 | 2,810 | 45.0% | +1185.4 | +87.2 | +1712.9 | -7.2 (-316.0) | 0 | 0 | 102 min | 6.5 GB | Fails hold at BC | The flow of `make pnr UNIT=demapper` before the hold margin and the repair budget were added, its final report stage run again for the slack per corner |
+| demapper | 7242a94 | 24,750 | 2,895 | 46.0% | +968.0 | +125.3 | +1630.2 | +10.8 (0) | 0 | 0 | 35 min | 6.6 GB | Passes | `make pnr UNIT=demapper` |
 | output | 7242a94 | 14,014 | 3,740 | 45.0% | +825.1 | +148.2 | +1224.3 | +11.2 (0) | 0 | 0 | 30 min | 5.0 GB | Passes | `make pnr UNIT=output` |
 
 The cells are standard cells without fill, tap and the 8 register-file tiles
-of the output unit, and the area includes the tiles. The output unit meets
-every condition of the layout: every net routed, no router violation, and
-positive setup and hold slack at both corners. The demapper ran before the
-hold repair margin of 20 ps was added to `syn/config.mk`, and its extracted
-wires left it 7.2 ps short of the hold constraint at the fast corner between
-two of its registers. An earlier run of the output unit without the margin
-missed hold by 18.0 ps in the same way. The other units have not been laid
-out yet (see the known issues).
+of the output unit, and the area includes the tiles. Both units meet every
+condition of the layout: every net routed, no router violation, and positive
+setup and hold slack at both corners. Earlier runs without the hold repair
+margin of 20 ps in `syn/config.mk` missed hold at the fast corner by 7.2 ps
+(demapper) and 18.0 ps (output unit), because the repair works on estimated
+wires and the final report on extracted ones. The other units have not been
+laid out yet (see the known issues).
 
 ## Release status
 
@@ -211,9 +210,8 @@ and runs at the top level, but these items stand between it and a release:
   is missed in two trial sets of the reference model.
 - After a timing slip of one symbol in LOCK, frames can be released with their
   payload shifted by one symbol until the channel loses lock.
-- Only the output unit has a clean layout. The demapper missed hold at the
-  fast corner by 7.2 ps before the hold margin was added, and the other
-  units have not been laid out.
+- Only the demapper and the output unit have a clean layout. The other units
+  have not been laid out.
 - `make gate` has not completed a run on the small build's netlist.
 
 ## Known issues
