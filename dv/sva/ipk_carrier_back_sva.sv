@@ -1,12 +1,18 @@
 // Carrier back checker
 
-module ipk_carrier_back_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        cfg_valid,
-    input logic [ 5:0] cfg_ch,
-    input logic [ 4:0] cfg_word,
-    input logic        s_sy_valid,
+module ipk_carrier_back_sva #(
+    parameter int NUM_CH = 64
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [NUM_CH-1:0] epoch_vec,
+    input logic              cfg_valid,
+    input logic [       5:0] cfg_ch,
+    input logic [       4:0] cfg_word,
+    input logic              cfg_bank,
+    input logic              s_sy_valid,
+    input logic              s_sy_epoch,
+    input logic              s_sy_bank,
     input logic        s_sy_ontime,
     input logic [ 5:0] s_sy_ch,
     input logic [15:0] s_sy_symnum,
@@ -20,6 +26,7 @@ module ipk_carrier_back_sva (
 );
 
   localparam int RING_LATENCY = 10;
+  localparam int IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   `include "ipk_params.vh"
 
   // Track the MODE and CLOOP words held for the configuration row
@@ -70,6 +77,13 @@ module ipk_carrier_back_sva (
   assert property (cfg_valid && cfg_word == CFGW_ACQ |->
                    mode_held_reg && cloop_held_reg && mode_ch_reg == cfg_ch && cloop_ch_reg == cfg_ch);
 
+  // A configuration row is never written while a slot of the current epoch reads it
+  a_cfg_read_stable :
+  assert property (!(s_sy_valid && (s_sy_epoch == epoch_vec[s_sy_ch[IDX_W-1:0]]) &&
+                     cfg_valid && (cfg_word == CFGW_ACQ) && (cfg_ch == s_sy_ch) &&
+                     (cfg_bank == s_sy_bank)))
+  else $error("carrier back: configuration of channel %0d written while in use", cfg_ch);
+
   // A held output adds nothing to the loop in any mode
   a_held_no_gain :
   assert property (held |-> prop_mantissa == 8'd0 && int_mantissa == 8'd0);
@@ -82,13 +96,19 @@ module ipk_carrier_back_sva (
 
 endmodule
 
-bind ipk_carrier_back ipk_carrier_back_sva u_sva (
+bind ipk_carrier_back ipk_carrier_back_sva #(
+    .NUM_CH(NUM_CH)
+) u_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .epoch_vec     (epoch_vec),
     .cfg_valid     (cfg_valid),
     .cfg_ch        (cfg_ch),
     .cfg_word      (cfg_word),
+    .cfg_bank      (cfg_bank),
     .s_sy_valid    (s_sy_valid),
+    .s_sy_epoch    (s_sy_epoch),
+    .s_sy_bank     (s_sy_bank),
     .s_sy_ontime   (s_sy_ontime),
     .s_sy_ch       (s_sy_ch),
     .s_sy_symnum   (s_sy_symnum),

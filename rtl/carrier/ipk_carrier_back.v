@@ -45,20 +45,6 @@ module ipk_carrier_back #(
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
-  // Place the configuration bank above the channel index
-  // A build with fewer channels uses only the low bits of the channel number
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [CH_W:0] bank_row;
-    input bank;
-    input [CH_W-1:0] channel;
-    begin
-      bank_row = {(CH_W + 1) {1'b0}};
-      bank_row[IDX_W] = bank;
-      bank_row[IDX_W-1:0] = channel[IDX_W-1:0];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   localparam integer POW_W = 16;
   localparam integer POW_FRAC = 10;
   localparam integer ERR_W = 16;
@@ -75,9 +61,6 @@ module ipk_carrier_back #(
   localparam integer CFG_CLOOP = CFG_MOD + 2;
   localparam integer CFG_ACQ = CFG_CLOOP + 2 * GAIN_W;
   localparam integer CFG_ROW_W = CFG_ACQ + GAIN_W + 3;
-  localparam [CFG_ROW_W-1:0] CFG_ROW_RESET = {
-    RST_ACQ[22:20], RST_ACQ[12:0], RST_CLOOP[28:16], RST_CLOOP[12:0], RST_MODE[1:0]
-  };
   localparam integer EFREQ_W = 2 * POW_W + 1;
   localparam integer EFREQ_SHIFT = 2 * POW_FRAC - ERR_FRAC - 1;
   localparam integer EFREQ_SCALED_W = EFREQ_W - EFREQ_SHIFT;
@@ -116,7 +99,6 @@ module ipk_carrier_back #(
   wire                             cfg_row_wr_valid;
   wire        [     CFG_ROW_W-1:0] cfg_row_wr_data;
   wire        [     CFG_ROW_W-1:0] cfg_row_rd_data;
-  wire                             unused_cfg_fresh;
 
   // Power chain
   wire signed [         POW_W-1:0] sym_re_wide;
@@ -251,8 +233,7 @@ module ipk_carrier_back #(
 
   // Keep MODE.MOD, CLOOP and ACQ per channel in one configuration row. The
   // apply sends a channel's words in ascending order, so MODE and CLOOP are
-  // held here and the whole row is written with ACQ, its last word. A whole
-  // row write keeps the exact forwarding of the context pipe.
+  // held here and the whole row is written with ACQ, its last word.
   assign unused_cfg_bits  = &{1'b0, cfg_data[31:29], cfg_data[15:13]};
   assign cfg_row_wr_valid = cfg_valid && (cfg_word == CFGW_ACQ);
   assign cfg_row_wr_data  = {cfg_data[22:20], cfg_data[12:0], cfg_cloop_hold_reg, cfg_mod_hold_reg};
@@ -266,24 +247,25 @@ module ipk_carrier_back #(
     end
   end
 
-  // Both banks of a channel share the pipe, the bank being the row MSB
-  ipk_ctx_pipe #(
-      .WIDTH      (CFG_ROW_W),
-      .NUM_CH     (2 * NUM_CH),
-      .CH_W       (CH_W + 1),
-      .RESET_VALUE(CFG_ROW_RESET)
+  // The control unit writes a channel's row in bank 0 during its apply, when
+  // every slot of the channel in the pipeline is of the old epoch, or in the
+  // bank that no slot of the channel reads while a commit is held
+  ipk_cfg_store #(
+      .WIDTH (CFG_ROW_W),
+      .NUM_CH(NUM_CH),
+      .CH_W  (CH_W)
   ) u_cfg_row (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_valid     (s_sy_valid),
-      .rd_ch        (bank_row(s_sy_bank, s_sy_ch)),
-      .rd_data      (cfg_row_rd_data),
-      .rd_fresh     (unused_cfg_fresh),
-      .wr_valid     (cfg_row_wr_valid),
-      .wr_ch        (bank_row(cfg_bank, cfg_ch)),
-      .wr_data      (cfg_row_wr_data),
-      .restart_valid(1'b0),
-      .restart_ch   ({(CH_W + 1) {1'b0}})
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(cfg_row_wr_valid),
+      .wr_bank (cfg_bank),
+      .wr_ch   (cfg_ch),
+      .wr_mask ({CFG_ROW_W{1'b1}}),
+      .wr_data (cfg_row_wr_data),
+      .rd_valid(s_sy_valid),
+      .rd_bank (s_sy_bank),
+      .rd_ch   (s_sy_ch),
+      .rd_data (cfg_row_rd_data)
   );
 
   assign cfg_mod   = cfg_row_rd_data[CFG_MOD+:2];

@@ -1,5 +1,6 @@
 rtl/common/ipk_ram_1r1w.v
 rtl/common/ipk_ctx_pipe.v
+rtl/common/ipk_cfg_store.v
 rtl/macros/fakeregfile_64x64.v
 rtl/macros/fakeregfile_128x64.v
 rtl/carrier/ipk_carrier_back_square.v
