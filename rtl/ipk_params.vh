@@ -35,6 +35,13 @@ localparam integer APPLY_MARGIN = 24;
 localparam integer UW_MAX = 64;
 localparam integer FRAME_W = 13;
 
+// Shadow row of a channel, one word per register of its block from MODE on
+localparam integer SHADOW_WORD_W = 32;
+localparam integer SHADOW_ROW_WORDS = 10;
+localparam integer SHADOW_ROW_W = SHADOW_ROW_WORDS * SHADOW_WORD_W;
+localparam integer SHADOW_SPS_LSB = 32;
+localparam integer RRC_SET_W = 2;
+
 // Modulation codes
 localparam [1:0] MOD_BPSK = 2'd0;
 localparam [1:0] MOD_QPSK = 2'd1;

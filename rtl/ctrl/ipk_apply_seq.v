@@ -44,17 +44,12 @@ module ipk_apply_seq #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam integer WORD_W = 32;
-  localparam integer SHADOW_WORDS = 10;
-  localparam integer ROW_W = SHADOW_WORDS * WORD_W;
-  localparam integer SET_W = 2;
   localparam integer STALL_CYCLES = 16;
   localparam integer COUNT_W = 5;
-  localparam integer SPS_LSB = 32;
   localparam integer MODE_RRC_SET = 4;
 
   localparam integer READY_AT = STALL_CYCLES - 1;
-  localparam integer LAST_WORD_AT = SHADOW_WORDS - 1;
+  localparam integer LAST_WORD_AT = SHADOW_ROW_WORDS - 1;
   localparam [COUNT_W-1:0] READY_COUNT = READY_AT[COUNT_W-1:0];
   localparam [COUNT_W-1:0] LAST_WORD_COUNT = LAST_WORD_AT[COUNT_W-1:0];
   localparam [COUNT_W-1:0] NOTICE_COUNT = READY_COUNT - 1'b1;
@@ -64,8 +59,8 @@ module ipk_apply_seq #(
   input wire start_apply;
   input wire start_defer;
   input wire [CH_W-1:0] dec_ch;
-  input wire [ROW_W-1:0] shadow_row;
-  input wire [WORD_W-1:0] active_sps;
+  input wire [SHADOW_ROW_W-1:0] shadow_row;
+  input wire [SHADOW_WORD_W-1:0] active_sps;
   input wire [NUM_CH-1:0] enable_vec;
   input wire switch_valid;
   input wire [CH_W-1:0] switch_ch;
@@ -97,16 +92,16 @@ module ipk_apply_seq #(
   reg [NUM_CH-1:0] pending_reg;
   reg [NUM_CH-1:0] bank_reg;
   reg [NUM_CH-1:0] sps_change_reg;
-  reg [SET_W-1:0] pending_set_reg[0:NUM_CH-1];
-  reg [SET_W-1:0] active_set_reg[0:NUM_CH-1];
+  reg [RRC_SET_W-1:0] pending_set_reg[0:NUM_CH-1];
+  reg [RRC_SET_W-1:0] active_set_reg[0:NUM_CH-1];
   reg [MF_SETS-1:0] set_used_reg;
   reg [MF_SETS-1:0] set_used_next;
   wire [IDX_W-1:0] dec_index;
   wire [IDX_W-1:0] applied_index;
   wire [IDX_W-1:0] switch_index;
   wire [IDX_W-1:0] session_index;
-  wire [WORD_W-1:0] shadow_sps;
-  wire [SET_W-1:0] shadow_set;
+  wire [SHADOW_WORD_W-1:0] shadow_sps;
+  wire [RRC_SET_W-1:0] shadow_set;
 
   // Restart bus
   reg bus_valid_reg;
@@ -128,8 +123,8 @@ module ipk_apply_seq #(
   reg commit_valid_reg;
 
   assign dec_index = dec_ch[IDX_W-1:0];
-  assign shadow_sps = shadow_row[SPS_LSB+:WORD_W];
-  assign shadow_set = shadow_row[MODE_RRC_SET+:SET_W];
+  assign shadow_sps = shadow_row[SHADOW_SPS_LSB+:SHADOW_WORD_W];
+  assign shadow_set = shadow_row[MODE_RRC_SET+:RRC_SET_W];
 
   // Track held commits: the bank that the next commit writes, and whether it changes SPS. A
   // held commit stays pending until the ingress switches at the switch beat, which comes after
@@ -147,7 +142,7 @@ module ipk_apply_seq #(
       bank_reg       <= {NUM_CH{1'b0}};
       sps_change_reg <= {NUM_CH{1'b0}};
       for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        pending_set_reg[ch] <= {SET_W{1'b0}};
+        pending_set_reg[ch] <= {RRC_SET_W{1'b0}};
       end
     end else begin
       if (switch_valid) begin
@@ -172,7 +167,7 @@ module ipk_apply_seq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        active_set_reg[ch] <= {SET_W{1'b0}};
+        active_set_reg[ch] <= {RRC_SET_W{1'b0}};
       end
     end else begin
       if (start_apply) begin
@@ -258,7 +253,7 @@ module ipk_apply_seq #(
       if (apply_active_reg && (apply_count_reg <= LAST_WORD_COUNT)) begin
         cfg_ch_reg   <= apply_ch_reg;
         cfg_word_reg <= apply_count_reg + 1'b1;
-        cfg_data_reg <= shadow_row[apply_count_reg*WORD_W+:WORD_W];
+        cfg_data_reg <= shadow_row[apply_count_reg*SHADOW_WORD_W+:SHADOW_WORD_W];
       end
     end
   end

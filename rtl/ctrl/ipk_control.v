@@ -84,16 +84,11 @@ module ipk_control #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam integer WORD_W = 32;
-  localparam integer SHADOW_WORDS = 10;
-  localparam integer ROW_W = SHADOW_WORDS * WORD_W;
-  localparam integer SET_W = 2;
   localparam integer TAP_W = 5;
-  localparam integer COEF_ADDR_W = SET_W + TAP_W;
+  localparam integer COEF_ADDR_W = RRC_SET_W + TAP_W;
   localparam integer COEF_SLOTS = 1 << COEF_ADDR_W;
   localparam integer COEF_USED = MF_SETS * MF_UNIQUE;
   localparam integer RESTART_HOLD = 256;
-  localparam integer SPS_LSB = 32;
 
   localparam [31:0] ID_VALUE = 32'h4950_4B31;
   localparam [31:0] BUILD_VALUE = {12'd0, NUM_HB[3:0], MAX_SPS[7:0], NUM_CH[7:0]};
@@ -121,7 +116,7 @@ module ipk_control #(
 
   localparam [4:0] TAP_LIMIT = MF_UNIQUE[4:0];
   localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
-  localparam [ROW_W-1:0] RESET_ROW = {
+  localparam [SHADOW_ROW_W-1:0] RESET_ROW = {
     RST_THRESH,
     RST_AGC,
     RST_ACQ,
@@ -257,9 +252,9 @@ module ipk_control #(
   wire [31:0] status_value;
   wire [31:0] irq_value;
   wire chan_read;
-  wire [ROW_W-1:0] shadow_ram_row;
-  wire [ROW_W-1:0] shadow_row;
-  reg [ROW_W-1:0] shadow_row_next;
+  wire [SHADOW_ROW_W-1:0] shadow_ram_row;
+  wire [SHADOW_ROW_W-1:0] shadow_row;
+  reg [SHADOW_ROW_W-1:0] shadow_row_next;
   reg [31:0] shadow_word;
   wire [COEF_W-1:0] coef_ram_data;
   wire [COEF_W-1:0] coef_value;
@@ -267,8 +262,8 @@ module ipk_control #(
   // Commits held for the next unique word
   wire [NUM_CH-1:0] pending_vec;
   wire start_defer;
-  wire [WORD_W-1:0] active_sps;
-  wire [WORD_W-1:0] shadow_sps;
+  wire [SHADOW_WORD_W-1:0] active_sps;
+  wire [SHADOW_WORD_W-1:0] shadow_sps;
 
   // Sessions that a committed SPS starts at the switch beat
   wire [IDX_W-1:0] session_index;
@@ -335,11 +330,11 @@ module ipk_control #(
 
   // Take the channel index and coefficient address from the decoded fields
   assign dec_index = dec_ch_reg[IDX_W-1:0];
-  assign dec_coef  = {dec_ch_reg[SET_W-1:0], dec_word_reg};
+  assign dec_coef  = {dec_ch_reg[RRC_SET_W-1:0], dec_word_reg};
 
   // Start RAM reads in the setup phase
   ipk_ram_1r1w #(
-      .WIDTH (ROW_W),
+      .WIDTH (SHADOW_ROW_W),
       .DEPTH (NUM_CH),
       .ADDR_W(IDX_W)
   ) u_shadow_ram (
@@ -349,13 +344,13 @@ module ipk_control #(
       .rd_data(shadow_ram_row),
       .wr_en  (commit_write && shadow_write),
       .wr_addr(dec_index),
-      .wr_mask({(ROW_W) {1'b1}}),
+      .wr_mask({(SHADOW_ROW_W) {1'b1}}),
       .wr_data(shadow_row_next)
   );
 
   // Keep the SPS of the newest applied or committed copy, to tell whether a commit changes it
   ipk_ram_1r1w #(
-      .WIDTH (WORD_W),
+      .WIDTH (SHADOW_WORD_W),
       .DEPTH (NUM_CH),
       .ADDR_W(IDX_W)
   ) u_sps_ram (
@@ -365,7 +360,7 @@ module ipk_control #(
       .rd_data(active_sps),
       .wr_en  (start_apply || start_defer),
       .wr_addr(dec_index),
-      .wr_mask({(WORD_W) {1'b1}}),
+      .wr_mask({(SHADOW_WORD_W) {1'b1}}),
       .wr_data(shadow_sps)
   );
 
@@ -386,8 +381,8 @@ module ipk_control #(
 
   // A channel that was never written reads its reset values
   assign shadow_row = fresh_reg[dec_index] ? RESET_ROW : shadow_ram_row;
-  assign shadow_sps = shadow_row[SPS_LSB+:WORD_W];
-  assign coef_slot = dec_coef[TAP_W+:SET_W] * MF_UNIQUE[TAP_W-1:0] + {2'b00, dec_word_reg};
+  assign shadow_sps = shadow_row[SHADOW_SPS_LSB+:SHADOW_WORD_W];
+  assign coef_slot = dec_coef[TAP_W+:RRC_SET_W] * MF_UNIQUE[TAP_W-1:0] + {2'b00, dec_word_reg};
   assign coef_value = ((dec_word_reg < TAP_LIMIT) && coef_written_reg[coef_slot]) ? coef_ram_data :
       {COEF_W{1'b0}};
 
@@ -396,10 +391,10 @@ module ipk_control #(
   always @(*) begin
     shadow_word = 32'd0;
     shadow_row_next = shadow_row;
-    for (word = 0; word < SHADOW_WORDS; word = word + 1) begin
+    for (word = 0; word < SHADOW_ROW_WORDS; word = word + 1) begin
       if (dec_word_reg == word[4:0] + 5'd1) begin
-        shadow_word = shadow_row[word*WORD_W+:WORD_W];
-        shadow_row_next[word*WORD_W+:WORD_W] = dec_wdata_reg;
+        shadow_word = shadow_row[word*SHADOW_WORD_W+:SHADOW_WORD_W];
+        shadow_row_next[word*SHADOW_WORD_W+:SHADOW_WORD_W] = dec_wdata_reg;
       end
     end
   end
@@ -456,7 +451,7 @@ module ipk_control #(
     endcase
     refused = (dec_kind_reg == KIND_NONE) ||
         (dec_write_reg && (!dec_strb_reg || read_only ||
-                           ((dec_kind_reg == KIND_COEF) && set_used[dec_coef[TAP_W+:SET_W]]) ||
+                           ((dec_kind_reg == KIND_COEF) && set_used[dec_coef[TAP_W+:RRC_SET_W]]) ||
                            (dec_apply_reg && !dec_go_reg) || dec_locked_reg));
   end
 
@@ -600,7 +595,7 @@ module ipk_control #(
     end else begin
       coef_valid_reg <= commit_write && (dec_kind_reg == KIND_COEF);
       if (commit_write && (dec_kind_reg == KIND_COEF)) begin
-        coef_set_reg  <= dec_coef[TAP_W+:SET_W];
+        coef_set_reg  <= dec_coef[TAP_W+:RRC_SET_W];
         coef_idx_reg  <= dec_coef[TAP_W-1:0];
         coef_data_reg <= dec_wdata_reg[COEF_W-1:0];
       end
