@@ -45,11 +45,11 @@ BYPASSES = [
         what="interpolator mu forced to 0, timing NCO still running",
         edits=[
             ("rtl/timing/ipk_timing_front.v",
-             "f2_mu0_reg      <= ctx_tau[TNCO_FRAC_W-1-:MU_W];",
-             "f2_mu0_reg      <= {MU_W{1'b0}};"),
+             "f2_mu0_reg       <= ctx_tau[TNCO_FRAC_W-1-:MU_W];",
+             "f2_mu0_reg       <= {MU_W{1'b0}};"),
             ("rtl/timing/ipk_timing_front.v",
-             "f2_mu1_reg      <= tau1[TNCO_FRAC_W-1-:MU_W];",
-             "f2_mu1_reg      <= {MU_W{1'b0}};"),
+             "f2_mu1_reg       <= tau1[TNCO_FRAC_W-1-:MU_W];",
+             "f2_mu1_reg       <= {MU_W{1'b0}};"),
         ],
     ),
     dict(
@@ -118,11 +118,11 @@ BYPASSES = [
         # Amplitude 512 * 2^4 and noise 512^2 / 2^6 in the frame sync formats
         edits=[
             ("rtl/ipk_demod.v",
-             ".s_fs_amp     (fs_amp),",
-             ".s_fs_amp     (16'd8192),"),
+             ".s_fs_amp      (fs_amp),",
+             ".s_fs_amp      (16'd8192),"),
             ("rtl/ipk_demod.v",
-             ".s_fs_noise   (fs_noise),",
-             ".s_fs_noise   (16'd4096),"),
+             ".s_fs_noise    (fs_noise),",
+             ".s_fs_noise    (16'd4096),"),
         ],
     ),
     dict(
@@ -131,11 +131,11 @@ BYPASSES = [
         # Amplitude 488 and noise 512^2 / 11, the symbol gain's split at Es/N0 10 dB
         edits=[
             ("rtl/ipk_demod.v",
-             ".s_fs_amp     (fs_amp),",
-             ".s_fs_amp     (16'd7811),"),
+             ".s_fs_amp      (fs_amp),",
+             ".s_fs_amp      (16'd7811),"),
             ("rtl/ipk_demod.v",
-             ".s_fs_noise   (fs_noise),",
-             ".s_fs_noise   (16'd372),"),
+             ".s_fs_noise    (fs_noise),",
+             ".s_fs_noise    (16'd372),"),
         ],
     ),
 ]
