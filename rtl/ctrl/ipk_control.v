@@ -116,18 +116,6 @@ module ipk_control #(
 
   localparam [4:0] TAP_LIMIT = MF_UNIQUE[4:0];
   localparam [CH_W:0] CH_LIMIT = NUM_CH[CH_W:0];
-  localparam [SHADOW_ROW_W-1:0] RESET_ROW = {
-    RST_THRESH,
-    RST_AGC,
-    RST_ACQ,
-    RST_CLOOP,
-    RST_TLOOP,
-    RST_UW1,
-    RST_UW0,
-    RST_FRAME,
-    RST_SPS,
-    RST_MODE
-  };
 
   input wire clk;
   input wire rst_n;
@@ -238,7 +226,6 @@ module ipk_control #(
   wire [IDX_W-1:0] dec_index;
   wire [COEF_ADDR_W-1:0] dec_coef;
   wire [COEF_ADDR_W-1:0] coef_slot;
-  reg [NUM_CH-1:0] fresh_reg;
   wire [MF_SETS-1:0] set_used;
   reg [COEF_USED-1:0] coef_written_reg;
   reg [31:0] irq_enable_reg;
@@ -252,10 +239,8 @@ module ipk_control #(
   wire [31:0] status_value;
   wire [31:0] irq_value;
   wire chan_read;
-  wire [SHADOW_ROW_W-1:0] shadow_ram_row;
   wire [SHADOW_ROW_W-1:0] shadow_row;
-  reg [SHADOW_ROW_W-1:0] shadow_row_next;
-  reg [31:0] shadow_word;
+  wire [SHADOW_WORD_W-1:0] shadow_word;
   wire [COEF_W-1:0] coef_ram_data;
   wire [COEF_W-1:0] coef_value;
 
@@ -263,7 +248,6 @@ module ipk_control #(
   wire [NUM_CH-1:0] pending_vec;
   wire start_defer;
   wire [SHADOW_WORD_W-1:0] active_sps;
-  wire [SHADOW_WORD_W-1:0] shadow_sps;
 
   // Sessions that a committed SPS starts at the switch beat
   wire [IDX_W-1:0] session_index;
@@ -332,36 +316,22 @@ module ipk_control #(
   assign dec_index = dec_ch_reg[IDX_W-1:0];
   assign dec_coef  = {dec_ch_reg[RRC_SET_W-1:0], dec_word_reg};
 
-  // Start RAM reads in the setup phase
-  ipk_ram_1r1w #(
-      .WIDTH (SHADOW_ROW_W),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_shadow_ram (
-      .clk    (clk),
-      .rd_en  (setup && (kind_next == KIND_CHAN)),
-      .rd_addr(addr_ch[IDX_W-1:0]),
-      .rd_data(shadow_ram_row),
-      .wr_en  (commit_write && shadow_write),
-      .wr_addr(dec_index),
-      .wr_mask({(SHADOW_ROW_W) {1'b1}}),
-      .wr_data(shadow_row_next)
-  );
-
-  // Keep the SPS of the newest applied or committed copy, to tell whether a commit changes it
-  ipk_ram_1r1w #(
-      .WIDTH (SHADOW_WORD_W),
-      .DEPTH (NUM_CH),
-      .ADDR_W(IDX_W)
-  ) u_sps_ram (
-      .clk    (clk),
-      .rd_en  (setup && (kind_next == KIND_CHAN)),
-      .rd_addr(addr_ch[IDX_W-1:0]),
-      .rd_data(active_sps),
-      .wr_en  (start_apply || start_defer),
-      .wr_addr(dec_index),
-      .wr_mask({(SHADOW_WORD_W) {1'b1}}),
-      .wr_data(shadow_sps)
+  // Start the shadow and coefficient reads in the setup phase
+  ipk_shadow_store #(
+      .NUM_CH(NUM_CH)
+  ) u_shadow (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_valid    (setup && (kind_next == KIND_CHAN)),
+      .rd_ch       (addr_ch),
+      .sel_ch      (dec_ch_reg),
+      .sel_word    (dec_word_reg),
+      .wr_valid    (commit_write && shadow_write),
+      .wr_data     (dec_wdata_reg),
+      .sps_wr_valid(start_apply || start_defer),
+      .shadow_row  (shadow_row),
+      .shadow_word (shadow_word),
+      .active_sps  (active_sps)
   );
 
   ipk_ram_1r1w #(
@@ -379,25 +349,9 @@ module ipk_control #(
       .wr_data(dec_wdata_reg[COEF_W-1:0])
   );
 
-  // A channel that was never written reads its reset values
-  assign shadow_row = fresh_reg[dec_index] ? RESET_ROW : shadow_ram_row;
-  assign shadow_sps = shadow_row[SHADOW_SPS_LSB+:SHADOW_WORD_W];
   assign coef_slot = dec_coef[TAP_W+:RRC_SET_W] * MF_UNIQUE[TAP_W-1:0] + {2'b00, dec_word_reg};
   assign coef_value = ((dec_word_reg < TAP_LIMIT) && coef_written_reg[coef_slot]) ? coef_ram_data :
       {COEF_W{1'b0}};
-
-  // Select the addressed shadow word and merge a write into the row
-  integer word;
-  always @(*) begin
-    shadow_word = 32'd0;
-    shadow_row_next = shadow_row;
-    for (word = 0; word < SHADOW_ROW_WORDS; word = word + 1) begin
-      if (dec_word_reg == word[4:0] + 5'd1) begin
-        shadow_word = shadow_row[word*SHADOW_WORD_W+:SHADOW_WORD_W];
-        shadow_row_next[word*SHADOW_WORD_W+:SHADOW_WORD_W] = dec_wdata_reg;
-      end
-    end
-  end
 
   // Check the access
   assign ctrl_write = dec_write_reg && (dec_kind_reg == KIND_CHAN) && (dec_word_reg == CFGW_CTRL);
@@ -518,7 +472,6 @@ module ipk_control #(
     if (!rst_n) begin
       enable_reg       <= {NUM_CH{1'b0}};
       epoch_reg        <= {NUM_CH{1'b0}};
-      fresh_reg        <= {NUM_CH{1'b1}};
       coef_written_reg <= {COEF_USED{1'b0}};
       irq_enable_reg   <= 32'd0;
     end else begin
@@ -531,9 +484,6 @@ module ipk_control #(
       end
       if (commit_write && ctrl_write) begin
         enable_reg[dec_index] <= dec_wdata_reg[CTRL_ENABLE];
-      end
-      if (commit_write && shadow_write) begin
-        fresh_reg[dec_index] <= 1'b0;
       end
       if (commit_write && (dec_kind_reg == KIND_COEF)) begin
         coef_written_reg[coef_slot] <= 1'b1;
