@@ -154,11 +154,11 @@ Weaknesses
    * - Some tile columns are mostly padding (for example the timing back's
        gear row, 17 of 64 bits).
      - Each such row has its own writer, and a tile has one write port.
-   * - The configuration rows of the timing front, timing back, frame sync and
-       ingress have no forwarding, and no proof covers them.
+   * - The configuration rows of the timing front, timing back, carrier back,
+       frame sync and ingress have no forwarding, and no proof covers them.
      - The control unit writes a row only during an apply or into the bank
        that no slot reads. Bound checkers assert this for the timing front,
-       timing back and ingress, not for the frame sync. ``apply_rows`` and
+       timing back, carrier back and ingress, not for the frame sync. ``apply_rows`` and
        ``commit_rows`` pass on the RTL before and after this session's
        changes, so they do not show that they reach the race.
    * - The lane row (``ipk_lane_row``), the status mirrors and the counter read
@@ -171,6 +171,13 @@ Weaknesses
        of one channel in consecutive cycles.
      - The ``carrier_mailbox`` testbench repeats reads. Under the input rule
        the bound holds in full.
+   * - The carrier back's configuration row is undefined until the control
+       unit first writes it, where its context pipe used to return the
+       register reset values.
+     - The ingress takes beats only of enabled channels, and every enable rise
+       is an apply that writes the row in bank 0. A channel reads bank 1 only
+       after a held commit has written it. No checker asserts that a slot
+       never reads an unwritten row.
    * - The two forms of ``ipk_cfg_store`` differ when a read meets a write of
        its own row, and the store has no unit test of its own.
      - The flip-flop form returns the old data and the RAM form follows the
@@ -178,6 +185,15 @@ Weaknesses
    * - The restructuring of the frame sync, lane row and configuration store
        rests on tests, not on an equivalence proof.
      - Every unit test and 55 top-level output signatures stayed the same.
+   * - The move of the carrier back's configuration row into
+       ``ipk_cfg_store`` and of the control unit's shadow rows into
+       ``ipk_shadow_store`` rests on tests, not on an equivalence proof.
+     - The ``carrier_back`` and ``control`` unit tests print the same results
+       and write the same files (``make unit``), and 39 output signatures of
+       25 top-level tests in both builds stayed the same (``make sim``).
+   * - ``ipk_shadow_store`` has no unit test of its own.
+     - The ``control`` unit test writes shadow words at random and reads
+       every shadow word of every channel through it.
    * - The proofs of the context pipes without forwarding take the input rule
        as an assumption on the slots that leave the ingress.
      - That a unit keeps the spacing and writes back one cycle after its read
