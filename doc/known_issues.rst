@@ -127,9 +127,10 @@ Weaknesses
        little, and no test catches it through the output alone.
      - The symbol gain alone brings the outputs to ``A_ref``. ``level_low``
        and ``level_high`` catch it on their ``AGC_GAIN`` reads.
-   * - ``scripts/bypass.py`` looks for lines that the RTL no longer has.
-     - The script runs outside the make targets and fails loudly on a missing
-       line. Its figures in the README are from older RTL.
+   * - ``scripts/bypass.py`` finds each edit by the exact text of an RTL line,
+       so a reformatted or rewritten line breaks the bypass again.
+     - The script runs outside the make targets, so nothing runs it on every
+       change. It reports a line it cannot find as a broken bypass and fails.
    * - A 30 dB input step in LOCK costs symbol errors in the two frames around
        the step.
      - The symbol gain and the phase loop see the step before the AGC corrects

@@ -123,7 +123,7 @@ channel at the target 3 conditions can still slip (see the known issues).
 | Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 349,057 of 349,057 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
 | 64 QPSK channels of mixed ratios, the 15 roll-off 0.05 channels at their default timing BLT of 0.002 with the Gardner slope of their roll-off | 63 of 64 channels pass the comparison with the model, SER bound included. Channel 46 (roll-off 0.05, Es/N0 11 dB) has 18 symbol errors against a bound of 16.0, and the model 19 (a listed known issue) | `make sim BUILD=large TEST=mix64 SEED=64` |
 | Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds (84,331 beats in the large build) | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
-| Bypass study, one unit removed or one loop opened at a time (run on the RTL before per-channel state moved into register-file tiles) | 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail. The ingress AGC bypass does not, and on the present RTL it makes `level_low` and `level_high` fail on their `AGC_GAIN` reads only | `python3 scripts/bypass.py run`, and the AGC bypass applied to a copy with `make sim` |
+| Bypass study, one unit removed or one loop opened at a time | The unmodified copy passes both tests, and 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail. The ingress AGC bypass does not, and on the present RTL it makes `level_low` and `level_high` fail on their `AGC_GAIN` reads only | `python3 scripts/bypass.py run`, and the AGC bypass applied to a copy with `make sim` |
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), forwarding of the pipes without a forward path under the input rule taken as an assumption, isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
