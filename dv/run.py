@@ -8,6 +8,7 @@ import hashlib
 import json
 import multiprocessing
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -65,15 +66,27 @@ COVERAGE = False
 COVERAGE_BUILDS = ("small",)
 # Lines of a test run in a worker process, printed as one block when it ends
 BUFFER = None
-# Synthesized netlist that replaces the RTL in make gate, and the platform's cell models
+# Synthesized netlist that replaces the RTL in make gate, the platform's models
+# of the combinational cells, a two-state model of the one flip-flop cell and
+# the macro models
 NETLIST = None
 CELL_MODELS = ("asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
-               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
-               "asap7sc7p5t_SIMPLE_RVT_TT_201020.v")
+               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SIMPLE_RVT_TT_201020.v")
+FLOP_MODEL = "dv/gate/asap7_dff.v"
+MACRO_MODELS = ("rtl/macros/fakeregfile_64x64.v", "rtl/macros/fakeregfile_128x64.v")
+# Yosys replaces every cell instance of the netlist with its gates before
+# Verilator reads it, because the time of Verilator's inlining grows steeply
+# with the number of instances. Yosys cannot parse the models' timing blocks,
+# and their primitive tables serve only the flip-flop cells, so both are taken
+# out first. The units stay modules, as the netlist keeps them.
+GATE_DIR = os.path.join("build", "gate")
+GATE_FLAT_TIMEOUT = 3600
 # The netlist's ipk_demod has its parameters folded in, so the testbench's
 # parameter override finds nothing to set there. DFG optimization is turned off
-# because its time grows steeply with the depth of a chain of cells.
-GATE_ARGS = ["-Wno-PINNOTFOUND", "-fno-dfg"]
+# because its time grows steeply with the depth of a chain of cells. The model
+# is compiled without optimization, because gcc spends most of the build on
+# the generated gate code otherwise.
+GATE_ARGS = ["-Wno-PINNOTFOUND", "-fno-dfg", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
 # The small build's netlist holds some 380,000 cells, which Verilator takes far
 # longer to build and run than the RTL
 GATE_BUILD_TIMEOUT = 4 * 3600
@@ -93,7 +106,7 @@ def covered(build=None):
 
 def build_root(build=None):
     if NETLIST:
-        return os.path.join("build", "gate")
+        return GATE_DIR
     return os.path.join("build", "cov") if covered(build) else "build"
 
 
@@ -176,18 +189,74 @@ def tb_sources():
 
 
 def gate_sources():
-    """Return the netlist, the cell models and the macro models. The bound
-    checkers of dv/sva look at RTL signals that the netlist does not keep, so
-    they are left out."""
+    """Return the flattened netlist and the macro models. The bound checkers of
+    dv/sva look at RTL signals that the netlist does not keep, so they are left
+    out."""
+    return [flatten_netlist()] + list(MACRO_MODELS)
+
+
+def flatten_netlist():
+    """Write the netlist with its cells replaced by gates unless its inputs are
+    unchanged, and return its path from the repository root."""
     flow_home = os.environ.get("FLOW_HOME")
     if not flow_home:
         raise StepFailed("FLOW_HOME is not set, so the cell models cannot be found")
     cell_dir = os.path.join(flow_home, "platforms", "asap7", "verilog", "stdcell")
     cells = [os.path.join(cell_dir, name) for name in CELL_MODELS]
-    for path in [NETLIST] + cells:
+    inputs = [NETLIST] + cells + [os.path.join(ROOT, path) for path in (FLOP_MODEL,) + MACRO_MODELS]
+    digest = hashlib.sha256()
+    for path in inputs:
         if not os.path.exists(path):
             raise StepFailed(f"missing {path}")
-    return [NETLIST] + cells + ["rtl/macros/fakeregfile_64x64.v", "rtl/macros/fakeregfile_128x64.v"]
+        with open(path, "rb") as handle:
+            digest.update(path.encode() + b"\0" + handle.read())
+    os.makedirs(os.path.join(ROOT, GATE_DIR), exist_ok=True)
+    flat = os.path.join(GATE_DIR, "netlist_flat.v")
+    stamp_path = os.path.join(ROOT, GATE_DIR, "netlist_flat.stamp")
+    if os.path.exists(os.path.join(ROOT, flat)) and os.path.exists(stamp_path):
+        with open(stamp_path) as handle:
+            if handle.read().strip() == digest.hexdigest():
+                say("flatten: up to date")
+                return flat
+    if os.path.exists(stamp_path):
+        os.remove(stamp_path)
+
+    # Take the timing blocks and primitive tables out of the cell models
+    models = os.path.join(GATE_DIR, "cell_models.v")
+    with open(os.path.join(ROOT, models), "w") as out:
+        for path in cells:
+            with open(path) as handle:
+                text = handle.read()
+            text = re.sub(r"\bspecify\b.*?\bendspecify\b", "", text, flags=re.S)
+            text = re.sub(r"^primitive\b.*?^endprimitive\b", "", text, flags=re.S | re.M)
+            out.write(text)
+
+    # Flatten the cells, and fail if any is left
+    script = "; ".join([
+        f"read_verilog {models} {FLOP_MODEL}",
+        "read_verilog -lib " + " ".join(MACRO_MODELS),
+        f"read_verilog {os.path.relpath(NETLIST, ROOT)}",
+        "hierarchy -check -top ipk_demod",
+        "proc",
+        "flatten -noscopeinfo",
+        "hierarchy -top ipk_demod",
+        "opt_clean -purge",
+        "select -assert-none t:*_ASAP7_75t_R",
+        f"tee -o {os.path.join(GATE_DIR, 'netlist_flat.stat')} stat",
+        f"write_verilog -noattr {flat}",
+    ])
+    say("flatten: yosys, cells into gates")
+    start = time.time()
+    log_path = os.path.join(ROOT, GATE_DIR, "flatten.log")
+    code = run_logged(["yosys", "-q", "-p", script], log_path, GATE_FLAT_TIMEOUT, echo=False)
+    if code != 0 or not os.path.exists(os.path.join(ROOT, flat)):
+        for line in tail(log_path):
+            say("    " + line.rstrip())
+        raise StepFailed(f"flattening the netlist failed, see {os.path.relpath(log_path, ROOT)}")
+    with open(stamp_path, "w") as handle:
+        handle.write(digest.hexdigest() + "\n")
+    say(f"flatten: done in {time.time() - start:.0f} s")
+    return flat
 
 
 # Testbench build
