@@ -16,18 +16,32 @@ Features not yet built
      - Reason
    * - A layout of every unit but the demapper and the output unit. The timing
        front, the matched filter's two parts, the ingress, control, carrier
-       front, carrier back and frame sync have not been started, and the frame
-       sync (65,360 cells) has no split into sub-modules yet. The layouts of
+       front, carrier back and frame sync have not been started. The layouts of
        the timing back and the decimator were stopped before they finished,
        and the decimator's first run stopped after clock tree synthesis with
        two clock buffers that found no legal site between its 21 tiles
        (DPL-0036), so it now runs with a halo of 5 um.
      - One layout of 24,000 cells took about 100 minutes on the shared
        machine, and the units that were changing were left to the end.
-   * - A run of ``make gate``, the top-level test ``restart_post`` on the small
-       build's netlist.
-     - The Verilator build of the 383,863-cell netlist did not finish in two
-       attempts (33 and 53 minutes, on a loaded machine).
+   * - A split of the frame sync (65,432 cells) into parts that can be laid
+       out one at a time.
+     - No split into the present sub-modules keeps every part below 40,000
+       cells. The evaluation (``ipk_frame_sync_eval``) alone synthesizes to
+       51,184 cells with the large build's parameters. A synthesis of the frame
+       sync with its sub-modules kept as modules (76,266 cells) gives the
+       evaluation's own logic 39,373 cells, its two CORDICs 8,810 and 8,022,
+       its three reciprocal tables 825, the search 6,753, the window 5,222, the
+       lock, apply, configuration and hit-note blocks 4,542 together, and the
+       frame sync's own logic with its estimate row and two rings 2,719.
+       Neither the evaluation's own logic nor the frame sync's can be laid out
+       without the sub-modules it contains. Both syntheses ran through the flow
+       outside the make targets. A split needs the evaluation divided into two
+       modules in the RTL and the frame sync's own logic moved into a
+       sub-module, so that its top holds only instances, as the matched
+       filter's does.
+   * - ``make pnr`` without ``UNIT`` still lays out the frame sync whole.
+     - The unit list keeps it until a split exists, though the frame sync is
+       above the size that one layout run can take.
 
 Missed targets
 ==============
@@ -333,6 +347,15 @@ Weaknesses
    * - The netlist runs are zero-delay, and ``make gate`` runs with two-state
        values.
      - Timing rests on static timing analysis.
+   * - ``make gate`` runs one test of 40,000 cycles and takes about 19
+       minutes, with 5.3 GB in the Yosys flattening and 5.0 GB in Verilator.
+     - Most of it is the Yosys flattening and the Verilator build. Longer
+       tests and the large build's netlist have not been run.
+   * - ``make gate`` models the flip-flop cell with the project's two-state
+       model and takes the platform's combinational models without their
+       timing blocks.
+     - The platform's flip-flop model is built from primitive tables, which
+       Yosys cannot flatten. ``make xreset`` still runs the platform's model.
    * - The switch checker of the ingress compares the switch beat with the
        timing front's post, not with a beat it computes.
      - A wrong post is caught only by the output comparison.

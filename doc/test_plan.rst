@@ -753,9 +753,11 @@ Netlist checks
 
 Two checks run the small build's synthesized netlist with the ASAP7
 standard-cell models of the platform and the project's own models of the
-register-file macros. Both first run ``scripts/synth.sh small`` when the netlist
-is missing or older than the RTL. They are not in the continuous-integration
-list, because the synthesis alone takes about half an hour.
+register-file macros. ``make gate`` takes a two-state model of the flip-flop
+cell from ``dv/gate/asap7_dff.v`` in place of the platform's. Both first run
+``scripts/synth.sh small`` when the netlist is missing or older than the RTL.
+They are not in the continuous-integration list, because the synthesis alone
+takes about half an hour.
 
 ``make gate`` runs one top-level test with the netlist in place of the RTL.
 By default this is ``restart_post`` with seed 19, the shortest test of the
@@ -765,8 +767,16 @@ of that channel alone. ``GATE_TEST`` and ``GATE_SEED`` name another test of the
 small build. The test passes on the same comparison as in ``make sim``. The
 bound checkers are left out, because they look at RTL signals that the netlist
 does not keep. Verilator runs the netlist with two-state values from random
-initial state, so this test does not look for unknown values. It has not yet
-completed a run (see the known issues).
+initial state, so this test does not look for unknown values.
+
+Yosys first replaces every cell instance with the gates of its model and keeps
+the units as modules (``build/gate/netlist_flat.v``). Verilator's inlining of
+the cell instances themselves takes a time that grows faster than their number
+(2 s for the demapper's 20,416 cells and 42 s for the frame sync's 66,759), and
+a build with the whole netlist did not finish in 53 minutes. The timing blocks
+and primitive tables of the platform's models are removed before Yosys reads
+them, because it cannot parse them, and Yosys fails if any cell is left in the
+flattened netlist.
 
 ``make xreset`` runs the netlist in Icarus Verilog from unknown state, every
 flip-flop and RAM bit X at time 0. It holds ``rst_n`` low with idle inputs for

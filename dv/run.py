@@ -86,7 +86,8 @@ GATE_FLAT_TIMEOUT = 3600
 # because its time grows steeply with the depth of a chain of cells. The model
 # is compiled without optimization, because gcc spends most of the build on
 # the generated gate code otherwise.
-GATE_ARGS = ["-Wno-PINNOTFOUND", "-fno-dfg", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
+GATE_ARGS = ["-Wno-PINNOTFOUND", "-fno-dfg"]
+GATE_MAKE_ARGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0"]
 # The small build's netlist holds some 380,000 cells, which Verilator takes far
 # longer to build and run than the RTL
 GATE_BUILD_TIMEOUT = 4 * 3600
@@ -283,13 +284,19 @@ def verilate(build):
     out_dir = os.path.join(build_root(build), f"tb_{build}")
     label = f"{build} netlist" if NETLIST else build
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
-    command = (["verilator"] + VERILATOR_ARGS + (COVERAGE_ARGS if covered(build) else [])
+    # Verilate the netlist apart from the C++ build, so that Verilator's memory
+    # is freed before gcc starts
+    if NETLIST:
+        base_args = [arg for arg in VERILATOR_ARGS if arg != "--binary"] + ["--cc", "--exe", "--main"]
+    else:
+        base_args = VERILATOR_ARGS
+    command = (["verilator"] + base_args + (COVERAGE_ARGS if covered(build) else [])
                + (GATE_ARGS if NETLIST else [])
                + [f"-G{name}={value}" for name, value in params.items()]
                + tb_sources()
                + ["-Mdir", os.path.join(out_dir, "obj"), "-o", "tb_top"])
 
-    digest = hashlib.sha256(" ".join(command).encode())
+    digest = hashlib.sha256(" ".join(command + (GATE_MAKE_ARGS if NETLIST else [])).encode())
     for path in expand_file_list(tb_sources()):
         try:
             with open(path, "rb") as handle:
@@ -310,6 +317,11 @@ def verilate(build):
     start = time.time()
     log_path = os.path.join(ROOT, out_dir, "build.log")
     code = run_logged(command, log_path, GATE_BUILD_TIMEOUT if NETLIST else BUILD_TIMEOUT, echo=False)
+    if code == 0 and NETLIST:
+        say(f"build {label}: verilated in {time.time() - start:.0f} s, compiling")
+        log_path = os.path.join(ROOT, out_dir, "make.log")
+        code = run_logged(["make", "-C", os.path.join(out_dir, "obj"), "-f", "Vtb_top.mk", "-j", "2"]
+                          + GATE_MAKE_ARGS, log_path, GATE_BUILD_TIMEOUT, echo=False)
     if code != 0 or not os.path.exists(binary):
         for line in tail(log_path):
             say("    " + line.rstrip())

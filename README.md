@@ -84,7 +84,7 @@ and for synthesis the OpenROAD flow scripts with ASAP7 (`FLOW_HOME`).
 | `make synth` | Synthesis of the large build with its units kept as modules, timing at the slow and fast corners, and cells, flip-flops and tile use per unit (`build/orfs_large/units.rpt`) |
 | `make pnr UNIT=output` | Layout of one unit or sub-module of the large build through the OpenROAD flow (`build/pnr/<unit>`), then its cells, area, slack per corner, router violations and unrouted nets; without `UNIT`, every unit in turn |
 | `make xreset` | The small build's synthesized netlist started from X in Icarus Verilog, failing on an unknown control output or control-state flip-flop after reset (outside the continuous integration, synthesizes the small build first when the RTL is newer) |
-| `make gate` | One top-level test of the small build (`restart_post`, seed 19, or `GATE_TEST=` and `GATE_SEED=`) on its synthesized netlist in Verilator (outside the continuous integration) |
+| `make gate` | One top-level test of the small build (`restart_post`, seed 19, or `GATE_TEST=` and `GATE_SEED=`) on its synthesized netlist, with the cells flattened into gates by Yosys, in Verilator (outside the continuous integration) |
 
 Scenario files live in `dv/tests/cases/scen/`. The software register header is
 `sw/ipk_regs.h`.
@@ -132,8 +132,9 @@ channel at the target 3 conditions can still slip (see the known issues).
 | Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target, and 93 to 99 on nine further sets, of which one at -20 dBFS misses it (see the known issues). RTL, before the input rule and the restart changes: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
 | Target 4, Es/N0 20 dB, BLT 0.002, on the RTL before the input rule and the restart changes | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.16% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.137% of a symbol and 0.019 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Synthesis of the large build at 333 MHz, units kept as modules | 368,721 cells (24,884 flip-flops), 112 register-file tiles with 67.0% of their bits used, area 73,178 um2, worst setup slack +764.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
-| Synthesis of the small build at 333 MHz, units kept as modules, on the RTL before the input rule, the restart changes and the file splits | 383,863 cells (30,336 flip-flops), 52 register-file tiles with 18.1% of their bits used, area 60,891 um2, worst setup slack +697.3 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair, in about 30 minutes | `bash scripts/synth.sh small` (run by `make xreset` and `make gate`) |
-| Reset from X, small build's netlist (the synthesis of the row above), 16 reset cycles with idle inputs | `m_axis_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq` known from the first reset edge and in all 83 cycles after reset, all 831 control-state flip-flops known, 9 register reads from the first cycle after reset as specified. 21,125 of the other 29,505 flip-flops are still X in the first cycle after reset | `make xreset` |
+| Synthesis of the small build at 333 MHz, units kept as modules | 383,052 cells (30,169 flip-flops), 52 register-file tiles with 18.1% of their bits used, area 60,762 um2, worst setup slack +678.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair, in 28 minutes with 1.5 GB | `bash scripts/synth.sh small` (run by `make xreset` and `make gate`) |
+| `restart_post` seed 19 on the small build's netlist (the synthesis of the row above) | Passes as on the RTL: all 8,000 symbols of both channels delivered with 100% bit agreement, the same two output signatures as `make sim BUILD=small TEST=restart_post SEED=19`, and channel 0 after its second restart bit-identical to its run alone. The Yosys flattening takes 3 minutes (5.3 GB), Verilator 7 minutes (5.0 GB), the C++ build 4 minutes (4.1 GB) and the two test runs 3 and 2 minutes | `make gate` |
+| Reset from X, small build's netlist (the synthesis of the row above), 16 reset cycles with idle inputs | `m_axis_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq` known from the first reset edge and in all 83 cycles after reset, all 778 control-state flip-flops known, 9 register reads from the first cycle after reset as specified. 21,069 of the other 29,391 flip-flops are still X in the first cycle after reset. 1.5 minutes with 4.2 GB | `make xreset` |
 
 `make synth` keeps the eleven units as modules so that it can count them, which
 costs about 7% in cells against a flat synthesis of the same RTL.
@@ -180,12 +181,14 @@ that one run of the OpenROAD flow can lay out on ASAP7 here, so the block is
 laid out unit by unit. `make pnr UNIT=<unit>` lays out one unit of the large
 build (64 channels) from `syn/config.mk` and `syn/constraint.sdc` and then
 prints its figures with `scripts/pnr_report.py`, which fails on a negative
-slack, a router violation, an unrouted net or a report that it cannot read.
-A unit above about 50,000 cells is laid out by its sub-modules, so the matched
-filter runs as `rrc_filter` (delay line, folded taps and first adder levels)
-and `symbol_gain`. Every unit port is timed as facing a register stage of the
-neighbouring unit, as the SDC states. Slack is in ps, WC is the slow corner
-and BC the fast corner, and a positive worst slack is shown as it is.
+slack, a router violation, an unrouted net or a report that it cannot read. A
+unit above about 50,000 cells is laid out by its sub-modules, so the matched
+filter runs as `rrc_filter` (delay line, folded taps and first adder levels) and
+`symbol_gain`. The frame sync has no such split yet, because its evaluation
+alone synthesizes to 51,184 cells (see the known issues). Every unit port is
+timed as facing a register stage of the neighbouring unit, as the SDC states.
+Slack is in ps, WC is the slow corner and BC the fast corner, and a positive
+worst slack is shown as it is.
 
 | Unit | RTL commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC (TNS) | Router violations | Unrouted nets | Run time | Peak memory | Result | Measured by |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
@@ -212,7 +215,6 @@ and runs at the top level, but these items stand between it and a release:
   payload shifted by one symbol until the channel loses lock.
 - Only the demapper and the output unit have a clean layout. The other units
   have not been laid out.
-- `make gate` has not completed a run on the small build's netlist.
 
 ## Known issues
 
