@@ -34,9 +34,12 @@ Features not yet built
        lock, apply, configuration and hit-note blocks 4,542 together, and the
        frame sync's own logic with its estimate row and two rings 2,719.
        Neither the evaluation's own logic nor the frame sync's can be laid out
-       without the sub-modules it contains. Both syntheses ran through the flow
-       outside the make targets. A split needs the evaluation divided into two
-       modules in the RTL and the frame sync's own logic moved into a
+       without the sub-modules it contains. The evaluation's twelve quarter
+       products and their pair sums, synthesized alone from a copy cut out for
+       the purpose, come to 23,839 cells, so a cut of the evaluation there
+       leaves about 27,000 cells for its rest. All three syntheses ran through
+       the flow outside the make targets. A split needs the evaluation divided
+       into two modules in the RTL and the frame sync's own logic moved into a
        sub-module, so that its top holds only instances, as the matched
        filter's does.
    * - ``make pnr`` without ``UNIT`` still lays out the frame sync whole.
