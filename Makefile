@@ -58,8 +58,8 @@ mutants:
 synth:
 	@bash scripts/synth.sh large
 
-# Units in layout order, the matched filter in two parts
-PNR_UNITS := demapper output timing_back decimator timing_front rrc_filter symbol_gain \
+# Units in layout order, the matched filter in three parts
+PNR_UNITS := demapper output timing_back decimator timing_front rrc_fold rrc_tree symbol_gain \
   carrier_front carrier_back ingress control frame_sync
 
 pnr:
