@@ -58,8 +58,9 @@ mutants:
 synth:
 	@bash scripts/synth.sh large
 
-# Units in layout order, the matched filter in three parts
-PNR_UNITS := demapper output timing_back decimator timing_front rrc_fold rrc_tree symbol_gain \
+# Units in layout order. The matched filter is laid out in parts, and one
+# layout of the rail stands for both rails.
+PNR_UNITS := demapper output timing_back decimator timing_front rrc_fold rrc_rail symbol_gain \
   carrier_front carrier_back ingress control frame_sync
 
 pnr:

@@ -86,12 +86,9 @@ BYPASSES = [
         name="matched_filter",
         what="only the centre tap summed",
         edits=[
-            ("rtl/mfilt/ipk_rrc_tree.v",
-             "m_sg_part_i[node*SUM_W+:SUM_W] = level2_i[2*node] + level2_i[2*node+1];",
-             "m_sg_part_i[node*SUM_W+:SUM_W] = {SUM_W{1'b0}};"),
-            ("rtl/mfilt/ipk_rrc_tree.v",
-             "m_sg_part_q[node*SUM_W+:SUM_W] = level2_q[2*node] + level2_q[2*node+1];",
-             "m_sg_part_q[node*SUM_W+:SUM_W] = {SUM_W{1'b0}};"),
+            ("rtl/mfilt/ipk_rrc_rail.v",
+             "m_sg_part[node*SUM_W+:SUM_W] = level2[2*node] + level2[2*node+1];",
+             "m_sg_part[node*SUM_W+:SUM_W] = {SUM_W{1'b0}};"),
         ],
     ),
     dict(

@@ -87,18 +87,11 @@ module ipk_rrc_filter #(
   output wire [PART_NUM*SUM_W-1:0] m_sg_part_i;
   output wire [PART_NUM*SUM_W-1:0] m_sg_part_q;
 
-  wire pr_valid;
-  wire [CH_W-1:0] pr_ch;
-  wire pr_epoch;
-  wire pr_ontime;
-  wire [SYMNUM_W-1:0] pr_symnum;
-  wire pr_bank;
-  wire pr_apply;
   wire [MF_UNIQUE*PAIR_W-1:0] pr_pair_i;
   wire [MF_UNIQUE*PAIR_W-1:0] pr_pair_q;
   wire [MF_UNIQUE*COEF_W-1:0] pr_coef;
 
-  // Delay line, folded taps and coefficient sets
+  // Delay line, folded taps, coefficient sets and the slot pipeline
   ipk_rrc_fold #(
       .NUM_CH(NUM_CH)
   ) u_fold (
@@ -128,41 +121,31 @@ module ipk_rrc_filter #(
       .s_ip_symnum  (s_ip_symnum),
       .s_ip_bank    (s_ip_bank),
       .s_ip_apply   (s_ip_apply),
-      .m_pr_valid   (pr_valid),
-      .m_pr_ch      (pr_ch),
-      .m_pr_epoch   (pr_epoch),
-      .m_pr_ontime  (pr_ontime),
-      .m_pr_symnum  (pr_symnum),
-      .m_pr_bank    (pr_bank),
-      .m_pr_apply   (pr_apply),
+      .m_sg_valid   (m_sg_valid),
+      .m_sg_ch      (m_sg_ch),
+      .m_sg_epoch   (m_sg_epoch),
+      .m_sg_ontime  (m_sg_ontime),
+      .m_sg_symnum  (m_sg_symnum),
+      .m_sg_bank    (m_sg_bank),
+      .m_sg_apply   (m_sg_apply),
       .m_pr_pair_i  (pr_pair_i),
       .m_pr_pair_q  (pr_pair_q),
       .m_pr_coef    (pr_coef)
   );
 
-  // Tap products and the first adder levels
-  ipk_rrc_tree u_tree (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_pr_valid (pr_valid),
-      .s_pr_ch    (pr_ch),
-      .s_pr_epoch (pr_epoch),
-      .s_pr_ontime(pr_ontime),
-      .s_pr_symnum(pr_symnum),
-      .s_pr_bank  (pr_bank),
-      .s_pr_apply (pr_apply),
-      .s_pr_pair_i(pr_pair_i),
-      .s_pr_pair_q(pr_pair_q),
-      .s_pr_coef  (pr_coef),
-      .m_sg_valid (m_sg_valid),
-      .m_sg_ch    (m_sg_ch),
-      .m_sg_epoch (m_sg_epoch),
-      .m_sg_ontime(m_sg_ontime),
-      .m_sg_symnum(m_sg_symnum),
-      .m_sg_bank  (m_sg_bank),
-      .m_sg_apply (m_sg_apply),
-      .m_sg_part_i(m_sg_part_i),
-      .m_sg_part_q(m_sg_part_q)
+  // Tap products and the first adder levels, one rail each
+  ipk_rrc_rail u_rail_i (
+      .clk      (clk),
+      .s_pr_pair(pr_pair_i),
+      .s_pr_coef(pr_coef),
+      .m_sg_part(m_sg_part_i)
+  );
+
+  ipk_rrc_rail u_rail_q (
+      .clk      (clk),
+      .s_pr_pair(pr_pair_q),
+      .s_pr_coef(pr_coef),
+      .m_sg_part(m_sg_part_q)
   );
 
 endmodule

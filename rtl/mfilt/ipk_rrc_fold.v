@@ -29,13 +29,13 @@ module ipk_rrc_fold #(
     s_ip_symnum,
     s_ip_bank,
     s_ip_apply,
-    m_pr_valid,
-    m_pr_ch,
-    m_pr_epoch,
-    m_pr_ontime,
-    m_pr_symnum,
-    m_pr_bank,
-    m_pr_apply,
+    m_sg_valid,
+    m_sg_ch,
+    m_sg_epoch,
+    m_sg_ontime,
+    m_sg_symnum,
+    m_sg_bank,
+    m_sg_apply,
     m_pr_pair_i,
     m_pr_pair_q,
     m_pr_coef
@@ -46,7 +46,7 @@ module ipk_rrc_fold #(
   `include "ipk_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Datapath widths, matched by the tap sums
+  // Datapath widths, matched by the tap products
   localparam integer PAIR_W = SAMP_W + 1;
 
   input wire clk;
@@ -78,13 +78,13 @@ module ipk_rrc_fold #(
   input wire [SYMNUM_W-1:0] s_ip_symnum;
   input wire s_ip_bank;
   input wire s_ip_apply;
-  output wire m_pr_valid;
-  output wire [CH_W-1:0] m_pr_ch;
-  output wire m_pr_epoch;
-  output wire m_pr_ontime;
-  output wire [SYMNUM_W-1:0] m_pr_symnum;
-  output wire m_pr_bank;
-  output wire m_pr_apply;
+  output wire m_sg_valid;
+  output wire [CH_W-1:0] m_sg_ch;
+  output wire m_sg_epoch;
+  output wire m_sg_ontime;
+  output wire [SYMNUM_W-1:0] m_sg_symnum;
+  output wire m_sg_bank;
+  output wire m_sg_apply;
   output wire [MF_UNIQUE*PAIR_W-1:0] m_pr_pair_i;
   output wire [MF_UNIQUE*PAIR_W-1:0] m_pr_pair_q;
   output wire [MF_UNIQUE*COEF_W-1:0] m_pr_coef;
@@ -301,12 +301,38 @@ module ipk_rrc_fold #(
     end
   endgenerate
 
-  assign m_pr_valid  = s2_valid_reg;
-  assign m_pr_ch     = s2_ch_reg;
-  assign m_pr_epoch  = s2_epoch_reg;
-  assign m_pr_ontime = s2_ontime_reg;
-  assign m_pr_symnum = s2_symnum_reg;
-  assign m_pr_bank   = s2_bank_reg;
-  assign m_pr_apply  = s2_apply_reg;
+  // Stage 2: carry the slot alongside the products
+  reg s3_valid_reg;
+  reg [CH_W-1:0] s3_ch_reg;
+  reg s3_epoch_reg;
+  reg s3_ontime_reg;
+  reg [SYMNUM_W-1:0] s3_symnum_reg;
+  reg s3_bank_reg;
+  reg s3_apply_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_ch_reg     <= s2_ch_reg;
+    s3_epoch_reg  <= s2_epoch_reg;
+    s3_ontime_reg <= s2_ontime_reg;
+    s3_symnum_reg <= s2_symnum_reg;
+    s3_bank_reg   <= s2_bank_reg;
+    s3_apply_reg  <= s2_apply_reg;
+  end
+
+  assign m_sg_valid  = s3_valid_reg;
+  assign m_sg_ch     = s3_ch_reg;
+  assign m_sg_epoch  = s3_epoch_reg;
+  assign m_sg_ontime = s3_ontime_reg;
+  assign m_sg_symnum = s3_symnum_reg;
+  assign m_sg_bank   = s3_bank_reg;
+  assign m_sg_apply  = s3_apply_reg;
 
 endmodule

@@ -1,5 +1,5 @@
 rtl/mfilt/ipk_symbol_gain.v
 rtl/mfilt/ipk_rrc_fold.v
-rtl/mfilt/ipk_rrc_tree.v
+rtl/mfilt/ipk_rrc_rail.v
 rtl/mfilt/ipk_rrc_filter.v
 rtl/mfilt/ipk_matched_filter.v

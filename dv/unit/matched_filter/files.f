@@ -9,7 +9,7 @@ rtl/ingress/ipk_log2.v
 rtl/ingress/ipk_exp2.v
 rtl/mfilt/ipk_symbol_gain.v
 rtl/mfilt/ipk_rrc_fold.v
-rtl/mfilt/ipk_rrc_tree.v
+rtl/mfilt/ipk_rrc_rail.v
 rtl/mfilt/ipk_rrc_filter.v
 rtl/mfilt/ipk_matched_filter.v
 dv/sva/ipk_matched_filter_sva.sv
