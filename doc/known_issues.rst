@@ -15,7 +15,7 @@ Features not yet built
    * - Item
      - Reason
    * - A layout of every unit but the demapper and the output unit. The timing
-       front, the matched filter's two parts, the ingress, control, carrier
+       front, the matched filter's parts, the ingress, control, carrier
        front, carrier back and frame sync have not been started, and the frame
        sync (65,360 cells) has no split into sub-modules yet. The layouts of
        the timing back and the decimator were stopped before they finished,
@@ -358,5 +358,13 @@ Weaknesses
    * - No run times the paths between units as they will be assembled.
      - Each unit layout meets a port budget of a quarter period on each side,
        and not every unit output comes straight from a register (the partial
-       sums from ``ipk_rrc_filter`` to ``ipk_symbol_gain`` pass two adder
+       sums from ``ipk_rrc_rail`` to ``ipk_symbol_gain`` pass two adder
        levels).
+   * - The inputs of ``ipk_rrc_rail`` come straight from registers of
+       ``ipk_rrc_fold`` but feed a 13 x 16 multiply and the first adder level
+       in the same cycle. A layout of ``rrc_rail`` gives that path the whole
+       quarter-period input delay of the SDC, and it has not been timed.
+     - The split adds no register stage, so the product stage that filled a
+       cycle inside the RRC filter now starts at a unit port. In the
+       assembled block the path starts at the register with no logic before
+       it, so the port budget overstates it.

@@ -182,8 +182,25 @@ build (64 channels) from `syn/config.mk` and `syn/constraint.sdc` and then
 prints its figures with `scripts/pnr_report.py`, which fails on a negative
 slack, a router violation, an unrouted net or a report that it cannot read.
 A unit above about 50,000 cells is laid out by its sub-modules, so the matched
-filter runs as `rrc_filter` (delay line, folded taps and first adder levels)
-and `symbol_gain`. Every unit port is timed as facing a register stage of the
+filter runs as `rrc_fold`, `rrc_rail` and `symbol_gain`. The RRC filter alone
+is above that size in the flow's synthesis, so it is cut at its existing
+register stage of folded tap pairs and chosen coefficients, and
+`ipk_rrc_filter` only connects the parts. `rrc_fold` contains the delay line,
+the tap folding, the coefficient sets and the slot fields that travel with
+the sums. `rrc_rail` contains the 17 products and the first adder levels of
+one rail. The I and Q rails are two instances of that module, so one layout
+of `rrc_rail` stands for both. Each part holds every register of its own.
+The table gives the cells after the flow's synthesis step
+(`make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk IPK_ROOT=$PWD IPK_UNIT=<part> WORK_HOME=<folder> synth`).
+
+| Part | RTL commit | Cells after synthesis | Register-file tiles |
+| --- | --- | ---: | ---: |
+| rrc_fold | 3f799e9 | 17,715 | 12 |
+| rrc_rail | 3f799e9 | 24,255 | 0 |
+
+The cell counts include the tiles. Neither part has been laid out yet.
+
+Every unit port is timed as facing a register stage of the
 neighbouring unit, as the SDC states. Slack is in ps, WC is the slow corner
 and BC the fast corner, and a positive worst slack is shown as it is.
 
