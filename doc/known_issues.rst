@@ -363,7 +363,8 @@ Weaknesses
    * - The inputs of ``ipk_rrc_rail`` come straight from registers of
        ``ipk_rrc_fold`` but feed a 13 x 16 multiply and the first adder level
        in the same cycle. A layout of ``rrc_rail`` gives that path the whole
-       quarter-period input delay of the SDC, and it has not been timed.
+       quarter-period input delay of the SDC, and it has not been timed after
+       layout.
      - The split adds no register stage, so the product stage that filled a
        cycle inside the RRC filter now starts at a unit port. In the
        assembled block the path starts at the register with no logic before
