@@ -9,7 +9,12 @@ that covers the fix, or says plainly that none does yet. Later changes to the
 architecture get the same review and add rows here. Rows R5 to R7 come from a
 review of the RTL of the held commit, and the fixes of all three are made. Rows
 R8 and R9 come from a reading of the switch beat and its sessions, worked
-through by hand on the RTL, and both are fixed.
+through by hand on the RTL, and both are fixed. Row R10 comes from the target 3
+trials after lock and changes the carrier handover. Rows R11 to R16 come from a
+review of a first form of that change, which held the carrier for one frame,
+worked through on the specification with a copy of the reference model and a
+symbol-level simulation of its formulas. Their fixes are in the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -310,3 +315,88 @@ through by hand on the RTL, and both are fixed.
        so that the fault of R8 does not stop it first, fails because channel
        16 reads ``RESTART_BUSY`` as 0 after its session. The control checker
        asserts 255 cycles between two pulses of one channel.
+   * - R10
+     - QPSK at Es/N0 6 dB, offset -0.0025 cycles per symbol, target 3 seed 48.
+       The frequency loop stands at -0.0107 at the search hit, and the estimate
+       from the quarters of the first unique word leaves 0.003 cycles per
+       symbol. The phase loop in the acquisition gear pulls in about 0.0004 at
+       6 dB and the tracking gear less than 0.0002, so the channel slips at
+       frame after frame and loses lock after ``MISS_LIMIT`` misses. Over 300
+       trials from seed 1 the first estimate leaves more than 0.002 in 10% of
+       them, and 107 of the 300 slip more than twice within 24 frames after
+       lock.
+     - Misses target 3, symbol errors in LOCK
+     - The carrier stays in hold mode for two frames after VERIFY. The two
+       unique words that follow refine the frequency from the phase turned
+       over the first frame, and the phase loop starts only then (see the
+       specification, Carrier handover). Rows R11 to R16 shape the rule.
+     - Not covered yet. The reference model, the RTL and the unit tests of
+       the frame sync do not implement the two-frame refinement.
+   * - R11
+     - QPSK at 6 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256, with the turn count
+       taken from half of the quarter estimate of one refinement word. The
+       count is right only while it lies within ``1 / (2 L)`` of the error
+       left by ``df``, 2.3 times the spread of the difference, so about 2% of
+       refinements take the wrong turn. The carrier is then ``1 / L`` off, the
+       unique words are still found, and the channel slips at frame after
+       frame for the rest of the session.
+     - Data corruption, misses target 3
+     - The turn count comes from ``(df2 + df3) / 3`` over two held frames,
+       which takes the wrong turn in 0.50% of refinements at these settings
+       (``python3 scripts/refine_budget.py``). Two found unique words in a
+       row with a nonzero ``k`` after the refinement restart it.
+     - Not covered yet.
+   * - R12
+     - ``FRAME_LEN`` 512 or more, ``UW_LEN`` 16, or BPSK at 4.3 dB. The window
+       of the turn count is ``1 / L`` wide and the spread of the quarter
+       estimates does not shrink with ``L``, so 25% of refinements take the
+       wrong turn at ``FRAME_LEN`` 512 and 44% at ``UW_LEN`` 16 (6 dB).
+     - Data corruption at legal settings
+     - The refinement is used only up to a largest ``FRAME_LEN`` per
+       ``UW_LEN`` and modulation, which keeps the wrong turns at or below
+       0.6% at 6 dB (13 dB for 8PSK). Outside it the handover is direct, as
+       before the refinement. BPSK at 4.3 dB takes 2.3% wrong turns within the
+       range, which the restarts catch.
+     - ``python3 scripts/refine_budget.py`` checks every limit. No test runs
+       the direct handover yet.
+   * - R13
+     - A commit applied at ``E + 1`` of the VERIFY unique word changes
+       ``UW_LEN`` (16 to 64, ``FRAME_LEN`` 128). The two word centres are then
+       ``L + (N1 - N2) / 2`` apart and not ``L``, so ``dfr`` keeps a fifth of
+       the error.
+     - Slips after lock
+     - The refinement divides by the distance ``D`` between the word centres,
+       taken from the expected ends and the ``UW_LEN`` of both words.
+     - Not covered yet.
+   * - R14
+     - A 30 dB input step in the frame between the two unique words sets the
+       level flag although neither word is touched, so the phase loop starts
+       with the whole error of ``df``. A step inside the refinement word is
+       not seen by the flag, because the hold reaches only the outputs of
+       block ``c + 2``, and clipped outputs turn the count.
+     - Slips after lock
+     - The flag comes only from the windows of the three unique words, with
+       held and large outputs counted, and from held outputs in the 96
+       symbols after each window. A flag set by the second refinement word
+       restarts the refinement there, and one set after it restarts it at the
+       next found unique word.
+     - Not covered yet. ``input_step_30db`` steps long after the refinement.
+   * - R15
+     - The refinement unique word is missed and ``MISS_LIMIT`` is more than 1.
+       The carrier has turned for a frame in hold, the phase loop starts at an
+       arbitrary orientation, the frame after the miss is released with that
+       rotation, and the next unique word counts a slip that never happened.
+     - Data corruption
+     - A miss in a hold stage keeps the hold and releases nothing, and the
+       next found unique word restarts the refinement. The miss still counts
+       toward ``MISS_LIMIT``.
+     - Not covered yet.
+   * - R16
+     - A held commit whose apply symbol ``A`` follows a found refinement
+       unique word. Apply at the unique word said that the frame from ``A``
+       is output, but the frame sync does not release it.
+     - Wrong specification
+     - Apply at the unique word now names every unique word whose payload is
+       not released, and the first frame with the new fields is then the next
+       released frame.
+     - Not covered by a test.

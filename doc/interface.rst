@@ -437,7 +437,9 @@ discriminator, whose gain grows with the eighth power of the amplitude for
 QPSK, would throw the carrier loop far beyond its range.
 
 Every on-time output also carries a level hold, which the timing back and the
-carrier back obey and the frame sync ignores. The hold is set for the on-time
+carrier back obey. The frame sync uses it, with the large test below, only
+to judge a frequency refinement (see Carrier handover). The hold is set for
+the on-time
 outputs of block ``c + 2`` when the update computed from block ``c``, from
 block 11 on, exceeds 1/2 in magnitude after rounding, that is when the mean
 power of block ``c`` lies more than about 6 dB from ``A_ref^2``. Blocks 0 to
@@ -511,6 +513,136 @@ per symbol and carries over from frequency to phase mode. The back writes
 ``F_j`` into the carrier ring for symbol ``j``. In hold mode the integrator
 stays as it is and ``F_j = I_j``. Frequency mode is the mode at the session
 start. Mode changes come from the frame sync at a posted symbol.
+
+Acquisition hands the carrier over from the frequency loop to the phase loop
+in steps that the frame sync posts (see Carrier handover). The frequency loop
+runs until the search hit, and the loop is in hold mode from there on. The
+first unique word found in VERIFY gives a frequency estimate from its
+quarters. In the refined handover the two unique words after it refine that
+estimate from the phase that the held carrier turned in between, and the
+phase loop starts only then, in phase acquisition mode for one frame and then
+in phase tracking mode. In the direct handover the phase loop starts after
+the first unique word.
+
+A decision-directed loop pulls in a frequency error without a slip only
+within its lock-in range, which shrinks with the modulation order because the
+detector repeats every ``1 / M`` cycle. The table gives the frequency error
+left at each step for QPSK under the target 3 conditions (Es/N0 6 dB, carrier
+offsets spread evenly from -5% to +5% of the symbol rate, 200 ppm, 4 samples
+per symbol, -20 dBFS, 300 trials from seed 1, ``FRAME_LEN`` 256 and
+``UW_LEN`` 32). The figures come from a run of the reference model before
+the refinement was added to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frequency error in cycles per symbol
+     - Median of the magnitude
+     - 90th percentile
+     - 99th percentile
+     - Largest
+   * - Frequency loop at the search hit
+     - 0.0082
+     - 0.0148
+     - 0.0178
+     - 0.0186
+   * - After the estimate of the first unique word
+     - 0.00084
+     - 0.0021
+     - 0.0033
+     - 0.0039
+
+The lock-in range below is the largest frequency error, of 0.0002, 0.0004,
+0.0006, 0.0008, 0.001, 0.0015, 0.002, 0.003, 0.004 and 0.006 cycles per
+symbol, that at least 90% of 200 loops pull in without a slip. Each loop starts
+with ``I`` at 0 and a random phase inside the decision region of one point,
+runs on symbols alone with the 16-symbol loop delay and the reset value of
+``CLOOP`` rounded to the register fields, and is judged after 1,024 symbols
+(2,048 in phase tracking mode). A dash means that 0.0002 is already out of
+range. The noisy columns use the Es/N0 at which each modulation reaches an SER
+of about 1e-2, and 6 dB for QPSK.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gear
+     - BPSK, no noise
+     - BPSK, 4.3 dB
+     - QPSK, no noise
+     - QPSK, 6 dB
+     - 8PSK, no noise
+     - 8PSK, 13 dB
+   * - Phase tracking
+     - 0.0010
+     - 0.0006
+     - 0.0008
+     - ``-``
+     - 0.0004
+     - ``-``
+   * - ``C_BOOST`` 1
+     - 0.0020
+     - 0.0010
+     - 0.0015
+     - 0.0002
+     - 0.0008
+     - 0.0002
+   * - ``C_BOOST`` 2 (reset value)
+     - 0.0040
+     - 0.0015
+     - 0.0020
+     - 0.0004
+     - 0.0010
+     - 0.0002
+
+The error after the first unique word lies outside the range of every gear at
+6 dB in most trials, so a phase loop started there slips from frame to frame.
+In the same run, 107 of the 300 trials turned their phase by a quarter cycle
+more than twice in the 24 frames after lock. The refinement leaves an error
+within the range of the acquisition gear unless it takes the wrong whole turn,
+which leaves about ``1 / FRAME_LEN`` that no gear pulls in. At 6 dB the
+tracking gear pulls in 0.0002 in only 86% of the loops, so the refinement and
+one frame of the acquisition gear must both come before it.
+
+The table gives the error left by the refinement at ideal timing, with the
+offset at the search hit spread evenly over +-0.015 cycles per symbol and
+50,000 trials per row, from ``python3 scripts/refine_budget.py``. A trial
+counts when all three unique words pass the found test at the reset
+``VERIFY_TH``. The right-turn columns give the magnitude of the error over
+the trials with the right turn count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UW_LEN``, ``FRAME_LEN``, Es/N0
+     - Error after the first unique word, rms
+     - Wrong turns
+     - Right turns, 90th percentile
+     - Right turns, 99th percentile
+   * - 32, 256, 6 dB
+     - 0.00121
+     - 0.50%
+     - 0.000064
+     - 0.000102
+   * - 32, 256, 4.3 dB
+     - 0.00149
+     - 2.30%
+     - 0.000078
+     - 0.000123
+   * - 16, 128, 6 dB (direct handover)
+     - 0.00352
+     - 5.54%
+     - 0.000183
+     - 0.000288
+   * - 32, 512, 6 dB (direct handover)
+     - 0.00122
+     - 16.15%
+     - 0.000032
+     - 0.000051
+
+The last two rows show why the refinement is limited to the range given under
+Carrier handover. A wrong turn is caught by the recovery described there, at
+the cost of the frames that slip before it and three frames that are not
+released.
 
 Loop delay
 ----------
@@ -674,8 +806,10 @@ conj(P_{m-1})`` and finds a jump at ``m`` when ``2^s |Im D_m| > Re D_m``, with
 ``s`` = 0, 1 and 2 for BPSK, QPSK and 8PSK. This is a turn of more than
 ``atan(2^-s)`` (45, 26.6 and 14.0 degrees) from one quarter to the next, a
 little more than a quarter of the smallest slip of the modulation. ``J`` is
-the last boundary with a jump, and 0 when there is none. In VERIFY ``J`` is
-always 0. The quarters from ``J`` on give::
+the last boundary with a jump, and 0 when there is none. In VERIFY and at the
+unique words of the refinement (see Carrier handover) ``J`` is always 0. The
+quarters from ``J`` on
+give::
 
    C_J = P_J + ... + P_3          N_J = (4 - J) N / 4
 
@@ -687,17 +821,21 @@ always uses the whole ``C``. When the unique word is found:
 * In VERIFY: the frequency error is ``df = arg(sum_{m=1..3} P_m conj(P_{m-1})) /
   (2 pi N / 4)`` cycles per symbol and the phase at ``E`` is ``ph = arg(C) / (2
   pi) + df (N - 1) / 2``. The frame sync posts a phase step for ``S = E + 24``
-  with phase ``ph + df * 24`` and frequency ``df``, switches the carrier back to
-  phase acquisition mode at ``S`` and moves to LOCK. Because the unique word is
-  known data, ``arg(C)`` has no M-fold ambiguity.
+  with phase ``ph + df * 24`` and frequency ``df`` and moves to LOCK. Because
+  the unique word is known data, ``arg(C)`` has no M-fold ambiguity. The mode
+  of the carrier back from ``S`` on is set by the handover (see Carrier
+  handover).
 * In LOCK: the residual phase ``ph = arg(C_J) / (2 pi)`` is rounded to the
   nearest multiple ``k / M``. A nonzero ``k`` is a cycle slip. For BPSK and
   QPSK the frame sync posts a phase step of ``k / M`` when ``k`` is nonzero,
   and for 8PSK a step of ``ph`` at every found unique word, both for ``S = E +
   24``. It rotates the payload symbols ``E + 1 .. S - 1`` by the same amount
-  itself, since they passed the carrier front before the step. At the first
-  unique word found in LOCK the carrier back switches to phase tracking mode
-  and the timing back to tracking gains, both at ``S``.
+  itself, since they passed the carrier front before the step. The unique
+  words of the refinement and a restart word are handled as stated under
+  Carrier handover instead.
+
+At the first unique word found in LOCK, whatever its part in the handover, the
+timing back switches to tracking gains at ``S``.
 
 A cycle slip is counted once, at the found unique word in LOCK whose ``k`` is
 nonzero. That unique word advances ``SLIPS`` by one, raises one SLIP event and
@@ -719,10 +857,236 @@ counted, and after ``MISS_LIMIT`` consecutive misses the channel returns to
 SEARCH. The carrier loop then restarts at ``S``: frequency mode, integrator 0,
 ``f_off`` 0, acquisition gains for the timing loop.
 
-In LOCK the payload after each expected unique word is released to the demapper,
-with the frame start flag on its first symbol, except for the payload that
-follows the unique word that moved the channel into LOCK. A frame whose unique
-word was missed is still released while the channel stays in LOCK.
+In LOCK the payload after each expected unique word is released to the
+demapper, with the frame start flag on its first symbol. The exceptions are
+the payload after the unique word that moved the channel into LOCK, after each
+unique word of the refinement, after a restart word and after a unique word
+missed in a hold stage (see Carrier handover). A frame whose unique word was
+missed in the pull-in or track stage is released while the channel stays in
+LOCK.
+
+Carrier handover
+----------------
+
+The frame sync hands the carrier of a channel in LOCK over from the frequency
+loop to the phase loop in one of two ways, chosen at the VERIFY unique word
+from the ``MOD``, ``UW_LEN`` and ``FRAME_LEN`` that are active for that word.
+The refined handover is used when ``FRAME_LEN`` is at most the limit in the
+table, and the direct handover otherwise. The choice holds until the channel
+leaves LOCK, so a commit applied after the VERIFY unique word does not change
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UW_LEN``
+     - Largest ``FRAME_LEN``, BPSK and QPSK
+     - Largest ``FRAME_LEN``, 8PSK
+   * - 16
+     - none
+     - 200
+   * - 20
+     - none
+     - 272
+   * - 24
+     - 160
+     - 360
+   * - 28
+     - 208
+     - 456
+   * - 32
+     - 256
+     - 560
+   * - 36
+     - 304
+     - 664
+   * - 40
+     - 352
+     - 776
+   * - 44
+     - 408
+     - 904
+   * - 48
+     - 464
+     - 1024
+   * - 52
+     - 520
+     - 1160
+   * - 56
+     - 584
+     - 1296
+   * - 60
+     - 648
+     - 1432
+   * - 64
+     - 720
+     - 1576
+
+The limits keep the rate of wrong turns of the refinement at or below 0.6%
+at Es/N0 6 dB for BPSK and QPSK and at 13 dB for 8PSK, with the frequency
+error at the search hit within +-0.015 cycles per symbol.
+``python3 scripts/refine_budget.py`` checks every limit and fails when one
+exceeds 0.6%. At a lower Es/N0 the rate rises (2.3% for BPSK at 4.3 dB,
+``UW_LEN`` 32 and ``FRAME_LEN`` 256), and the recovery below catches the
+wrong turns.
+
+Direct handover
+~~~~~~~~~~~~~~~
+
+The carrier back switches to phase acquisition mode at ``S`` of the VERIFY
+unique word, and the channel enters the pull-in stage below. The refinement,
+the level flag and the restarts are not used. The phase loop must then pull in
+the whole error left by the first unique word. At 6 dB that error exceeds the
+0.0004 cycles per symbol of the acquisition gear in 91% of sessions at
+``UW_LEN`` 16, 74% at 32 and 35% at 64 (``python3 scripts/refine_budget.py``),
+and such a session can slip at frame after frame until its phase loop has
+pulled the error in or ``MISS_LIMIT`` misses end the lock.
+
+Refined handover
+~~~~~~~~~~~~~~~~
+
+Each channel in LOCK is in one of the stages below. The stage is set at the
+VERIFY unique word and changes only at an expected unique word, with the new
+carrier mode taking effect at ``S`` of that word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Carrier back
+     - Entered at
+   * - Hold 1
+     - Hold mode
+     - The VERIFY unique word or a restart word
+   * - Hold 2
+     - Hold mode
+     - The first refinement word
+   * - Wait
+     - Hold mode
+     - A unique word missed in Hold 1, Hold 2 or Wait
+   * - Pull-in
+     - Phase acquisition mode
+     - The second refinement word, or the VERIFY unique word in the direct
+       handover
+   * - Track
+     - Phase tracking mode
+     - The first unique word found in Pull-in that is not a restart word
+
+At each expected unique word in LOCK the frame sync acts by stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unique word found
+     - Unique word missed
+     - Payload after it
+   * - Hold 1
+     - First refinement word. The frame sync keeps ``df2``, ``ph2`` and
+       ``D`` (below), posts no step and moves to Hold 2.
+     - Moves to Wait
+     - Not released
+   * - Hold 2
+     - Second refinement word. With the level flag set it is a restart word.
+       Otherwise the frame sync refines the frequency, posts the step below,
+       switches the carrier back to phase acquisition mode and moves to
+       Pull-in.
+     - Moves to Wait
+     - Not released
+   * - Wait
+     - Restart word
+     - Stays in Wait
+     - Not released
+   * - Pull-in
+     - With the level flag set in the refined handover, a restart word.
+       Otherwise handled as any unique word found in LOCK, and the carrier
+       back switches to phase tracking mode. Moves to Track.
+     - Stays in Pull-in
+     - Released, except after a restart word
+   * - Track
+     - Handled as any unique word found in LOCK. In the refined handover, a
+       word whose ``k`` is nonzero is a restart word when the last unique
+       word found before it was found in Pull-in or Track and also had a
+       nonzero ``k``.
+     - Stays in Track
+     - Released, except after a restart word
+
+Every miss counts toward ``MISS_LIMIT`` as in any LOCK state, and
+``MISS_LIMIT`` consecutive misses return the channel to SEARCH from any stage.
+A miss in a hold stage keeps the carrier in hold mode and posts no step. The
+carrier has turned by an unknown phase since the last step, so a frame after
+a miss would carry symbols of any orientation and is not released.
+
+The first refinement word ends at ``E2`` and has ``UW_LEN`` ``N2``. The frame
+sync keeps its quarter estimate ``df2``, formed like ``df`` in VERIFY, its
+phase ``ph2 = arg(C) / (2 pi)`` and the distance between the centres of the
+two words::
+
+   D = E2 - E1 + (N1 - N2) / 2
+
+where ``E1`` and ``N1`` are the end and the ``UW_LEN`` of the VERIFY unique
+word or the restart word. At the second refinement word, which ends at
+``E3`` and has ``UW_LEN`` ``N3``, quarter estimate ``df3`` and phase ``ph3 =
+arg(C) / (2 pi)``::
+
+   fc  = (df2 + df3) / 3
+   n   = floor(D fc - ph2 + 1/2)
+   dfr = (ph2 + n) / D8
+
+``D8`` is ``D`` with every bit below its eight leading bits cleared, so ``D8
+= D`` up to 255. The frame sync posts a phase step for ``S = E3 + 24`` with
+phase ``ph3 + dfr ((N3 - 1) / 2 + 24)`` and frequency ``dfr``. No slip is
+counted at a refinement word.
+
+The VERIFY step leaves the residual phase at 0 at the centre of the VERIFY
+unique word. While the carrier is held, an error ``e`` left by ``df`` turns it
+by ``e D`` up to the centre of the first refinement word, and ``ph2``
+measures that turn modulo one cycle, so the whole turns ``n`` must come from a
+coarse estimate of ``e``. The error left by ``df`` has about the spread of one
+quarter estimate, and ``df2`` and ``df3`` measure ``e`` with that spread
+again. Of the estimates from these three, ``fc`` has the least spread,
+``1 / sqrt(3)`` of one quarter estimate. When ``D fc`` lies more than half a
+turn from ``D e``, ``n`` is wrong by one and ``dfr`` is off by about ``1 /
+D``. ``D`` stays right when a commit applied at the VERIFY unique word changes
+``UW_LEN`` or ``FRAME_LEN``.
+
+A restart word is handled like the VERIFY unique word: the frame sync forms
+``df`` and ``ph`` from its whole correlation and its quarters, posts a phase
+step for ``S = E + 24`` with phase ``ph + df * 24`` and frequency ``df``,
+switches the carrier back to hold mode at ``S`` and moves to Hold 1. The step
+of ``k / M``, or of ``ph`` for 8PSK, is not posted, and no payload symbols are
+rotated. A restart word in Track counts its slip (``SLIPS`` and a SLIP event),
+and no slip flag follows because its payload is not released. A restart word
+in any other stage counts no slip. A restart repeats the whole refinement from
+a new first estimate, because a phase step cannot remove a frequency error.
+
+Two slips in a row, rather than one, start a restart, because a slip of the
+phase loop can also come from noise in a channel with the right turn count. A
+quarter estimate above ``1 / (2 FRAME_LEN)`` is not used as a sign of a wrong
+turn. At 6 dB, ``UW_LEN`` 32 and ``FRAME_LEN`` 256 a quarter estimate with
+the rms of 0.00121 from the budget under Carrier back exceeds it in about 11%
+of the unique words of a channel with the right turn count.
+
+The level flag marks a refinement that may come from outputs clipped or
+scaled by a step of the input level. The frame sync clears it at the end of
+the VERIFY unique word and of each restart word, and then sets it when:
+
+* an on-time output inside the window ``E - N + 1 .. E`` of the VERIFY
+  unique word, a restart word or a refinement word carries the level hold or
+  is large (see Matched filter and symbol gain), or
+* an on-time output ``E + 1 .. E + 96`` after the end of such a window
+  carries the level hold.
+
+The outputs of the window of the VERIFY or restart word itself count after
+the clear. A hold that follows a step inside a window reaches the outputs of
+block ``c + 2`` or ``c + 3``, up to 96 on-time outputs after the step, which
+the second rule covers. Outputs outside these windows do not set the flag,
+because the carrier is held there and the refinement measures phase on the
+unique words only. A flag set by the end of the second refinement word makes
+that word a restart word. A flag set after it, by an output ``E3 + 1 .. E3 +
+96``, makes the next unique word found in Pull-in a restart word. The frame
+after the second refinement word is not released, so nothing that it carries
+leaves before the restart.
 
 Demapper and output FIFOs
 -------------------------
@@ -858,10 +1222,14 @@ is expected to end at ``A - 1 + FRAME_LEN`` with the new ``FRAME_LEN``,
 ``UW_LEN`` and pattern, and its payload ``A`` to ``A - 1 + FRAME_LEN - UW_LEN``
 is demapped with the new ``MOD`` and ``LLR_SHIFT``. In LOCK, the first output
 frame that uses the new fields is therefore the frame whose frame start flag is
-on symbol ``A``, unless the unique word that ends at ``A - 1`` is the one that
-moves the channel into LOCK, whose payload is never released. The miss count
-carries over, and the noise estimate of the unique word that ends at ``A - 1``
-is used for that frame as usual.
+on symbol ``A``. When the payload after the unique word that ends at ``A - 1``
+is not released, it is the next released frame instead. That is the case when
+the word moves the channel into LOCK, is a found or missed refinement word, is
+a restart word or is missed in the Wait stage (see Carrier handover). The miss
+count carries over, and the noise estimate of the unique word that ends at ``A
+- 1`` is used for that frame as usual. A commit that changes ``UW_LEN`` or
+``FRAME_LEN`` during the refined handover changes the distance ``D`` between
+the unique words, which the refinement takes from their expected ends.
 
 Symbol ``A - 1`` is an expected end in every case but two: the decision was
 taken in SEARCH, or ``A`` is ``E + FRAME_LEN + 1`` and the frame sync returned
