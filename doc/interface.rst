@@ -806,9 +806,9 @@ conj(P_{m-1})`` and finds a jump at ``m`` when ``2^s |Im D_m| > Re D_m``, with
 ``s`` = 0, 1 and 2 for BPSK, QPSK and 8PSK. This is a turn of more than
 ``atan(2^-s)`` (45, 26.6 and 14.0 degrees) from one quarter to the next, a
 little more than a quarter of the smallest slip of the modulation. ``J`` is
-the last boundary with a jump, and 0 when there is none. In VERIFY and at the
-unique words of the refinement (see Carrier handover) ``J`` is always 0. The
-quarters from ``J`` on
+the last boundary with a jump, and 0 when there is none. ``J`` is always 0 in
+VERIFY, in the hold stages of the carrier handover and in its Pull-in stage
+while the level flag is set (see Carrier handover). The quarters from ``J`` on
 give::
 
    C_J = P_J + ... + P_3          N_J = (4 - J) N / 4
@@ -963,7 +963,8 @@ carrier mode taking effect at ``S`` of that word.
      - The first refinement word
    * - Wait
      - Hold mode
-     - A unique word missed in Hold 1, Hold 2 or Wait
+     - A unique word missed in Hold 1, Hold 2 or Wait, or the second of two
+       slips in a row in Track
    * - Pull-in
      - Phase acquisition mode
      - The second refinement word, or the VERIFY unique word in the direct
@@ -1005,11 +1006,11 @@ At each expected unique word in LOCK the frame sync acts by stage:
      - Released, except after a restart word
    * - Track
      - Handled as any unique word found in LOCK. In the refined handover, a
-       word whose ``k`` is nonzero is a restart word when the last unique
-       word found before it was found in Pull-in or Track and also had a
-       nonzero ``k``.
+       word whose ``k`` is nonzero, when the last unique word found before it
+       was found in Pull-in or Track and also had a nonzero ``k``, then
+       switches the carrier back to hold mode and moves to Wait.
      - Stays in Track
-     - Released, except after a restart word
+     - Released, except after a word that moves to Wait
 
 Every miss counts toward ``MISS_LIMIT`` as in any LOCK state, and
 ``MISS_LIMIT`` consecutive misses return the channel to SEARCH from any stage.
@@ -1053,15 +1054,18 @@ D``. ``D`` stays right when a commit applied at the VERIFY unique word changes
 A restart word is handled like the VERIFY unique word: the frame sync forms
 ``df`` and ``ph`` from its whole correlation and its quarters, posts a phase
 step for ``S = E + 24`` with phase ``ph + df * 24`` and frequency ``df``,
-switches the carrier back to hold mode at ``S`` and moves to Hold 1. The step
-of ``k / M``, or of ``ph`` for 8PSK, is not posted, and no payload symbols are
-rotated. A restart word in Track counts its slip (``SLIPS`` and a SLIP event),
-and no slip flag follows because its payload is not released. A restart word
-in any other stage counts no slip. A restart repeats the whole refinement from
-a new first estimate, because a phase step cannot remove a frequency error.
+switches the carrier back to hold mode at ``S`` and moves to Hold 1. It
+posts no step of ``k / M`` or of ``ph`` for 8PSK, rotates no payload symbols
+and counts no slip. A restart repeats the whole refinement from a new first
+estimate, because a phase step cannot remove a frequency error.
 
-Two slips in a row, rather than one, start a restart, because a slip of the
-phase loop can also come from noise in a channel with the right turn count. A
+Two slips in a row in Track move the channel to Wait, and the next unique
+word found there restarts the refinement. The second slip is counted and
+stepped like any other, and its frame is not released, so its slip flag is
+not seen. The restart waits for the next unique word, because the slip is
+known only from ``C_J`` and the restart takes ``J`` = 0. Two slips in a row,
+rather than one, are needed because a slip of the phase loop can also come
+from noise in a channel with the right turn count. A
 quarter estimate above ``1 / (2 FRAME_LEN)`` is not used as a sign of a wrong
 turn. At 6 dB, ``UW_LEN`` 32 and ``FRAME_LEN`` 256 a quarter estimate with
 the rms of 0.00121 from the budget under Carrier back exceeds it in about 11%
