@@ -586,6 +586,7 @@ module ipk_demod #(
       .s_sy_q        (sy_q),
       .s_sy_symnum   (sy_symnum),
       .s_sy_acq      (sy_acq),
+      .s_sy_hold     (sy_hold),
       .s_sy_bank     (sy_bank),
       .s_sy_apply    (sy_apply),
       .cstep_valid   (cstep_valid),

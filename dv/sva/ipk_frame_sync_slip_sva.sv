@@ -8,6 +8,7 @@ module ipk_frame_sync_slip_sva (
     input logic       live9,
     input logic       uw_end_now,
     input logic [1:0] state_old,
+    input logic       whole9,
     input logic       row_wr_valid,
     input logic       row_wr_slip,
     input logic       lock_found15
@@ -22,11 +23,12 @@ module ipk_frame_sync_slip_sva (
   default disable iff (!rst_n);
 
   // The early lock flag that picks the quarters must agree with the state
-  // window at every unique word end of VERIFY and LOCK
+  // window at every unique word end of VERIFY and LOCK, and is low while the
+  // carrier handover takes all four quarters
   a_locked_at_end :
   assert property (live9 && uw_end_now && state_old != FS_SEARCH |-> $past(
       locked5, STATE_LAG
-  ) == (state_old == FS_LOCK));
+  ) == (state_old == FS_LOCK && !whole9));
 
   // Quarters are dropped only for a channel in LOCK
   a_tail_only_locked :
@@ -55,6 +57,7 @@ bind ipk_frame_sync ipk_frame_sync_slip_sva u_slip_sva (
     .live9       (live9),
     .uw_end_now  (u_lock.uw_end_now),
     .state_old   (state_old),
+    .whole9      (whole_vec[ch_reg[9][IDX_W-1:0]]),
     .row_wr_valid(row_wr_valid),
     .row_wr_slip (row_wr_data[ROW_W-1]),
     .lock_found15(ev15[EV_LOCK_FOUND])

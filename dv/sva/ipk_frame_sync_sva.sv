@@ -38,6 +38,8 @@ module ipk_frame_sync_sva #(
 );
 
   localparam int POST_LATENCY = 16;
+  localparam int REFINE_LATENCY = 7;
+  localparam int STEP_LATENCY = POST_LATENCY + REFINE_LATENCY;
   localparam int STEP_MARGIN = 24;
   localparam logic [1:0] CMODE_HOLD = 2'd3;
 
@@ -45,14 +47,15 @@ module ipk_frame_sync_sva #(
   endclocking
   default disable iff (!rst_n);
 
-  // Every post comes 16 cycles after the on-time slot of its unique word end
+  // Every mode and gear post comes 16 cycles after the on-time slot of its
+  // unique word end, and every phase step 7 cycles later, after the refinement
   a_step_timing :
   assert property (cstep_valid |-> $past(
-      s_sy_valid && s_sy_ontime, POST_LATENCY
+      s_sy_valid && s_sy_ontime, STEP_LATENCY
   ) && cstep_ch == $past(
-      s_sy_ch, POST_LATENCY
+      s_sy_ch, STEP_LATENCY
   ) && cstep_symnum == 16'($past(
-      s_sy_symnum, POST_LATENCY
+      s_sy_symnum, STEP_LATENCY
   ) + STEP_MARGIN));
 
   a_mode_timing :
@@ -64,13 +67,16 @@ module ipk_frame_sync_sva #(
       s_sy_symnum, POST_LATENCY
   ) + STEP_MARGIN));
 
-  a_gear_with_mode :
-  assert property (tgear_valid |-> cmode_valid && tgear_ch == cmode_ch);
+  a_gear_timing :
+  assert property (tgear_valid |-> $past(
+      s_sy_valid && s_sy_ontime, POST_LATENCY
+  ) && tgear_ch == $past(
+      s_sy_ch, POST_LATENCY
+  ));
 
-  // A hold comes from a search hit alone, without a step, a gear or a clear
+  // A hold never comes with a clear or a timing gear
   a_hold_alone :
-  assert property (cmode_valid && cmode_mode == CMODE_HOLD |->
-                   !cmode_clear && !cstep_valid && !tgear_valid);
+  assert property (cmode_valid && cmode_mode == CMODE_HOLD |-> !cmode_clear && !tgear_valid);
 
   // Released symbols follow their on-time slot by the same latency
   a_release_timing :

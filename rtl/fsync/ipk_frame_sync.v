@@ -23,6 +23,7 @@ module ipk_frame_sync #(
     input  wire [        11:0] s_sy_q,
     input  wire [        15:0] s_sy_symnum,
     input  wire                s_sy_acq,
+    input  wire                s_sy_hold,
     input  wire                s_sy_bank,
     input  wire                s_sy_apply,
     output reg                 cstep_valid,
@@ -99,7 +100,16 @@ module ipk_frame_sync #(
   localparam integer EV_VERIFY_FOUND = 4;
   localparam integer EV_VERIFY_MISS = 5;
   localparam integer EV_HIT = 6;
-  localparam integer EV_W = 7;
+  localparam integer EV_MARK_WINDOW = 7;
+  localparam integer EV_MARK_LATE = 8;
+  localparam integer EV_W = 9;
+
+  // Held outputs this many symbols after a unique word end set the level flag
+  localparam [SYMNUM_W-1:0] LATE_SPAN = 16'd96;
+
+  // Phase step posts wait for the refinement
+  localparam integer POST_FIRST = 16;
+  localparam integer POST_LAST = 22;
 
   // Fields carried from the configuration register to the state window
   localparam integer LATE_MOD = 0;
@@ -108,7 +118,7 @@ module ipk_frame_sync #(
   localparam integer LATE_FLEN = 8;
   localparam integer LATE_NLEN = 21;
   localparam integer LATE_W = 28;
-  localparam integer LATE_RING_W = SYMNUM_W + 1 + LATE_W;
+  localparam integer LATE_RING_W = SYMNUM_W + 3 + LATE_W;
 
   // Fields carried from the state window to the release stage
   localparam integer REL_MOD = 0;
@@ -133,6 +143,10 @@ module ipk_frame_sync #(
   wire        [   SYMNUM_W-1:0] symnum9;
   reg                           acq_reg          [       1:4];
   wire                          acq9;
+  reg                           hold_reg         [       1:4];
+  reg                           large4_reg;
+  wire                          hold9;
+  wire                          large9;
   reg signed  [      SYM_W-1:0] sym_i_reg        [       1:3];
   reg signed  [      SYM_W-1:0] sym_q_reg        [       1:3];
   reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
@@ -165,6 +179,8 @@ module ipk_frame_sync #(
   reg         [      REL_W-1:0] rel_reg          [10:DEPTH-1];
   wire        [            6:0] uw_len9;
   wire        [    FRAME_W-1:0] frame_len9;
+  reg         [            6:0] uw_len_reg       [10:15];
+  reg         [    FRAME_W-1:0] frame_len_reg    [10:15];
 
   // Accumulation window
   wire        [     UW_MAX-1:0] hist_i_new;
@@ -194,6 +210,7 @@ module ipk_frame_sync #(
   wire        [           15:0] amp;
   wire        [           15:0] noise;
   reg                           locked5_reg;
+  wire signed [           15:0] corr_phase;
 
   // State window
   wire        [            1:0] state_old;
@@ -209,6 +226,8 @@ module ipk_frame_sync #(
   wire                          ev_hit;
   wire        [   SYMNUM_W-1:0] frame_offset;
   wire                          payload;
+  wire                          mark_window9;
+  wire                          mark_late9;
   reg         [            1:0] state10_reg;
   reg         [       EV_W-1:0] event_reg        [10:DEPTH-1];
   wire        [       EV_W-1:0] ev15;
@@ -231,6 +250,29 @@ module ipk_frame_sync #(
   wire        [           15:0] row_noise;
   wire                          amp_update;
 
+  // Carrier handover
+  wire                          post_verify;
+  wire                          post_refine;
+  wire                          post_lock;
+  wire                          handover_mode_valid;
+  wire        [            1:0] handover_mode;
+  wire                          slip_counted;
+  wire signed [           15:0] refine_phase;
+  wire signed [           23:0] refine_freq;
+  wire        [     NUM_CH-1:0] whole_vec;
+  wire        [     NUM_CH-1:0] withhold_vec;
+
+  // Phase step posts on their way to the port
+  wire                          post15;
+  reg                           post_valid_reg   [POST_FIRST:POST_LAST];
+  reg                           post_refine_reg  [POST_FIRST:POST_LAST];
+  reg                           post_clear_reg   [POST_FIRST:POST_LAST];
+  reg                           post_epoch_reg   [POST_FIRST:POST_LAST];
+  reg         [       CH_W-1:0] post_ch_reg      [POST_FIRST:POST_LAST];
+  reg         [   SYMNUM_W-1:0] post_symnum_reg  [POST_FIRST:POST_LAST];
+  reg         [           15:0] post_phase_reg   [POST_FIRST:POST_LAST];
+  reg         [           23:0] post_freq_reg    [POST_FIRST:POST_LAST];
+
   // Register the slot; only on-time outputs are seen here
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -250,6 +292,7 @@ module ipk_frame_sync #(
     epoch_reg[1]  <= s_sy_epoch;
     symnum_reg[1] <= s_sy_symnum;
     acq_reg[1]    <= s_sy_acq;
+    hold_reg[1]   <= s_sy_hold;
     sym_i_reg[1]  <= s_sy_i;
     sym_q_reg[1]  <= s_sy_q;
     for (stage = 2; stage <= 3; stage = stage + 1) begin
@@ -259,6 +302,7 @@ module ipk_frame_sync #(
     for (stage = 2; stage <= 4; stage = stage + 1) begin
       symnum_reg[stage] <= symnum_reg[stage-1];
       acq_reg[stage]    <= acq_reg[stage-1];
+      hold_reg[stage]   <= hold_reg[stage-1];
     end
     for (stage = 2; stage <= 10; stage = stage + 1) begin
       epoch_reg[stage] <= epoch_reg[stage-1];
@@ -329,9 +373,16 @@ module ipk_frame_sync #(
     verify_th4_reg <= verify_th3;
   end
 
-  // Carry the number, the acquired mark and the fields that the state window
-  // uses from cycle 4 to cycle 9 in the late ring, which runs like the side ring
-  assign late_wr_data = {symnum_reg[4], acq_reg[4], late4_reg};
+  // Mark an output outside -1024 to 1023 in either component as large
+  always @(posedge clk) begin
+    large4_reg <= (sym_i_reg[3][SYM_W-1] != sym_i_reg[3][SYM_W-2]) ||
+        (sym_q_reg[3][SYM_W-1] != sym_q_reg[3][SYM_W-2]);
+  end
+
+  // Carry the number, the acquired mark, the level marks and the fields that
+  // the state window uses from cycle 4 to cycle 9 in the late ring, which runs
+  // like the side ring
+  assign late_wr_data = {symnum_reg[4], acq_reg[4], hold_reg[4], large4_reg, late4_reg};
 
   ipk_ram_1r1w #(
       .WIDTH (LATE_RING_W),
@@ -348,7 +399,7 @@ module ipk_frame_sync #(
       .wr_data(late_wr_data)
   );
 
-  assign {symnum9, acq9, late9} = late_rd_data;
+  assign {symnum9, acq9, hold9, large9, late9} = late_rd_data;
   assign uw_len9 = late9[LATE_NLEN+:7];
   assign frame_len9 = late9[LATE_FLEN+:FRAME_W];
 
@@ -447,6 +498,7 @@ module ipk_frame_sync #(
       .found           (found),
       .verify_phase    (verify_phase),
       .verify_freq     (verify_freq),
+      .corr_phase      (corr_phase),
       .lock_phase      (lock_phase),
       .lock_post       (lock_post),
       .slip            (slip),
@@ -461,9 +513,11 @@ module ipk_frame_sync #(
 
   // Read the lock state for the quarter selection ahead of the state window.
   // At a unique word end it equals the state window's, because the state last
-  // changed a whole frame earlier and a restart makes the slot stale.
+  // changed a whole frame earlier and a restart makes the slot stale. The
+  // handover takes all four quarters in its hold stages.
   always @(posedge clk) begin
-    locked5_reg <= (state_vec_reg[2*ch_reg[4][IDX_W-1:0]+:2] == FS_LOCK);
+    locked5_reg <= (state_vec_reg[2*ch_reg[4][IDX_W-1:0]+:2] == FS_LOCK) &&
+        !whole_vec[ch_reg[4][IDX_W-1:0]];
   end
 
   // Run the lock state machine of each channel
@@ -537,6 +591,12 @@ module ipk_frame_sync #(
       .applied_ch   (applied_ch)
   );
 
+  // Mark held or large outputs of an expected unique word, and held outputs
+  // just after a unique word end
+  assign mark_window9 = (state_old != FS_SEARCH) && (hold9 || large9) &&
+      ((uw_end_old - symnum9) < {9'd0, uw_len9});
+  assign mark_late9 = hold9 && (frame_offset != 16'd0) && (frame_offset <= LATE_SPAN);
+
   // Carry the events and release fields to the release stage
   always @(posedge clk) begin
     state10_reg <= state_new;
@@ -548,6 +608,10 @@ module ipk_frame_sync #(
     event_reg[10][EV_VERIFY_FOUND] <= ev_verify_found;
     event_reg[10][EV_VERIFY_MISS] <= ev_verify_miss;
     event_reg[10][EV_HIT] <= ev_hit;
+    event_reg[10][EV_MARK_WINDOW] <= mark_window9;
+    event_reg[10][EV_MARK_LATE] <= mark_late9;
+    uw_len_reg[10] <= uw_len9;
+    frame_len_reg[10] <= frame_len9;
     rel_reg[10] <= {
       frame_offset < {11'd0, STEP_MARGIN[4:0]},
       frame_offset == 16'd1,
@@ -556,8 +620,10 @@ module ipk_frame_sync #(
       late9[LATE_MOD+:2]
     };
     for (stage = 11; stage < DEPTH; stage = stage + 1) begin
-      event_reg[stage] <= event_reg[stage-1];
-      rel_reg[stage]   <= rel_reg[stage-1];
+      event_reg[stage]     <= event_reg[stage-1];
+      rel_reg[stage]       <= rel_reg[stage-1];
+      uw_len_reg[stage]    <= uw_len_reg[stage-1];
+      frame_len_reg[stage] <= frame_len_reg[stage-1];
     end
   end
 
@@ -583,44 +649,70 @@ module ipk_frame_sync #(
 
   assign fs_state_vec = state_vec_reg;
 
-  // Post phase steps, mode changes and timing gears for S = E + 24. A hit
-  // posts hold for j + 24; the next mode post of the channel comes at the end
-  // of VERIFY, a whole frame later, so the hold has taken effect by then.
   assign ev15 = event_reg[15];
   assign amp_update = ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND];
 
+  // Hand the carrier over from the frequency loop to the phase loop
+  ipk_frame_sync_handover #(
+      .NUM_CH(NUM_CH)
+  ) u_handover (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch),
+      .slot14_valid (valid_reg[14]),
+      .slot14_ch    (ch_reg[14]),
+      .slot15_live  (live15),
+      .slot15_ch    (ch15),
+      .slot15_symnum(symnum15),
+      .mod          (rel_reg[15][REL_MOD+:2]),
+      .uw_len       (uw_len_reg[15]),
+      .frame_len    (frame_len_reg[15]),
+      .hit          (ev15[EV_HIT]),
+      .verify_found (ev15[EV_VERIFY_FOUND]),
+      .lock_found   (ev15[EV_LOCK_FOUND]),
+      .lock_miss    (ev15[EV_LOCK_MISS]),
+      .loss         (ev15[EV_LOSS]),
+      .slip         (slip),
+      .lock_post    (lock_post),
+      .mark_window  (ev15[EV_MARK_WINDOW]),
+      .mark_late    (ev15[EV_MARK_LATE]),
+      .quarter_freq (verify_freq),
+      .corr_phase   (corr_phase),
+      .post_verify  (post_verify),
+      .post_refine  (post_refine),
+      .post_lock    (post_lock),
+      .mode_valid   (handover_mode_valid),
+      .mode         (handover_mode),
+      .slip_counted (slip_counted),
+      .refine_phase (refine_phase),
+      .refine_freq  (refine_freq),
+      .whole_vec    (whole_vec),
+      .withhold_vec (withhold_vec)
+  );
+
+  // Post mode changes and timing gears for S = E + 24. A hit posts hold for
+  // j + 24, a whole frame before the next mode post of the channel.
   always @(posedge clk) begin
     if (!rst_n) begin
-      cstep_valid <= 1'b0;
       cmode_valid <= 1'b0;
       tgear_valid <= 1'b0;
     end else begin
-      cstep_valid <= live15 && (ev15[EV_VERIFY_FOUND] || (ev15[EV_LOCK_FOUND] && lock_post) ||
-                                ev15[EV_LOSS]);
-      cmode_valid <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOSS] || ev15[EV_TRACK] ||
-                                ev15[EV_VERIFY_MISS] || ev15[EV_HIT]);
+      cmode_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_VERIFY_MISS] || ev15[EV_HIT] ||
+                                handover_mode_valid);
       tgear_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_TRACK]);
     end
   end
 
-  assign step_rot_full = lock_phase + 16'd32;
-
   always @(posedge clk) begin
-    cstep_ch <= ch15;
-    cstep_symnum <= symnum15 + STEP_OFFSET;
-    cstep_phase <= ev15[EV_VERIFY_FOUND] ? verify_phase : (ev15[EV_LOSS] ? 16'd0 : lock_phase);
-    cstep_freq <= ev15[EV_VERIFY_FOUND] ? verify_freq : 24'd0;
-    cstep_clear <= ev15[EV_LOSS];
     cmode_ch <= ch15;
     cmode_symnum <= symnum15 + STEP_OFFSET;
-    if (ev15[EV_VERIFY_FOUND]) begin
-      cmode_mode <= CMODE_PHASE_ACQ;
-    end else if (ev15[EV_TRACK]) begin
-      cmode_mode <= CMODE_PHASE_TRACK;
+    if (ev15[EV_LOSS] || ev15[EV_VERIFY_MISS]) begin
+      cmode_mode <= CMODE_FREQ;
     end else if (ev15[EV_HIT]) begin
       cmode_mode <= CMODE_HOLD;
     end else begin
-      cmode_mode <= CMODE_FREQ;
+      cmode_mode <= handover_mode;
     end
     cmode_clear <= ev15[EV_LOSS];
     tgear_ch <= ch15;
@@ -628,12 +720,65 @@ module ipk_frame_sync #(
     tgear_acq <= ev15[EV_LOSS];
   end
 
+  // Delay every phase step by the seven cycles of the refinement, so that
+  // steps leave in slot order and never meet at the port
+  assign post15 = live15 && (post_verify || post_refine || post_lock || ev15[EV_LOSS]);
+  assign step_rot_full = lock_phase + 16'd32;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (stage = POST_FIRST; stage <= POST_LAST; stage = stage + 1) begin
+        post_valid_reg[stage] <= 1'b0;
+      end
+      cstep_valid <= 1'b0;
+    end else begin
+      post_valid_reg[POST_FIRST] <= post15;
+      for (stage = POST_FIRST + 1; stage <= POST_LAST; stage = stage + 1) begin
+        post_valid_reg[stage] <= post_valid_reg[stage-1];
+      end
+      cstep_valid <= post_valid_reg[POST_LAST] &&
+          (post_epoch_reg[POST_LAST] == epoch_vec[post_ch_reg[POST_LAST][IDX_W-1:0]]);
+    end
+  end
+
+  always @(posedge clk) begin
+    post_refine_reg[POST_FIRST] <= post_refine;
+    post_clear_reg[POST_FIRST] <= ev15[EV_LOSS];
+    post_epoch_reg[POST_FIRST] <= epoch15;
+    post_ch_reg[POST_FIRST] <= ch15;
+    post_symnum_reg[POST_FIRST] <= symnum15 + STEP_OFFSET;
+    if (post_verify) begin
+      post_phase_reg[POST_FIRST] <= verify_phase;
+      post_freq_reg[POST_FIRST]  <= verify_freq;
+    end else if (ev15[EV_LOSS]) begin
+      post_phase_reg[POST_FIRST] <= 16'd0;
+      post_freq_reg[POST_FIRST]  <= 24'd0;
+    end else begin
+      post_phase_reg[POST_FIRST] <= lock_phase;
+      post_freq_reg[POST_FIRST]  <= 24'd0;
+    end
+    for (stage = POST_FIRST + 1; stage <= POST_LAST; stage = stage + 1) begin
+      post_refine_reg[stage] <= post_refine_reg[stage-1];
+      post_clear_reg[stage]  <= post_clear_reg[stage-1];
+      post_epoch_reg[stage]  <= post_epoch_reg[stage-1];
+      post_ch_reg[stage]     <= post_ch_reg[stage-1];
+      post_symnum_reg[stage] <= post_symnum_reg[stage-1];
+      post_phase_reg[stage]  <= post_phase_reg[stage-1];
+      post_freq_reg[stage]   <= post_freq_reg[stage-1];
+    end
+    cstep_ch     <= post_ch_reg[POST_LAST];
+    cstep_symnum <= post_symnum_reg[POST_LAST];
+    cstep_phase  <= post_refine_reg[POST_LAST] ? refine_phase : post_phase_reg[POST_LAST];
+    cstep_freq   <= post_refine_reg[POST_LAST] ? refine_freq : post_freq_reg[POST_LAST];
+    cstep_clear  <= post_clear_reg[POST_LAST];
+  end
+
   // Write the estimates back in the release cycle
   assign row_wr_valid = live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
                                    ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
   assign row_wr_data = {
-    ev15[EV_LOCK_FOUND] && slip,
-    (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}},
+    slip_counted,
+    post_lock ? step_rot_full[15:6] : {ROT_W{1'b0}},
     amp_update ? amp : row_amp,
     amp_update ? noise : row_noise
   };
@@ -643,7 +788,7 @@ module ipk_frame_sync #(
   assign event_ch = ch15;
   assign event_lock = ev15[EV_VERIFY_FOUND];
   assign event_loss = ev15[EV_LOSS];
-  assign event_slip = ev15[EV_LOCK_FOUND] && slip;
+  assign event_slip = slip_counted;
   assign event_miss = ev15[EV_LOCK_MISS] || ev15[EV_LOSS];
   assign noise_valid = amp_update;
   assign noise_value = noise;
@@ -677,7 +822,7 @@ module ipk_frame_sync #(
     if (!rst_n) begin
       m_fs_valid <= 1'b0;
     end else begin
-      m_fs_valid <= live15 && rel_reg[15][REL_PAYLOAD];
+      m_fs_valid <= live15 && rel_reg[15][REL_PAYLOAD] && !withhold_vec[ch15[IDX_W-1:0]];
     end
   end
 

@@ -20,6 +20,7 @@ module ipk_frame_sync_eval (
     output reg                found,
     output wire signed [15:0] verify_phase,
     output reg signed  [23:0] verify_freq,
+    output wire signed [15:0] corr_phase,
     output reg signed  [15:0] lock_phase,
     output reg                lock_post,
     output reg                slip,
@@ -441,6 +442,7 @@ module ipk_frame_sync_eval (
   end
 
   assign verify_phase = c_angle_d11_reg + phase_term_reg;
+  assign corr_phase   = c_angle_d11_reg;
 
   // Noise is W/N - A^2, floored at A^2 / 1024, in units of 64 LSB^2
   assign noise_floor  = amp_sq_reg[31:24];
