@@ -30,7 +30,7 @@ module ipk_frame_sync_refine (
   reg         [   LEAD_W-1:0] lead_pos;
   reg         [          6:0] lead_index_reg;
   wire        [         15:0] recip;
-  reg         [         15:0] recip_reg;
+  reg         [         15:0] recip_reg       [2:3];
 
   // Data carried down the stages
   reg signed  [         15:0] first_phase_reg [1:2];
@@ -113,7 +113,7 @@ module ipk_frame_sync_refine (
   // Stage 2: D (df2 + df3) / 3, the third kept to 2^-4 symbols
   always @(posedge clk) begin
     turn_reg           <= sum_reg * $signed({1'b0, third_reg[27:12]});
-    recip_reg          <= recip;
+    recip_reg[2]       <= recip;
     first_phase_reg[2] <= first_phase_reg[1];
   end
 
@@ -125,12 +125,13 @@ module ipk_frame_sync_refine (
   assign offset_ext = (offset == 16'h8000) ? 30'sd32768 : {{(REFINED_W - 16) {offset[15]}}, offset};
 
   always @(posedge clk) begin
-    refined_reg <= turn_ext + offset_ext;
+    refined_reg  <= turn_ext + offset_ext;
+    recip_reg[3] <= recip_reg[2];
   end
 
   // Stage 4: divide by D8 through the reciprocal of its leading bits
   always @(posedge clk) begin
-    scaled_reg <= refined_reg * $signed({1'b0, recip_reg});
+    scaled_reg <= refined_reg * $signed({1'b0, recip_reg[3]});
   end
 
   // Stage 5: scale to 2^-24 cycles per symbol

@@ -67,8 +67,30 @@ SLIP_PLAN = {
 }
 
 
+# Carrier handover stages
+HOLD1, HOLD2, WAIT, PULLIN, TRACK = "hold1", "hold2", "wait", "pullin", "track"
+HOLD_STAGES = (HOLD1, HOLD2, WAIT)
+# Largest FRAME_LEN with the refined handover per UW_LEN, for BPSK and QPSK and for 8PSK
+REFINE_LIMITS = {
+    16: (0, 200), 20: (0, 272), 24: (160, 360), 28: (208, 456), 32: (256, 560),
+    36: (304, 664), 40: (352, 776), 44: (408, 904), 48: (464, 1024), 52: (520, 1160),
+    56: (584, 1296), 60: (648, 1432), 64: (720, 1576),
+}
+LATE_SPAN = 96
+
+
 def wrap(x):
     return (x + 0.5) % 1.0 - 0.5
+
+
+def leading8(value):
+    drop = max(int(value).bit_length() - 8, 0)
+    return (int(value) >> drop) << drop
+
+
+def quarter_estimate(p, n):
+    d = sum(p[m] * np.conj(p[m - 1]) for m in range(1, 4))
+    return np.angle(d) / (2 * np.pi * n / 4)
 
 
 def tail_quarters(p, m):
@@ -96,6 +118,14 @@ class Stream:
         self.missing = set()     # frame indices sent without their unique word
         self.change = None       # (first symbol, frame length) of a new frame format
         self.ends = None         # unique word ends that replace the framing
+        self.holds = []          # (first, last) symbols that carry the level hold
+        self.gains = []          # (first, last, gain) of a level step at the output
+
+    def hold(self, j):
+        return any(a <= j <= b for a, b in self.holds)
+
+    def gain(self, j):
+        return next((g for a, b, g in self.gains if a <= j <= b), 1.0)
 
     def true_phase(self, j):
         extra = sum(c for s, c in self.slips if j >= s)
@@ -147,6 +177,10 @@ class Model:
         self.tails = []
         self.apply, self.armed, self.new_frame = None, False, None
         self.miss_limit = MISS_LIMIT
+        # Carrier handover
+        self.stage, self.refined, self.flag, self.window = None, False, False, False
+        self.late_armed, self.slip_last, self.centre, self.first = False, False, 0, None
+        self.handover = []
 
     def front(self, j):
         true, extra = self.st.true_phase(j)
@@ -168,7 +202,7 @@ class Model:
         # An ideal phase loop follows the transmitter up to the posted ambiguity
         rot = true - extra + self.ambiguity if self.tracking else self.theta
         sig, noise = self.st.symbol(j)
-        y = sig * np.exp(2j * np.pi * (true - rot)) + noise
+        y = (sig * np.exp(2j * np.pi * (true - rot)) + noise) * self.st.gain(j)
         yi = int(np.clip(np.round(y.real), -2048, 2047))
         yq = int(np.clip(np.round(y.imag), -2048, 2047))
         self.theta += self.f_off
@@ -191,7 +225,18 @@ class Model:
         self.post(j, "apost", sym=(a + MF_DELAY) & 0xFFFF, bank=1)
         return a
 
-    def step(self, j, yi, yq, acquired=True):
+    def restart_word(self, j, c, word_level):
+        """Handle a unique word like the VERIFY unique word and start the refinement again."""
+        n, s = self.n, j + STEP
+        df = quarter_estimate(self.p, n)
+        ph = np.angle(c) / (2 * np.pi) + df * (n - 1) / 2
+        self.post(j, "cstep", sym=s, phase=wrap(ph + STEP * df), freq=df, clear=0)
+        self.pending.append((s, "step", (ph + STEP * df, df, False)))
+        self.stage, self.flag, self.late_armed, self.slip_last = HOLD1, word_level, True, False
+        self.centre = j - n // 2
+        self.handover.append((j, "restart"))
+
+    def step(self, j, yi, yq, acquired=True, hold=False):
         n, q = self.n, self.n // 4
         if self.apply is not None and j == self.apply:
             # The frame from the apply symbol on has the committed length
@@ -203,6 +248,7 @@ class Model:
         y = complex(yi, yq)
         self.hist.append(complex(1 if yi >= 0 else -1, 1 if yq >= 0 else -1))
         u = self.st.uw
+        large = not (-1024 <= yi <= 1023 and -1024 <= yq <= 1023)
         if self.state != SEARCH:
             off = j - (self.end - n + 1)
             if 0 <= off < n:
@@ -211,6 +257,9 @@ class Model:
                     self.w = 0.0
                 self.p[off // q] += u[off] * y
                 self.w += yi * yi + yq * yq
+                self.window |= hold or large
+        if self.late_armed and hold and 1 <= j - self.desc[0] <= LATE_SPAN:
+            self.flag = True
         old_state = self.state
         if self.state == SEARCH:
             if len(self.hist) >= n:
@@ -222,6 +271,7 @@ class Model:
                     lam2 += int(2 * max(a, b) + min(a, b))
                 self.peak = max(self.peak, lam2)
                 if lam2 * 256 >= 3 * n * self.th_search and acquired:
+                    self.window = False
                     self.state, self.end = VERIFY, j + self.frame
                     self.post(j, "cmode", sym=j + STEP, mode=CM_HOLD, clear=0)
                     self.pending.append((j + STEP, "mode", (CM_HOLD,)))
@@ -229,7 +279,9 @@ class Model:
             c = self.p.sum()
             found = abs(c) ** 2 >= TH_VERIFY * self.w * n / 256
             s = j + STEP
-            last = tail_quarters(self.p, self.m) if self.state == LOCK else 0
+            word_level, self.window, self.late_armed = self.window, False, False
+            whole = self.stage in HOLD_STAGES or (self.stage == PULLIN and self.refined and self.flag)
+            last = tail_quarters(self.p, self.m) if self.state == LOCK and not whole else 0
             c_tail = self.p[last:].sum()
             if found:
                 a = abs(c_tail) / ((4 - last) * q)
@@ -237,12 +289,20 @@ class Model:
                 self.est = (a, sig2)
             if self.state == VERIFY:
                 if found:
-                    d = sum(self.p[m] * np.conj(self.p[m - 1]) for m in range(1, 4))
-                    df = np.angle(d) / (2 * np.pi * n / 4)
-                    ph = np.angle(c) / (2 * np.pi) + df * (n - 1) / 2
-                    self.post(j, "cstep", sym=s, phase=wrap(ph + STEP * df), freq=df, clear=0)
-                    self.post(j, "cmode", sym=s, mode=CM_ACQ, clear=0)
-                    self.pending += [(s, "step", (ph + STEP * df, df, False)), (s, "mode", (CM_ACQ,))]
+                    limit = REFINE_LIMITS.get(n, (0, 0))[1 if self.m == 8 else 0]
+                    self.refined = self.frame <= limit
+                    if self.refined:
+                        self.restart_word(j, c, word_level)
+                        self.handover[-1] = (j, "verify")
+                    else:
+                        df = quarter_estimate(self.p, n)
+                        ph = np.angle(c) / (2 * np.pi) + df * (n - 1) / 2
+                        self.post(j, "cstep", sym=s, phase=wrap(ph + STEP * df), freq=df, clear=0)
+                        self.post(j, "cmode", sym=s, mode=CM_ACQ, clear=0)
+                        self.pending += [(s, "step", (ph + STEP * df, df, False)),
+                                         (s, "mode", (CM_ACQ,))]
+                        self.stage, self.slip_last = PULLIN, False
+                        self.handover.append((j, "direct"))
                     self.state, self.end, self.miss, self.tracked = LOCK, j + self.frame, 0, False
                     self.desc = (j, False, False, 0)
                 else:
@@ -252,21 +312,12 @@ class Model:
                     self.armed = False
             else:
                 if found:
-                    ph = np.angle(c_tail) / (2 * np.pi)
-                    k = int(np.round(ph * self.m)) % self.m
-                    self.tails.append((j, last, k))
-                    rot = 0.0
-                    if self.m == 8 or k != 0:
-                        rot = ph if self.m == 8 else wrap(k / self.m)
-                        self.post(j, "cstep", sym=s, phase=rot, freq=0.0, clear=0)
-                        self.pending.append((s, "step", (rot, 0.0, False)))
-                    if not self.tracked:
-                        self.post(j, "cmode", sym=s, mode=CM_TRACK, clear=0)
-                        self.post(j, "tgear", sym=s, acq=0)
-                        self.tracked = True
                     self.miss = 0
                     self.end = j + self.frame
-                    self.desc = (j, True, k != 0, rot)
+                    if not self.tracked:
+                        self.post(j, "tgear", sym=s, acq=0)
+                        self.tracked = True
+                    self.lock_found(j, c, c_tail, last, word_level)
                 else:
                     self.miss += 1
                     if self.miss >= self.miss_limit:
@@ -279,7 +330,11 @@ class Model:
                         self.armed = False
                     else:
                         self.end = j + self.frame
-                        self.desc = (j, True, False, 0)
+                        held = self.stage in HOLD_STAGES
+                        if held:
+                            self.stage = WAIT
+                            self.handover.append((j, "miss"))
+                        self.desc = (j, not held, False, 0)
         if self.state != old_state:
             self.post(j, "state", value=self.state)
         e, rel, slip, rot = self.desc
@@ -288,6 +343,62 @@ class Model:
             a, sig2 = self.est
             self.post(j, "rel", i=yi, q=yq, sof=int(off == 1), slip=int(off == 1 and slip),
                       rot=rot if off < STEP else 0.0, amp=a * 16, noise=sig2 / 64)
+
+
+def lock_found(self, j, c, c_tail, last, word_level):
+    """Act on a unique word found in LOCK by the stage of the carrier handover."""
+    n, s = self.n, j + STEP
+    if self.stage == HOLD1:
+        self.first = (quarter_estimate(self.p, n), np.angle(c) / (2 * np.pi), j - n // 2 - self.centre)
+        self.stage, self.flag, self.late_armed = HOLD2, self.flag or word_level, True
+        self.handover.append((j, "first"))
+        self.desc = (j, False, False, 0)
+        return
+    if (self.stage == HOLD2 and (self.flag or word_level)) or self.stage == WAIT or (
+            self.stage == PULLIN and self.refined and self.flag):
+        if self.stage == PULLIN:
+            self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
+            self.pending.append((s, "mode", (CM_HOLD,)))
+        self.restart_word(j, c, word_level)
+        self.desc = (j, False, False, 0)
+        return
+    if self.stage == HOLD2:
+        df2, ph2, span = self.first
+        fc = (df2 + quarter_estimate(self.p, n)) / 3
+        turns = np.floor(span * fc - ph2 + 0.5)
+        dfr = (ph2 + turns) / leading8(span)
+        ph3 = np.angle(c) / (2 * np.pi)
+        phase = ph3 + dfr * ((n - 1) / 2 + STEP)
+        self.post(j, "cstep", sym=s, phase=wrap(phase), freq=dfr, clear=0)
+        self.post(j, "cmode", sym=s, mode=CM_ACQ, clear=0)
+        self.pending += [(s, "step", (phase, dfr, False)), (s, "mode", (CM_ACQ,))]
+        self.stage, self.late_armed = PULLIN, True
+        self.handover.append((j, "refine", int(turns), dfr))
+        self.desc = (j, False, False, 0)
+        return
+    ph = np.angle(c_tail) / (2 * np.pi)
+    k = int(np.round(ph * self.m)) % self.m
+    self.tails.append((j, last, k))
+    rot = 0.0
+    if self.m == 8 or k != 0:
+        rot = ph if self.m == 8 else wrap(k / self.m)
+        self.post(j, "cstep", sym=s, phase=rot, freq=0.0, clear=0)
+        self.pending.append((s, "step", (rot, 0.0, False)))
+    released = True
+    if self.stage == PULLIN:
+        self.post(j, "cmode", sym=s, mode=CM_TRACK, clear=0)
+        self.pending.append((s, "mode", (CM_TRACK,)))
+        self.stage = TRACK
+    elif self.refined and k != 0 and self.slip_last:
+        self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
+        self.pending.append((s, "mode", (CM_HOLD,)))
+        self.stage, released = WAIT, False
+        self.handover.append((j, "wait"))
+    self.slip_last = k != 0
+    self.desc = (j, released, k != 0, rot)
+
+
+Model.lock_found = lock_found
 
 
 def frame_word(n, frame):
@@ -459,6 +570,101 @@ def held_cases(out):
             ch, states, case["decide"], apply_at.get(ch), model.gap))
         if apply_at.get(ch) != case["apply"] or states != case["states"]:
             sys.exit("frame_sync gen: held ch %d does not follow its planned path" % ch)
+
+
+# Carrier handover cases, each on its own channel of a fourth instance: a
+# missed first refinement word, two slips in a row in Track, the level hold in
+# the second refinement word, a hold just after it, large outputs in the first
+# refinement word, a hold between the words that must not count, the direct
+# handover outside the range, 8PSK with a long frame inside its range, and a
+# phase jump inside the VERIFY unique word that leaves a whole turn to resolve.
+# Each case lists the handover steps that its channel must take first.
+HANDOVER_SEED = 909
+HANDOVER_CASES = {
+    0: dict(n=32, frame=128, mod=4, freq=0.003, symbols=3300,
+            plan=["verify", "miss", "restart", "first", "refine", "wait", "restart", "first",
+                  "refine"]),
+    1: dict(n=32, frame=128, mod=4, freq=-0.004, symbols=2200,
+            plan=["verify", "first", "restart", "first", "restart", "first", "refine"]),
+    2: dict(n=32, frame=128, mod=4, freq=0.002, symbols=2200,
+            plan=["verify", "first", "refine", "restart", "first", "refine"]),
+    3: dict(n=32, frame=128, mod=4, freq=0.0035, symbols=2200,
+            plan=["verify", "first", "restart", "first", "restart", "first", "refine"]),
+    4: dict(n=32, frame=256, mod=4, freq=-0.003, symbols=2600, plan=["verify", "first", "refine"]),
+    5: dict(n=32, frame=512, mod=4, freq=0.001, symbols=3600, plan=["direct"]),
+    6: dict(n=32, frame=512, mod=8, freq=-0.0015, symbols=3600, plan=["verify", "first", "refine"]),
+    7: dict(n=32, frame=128, mod=4, freq=0.001, symbols=2200, plan=["verify", "first", "refine"],
+            turns=-1),
+}
+HANDOVER_START = 20
+
+
+def handover_cases(out):
+    """Write the slots and events of the handover instance."""
+    rng = np.random.default_rng(HANDOVER_SEED)
+    models, cfg = {}, []
+    for ch, case in HANDOVER_CASES.items():
+        stream = Stream(case["n"], case["frame"], 16, case["freq"], 0.1 + 0.11 * ch, HANDOVER_START,
+                        mod=case["mod"], rng=np.random.default_rng(HANDOVER_SEED + 1 + ch))
+        models[ch] = Model(stream, ch, 0)
+        mode = 0x3300 | {2: 0, 4: 1, 8: 2}[case["mod"]]
+        cfg += [(ch, 1, mode), (ch, 3, frame_word(case["n"], case["frame"])), (ch, 4, 0xD4F208B8),
+                (ch, 5, 0x7A687E0E), (ch, 10, (TH_VERIFY << 8) | TH_SEARCH)]
+    # Plan each case on the unique word ends of the framing, the first one
+    # that a hit after ACQ_FROM can verify being frame 1 or later
+    frames = {ch: HANDOVER_START + case["n"] - 1 + case["frame"] * np.arange(40)
+              for ch, case in HANDOVER_CASES.items()}
+    models[0].st.missing = {3}
+    models[0].st.slips = [(frames[0][8] - 10, 0.25), (frames[0][9] - 10, 0.25)]
+    models[1].st.holds = [(frames[1][4] - 5, frames[1][4] - 3)]
+    models[2].st.holds = [(frames[2][4] + 60, frames[2][4] + 61)]
+    models[3].st.gains = [(frames[3][2] - 8, frames[3][2] - 2, 3.0)]
+    models[3].st.holds = [(frames[3][4] - 20, frames[3][4] - 20)]
+    models[4].st.holds = [(frames[4][2] + 130, frames[4][2] + 140)]
+    models[7].st.slips = [(frames[7][2] - 7, 0.25)]
+
+    rows = []
+    symnum = {ch: 0 for ch in HANDOVER_CASES}
+    last_ch, cyc = None, 0
+    while any(symnum[ch] < case["symbols"] for ch, case in HANDOVER_CASES.items()):
+        row = blank_row()
+        if cyc < len(cfg):
+            c = cfg[cyc]
+            row.update(cv=1, cch=c[0], cw=c[1], cd=c[2])
+        ch = int(rng.integers(0, 9)) if cyc >= START else None
+        if ch not in HANDOVER_CASES or ch == last_ch or symnum[ch] >= HANDOVER_CASES[ch]["symbols"]:
+            ch = None
+        if ch is not None:
+            model, j = models[ch], symnum[ch]
+            yi, yq = model.front(j)
+            acquired = j >= ACQ_FROM
+            hold = model.st.hold(j)
+            model.step(j, yi, yq, acquired, hold)
+            row.update(valid=1, ch=ch, ontime=1 + 2 * int(acquired) + 4 * int(hold), i=yi, q=yq,
+                       sym=j & 0xFFFF)
+            symnum[ch] += 1
+        last_ch = ch
+        rows.append(row)
+        cyc += 1
+    rows += [blank_row() for _ in range(60)]
+
+    write_slots(f"{out}/handover_slots.txt", rows)
+    counts, modes = write_expect(f"{out}/handover_expect.txt", models.values(),
+                                 lambda model, j, kind: True)
+    print("frame_sync gen: handover instance, cycles %d, expected %s" % (len(rows), counts))
+    print("  mode posts by mode %s" % dict(sorted(modes.items())))
+
+    # Require each case to take the handover steps it was planned for
+    for ch, case in HANDOVER_CASES.items():
+        model = models[ch]
+        steps = [h[1] for h in model.handover]
+        print("  handover ch %d: %s" % (ch, model.handover))
+        if steps[:len(case["plan"])] != case["plan"]:
+            sys.exit("frame_sync gen: handover ch %d took %s, planned %s" % (ch, steps, case["plan"]))
+        turns = [h[2] for h in model.handover if h[1] == "refine"]
+        if "turns" in case and turns[0] != case["turns"]:
+            sys.exit("frame_sync gen: handover ch %d turned %d, planned %d" % (ch, turns[0], case["turns"]))
+    return len(rows)
 
 
 def main():
@@ -669,6 +875,7 @@ def main():
             sys.exit("frame_sync gen: ch %d flags %d slips, planned %d" % (ch, flags, len(planned)))
 
     held_cases(OUT)
+    handover_cases(OUT)
 
 
 if __name__ == "__main__":

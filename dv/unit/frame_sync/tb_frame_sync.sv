@@ -18,7 +18,8 @@ module tb_frame_sync;
   localparam int MAIN = 0;
   localparam int ALONE = 1;
   localparam int HELD = 2;
-  localparam int INSTANCES = 3;
+  localparam int HANDOVER = 3;
+  localparam int INSTANCES = 4;
 
   typedef struct packed {
     logic [31:0] sess;
@@ -29,8 +30,9 @@ module tb_frame_sync;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  // Three instances: all channels interleaved, channel 0 alone, and the held
-  // commits that meet a search hit near their apply symbol
+  // Four instances: all channels interleaved, channel 0 alone, the held
+  // commits that meet a search hit near their apply symbol, and the carrier
+  // handover cases
   logic [NUM_CH-1:0] epoch_vec[INSTANCES];
   logic cfg_valid[INSTANCES];
   logic [5:0] cfg_ch[INSTANCES];
@@ -43,6 +45,7 @@ module tb_frame_sync;
   logic sy_epoch[INSTANCES];
   logic sy_ontime[INSTANCES];
   logic sy_acq[INSTANCES];
+  logic sy_hold[INSTANCES];
   logic [11:0] sy_i[INSTANCES];
   logic [11:0] sy_q[INSTANCES];
   logic [15:0] sy_symnum[INSTANCES];
@@ -111,6 +114,7 @@ module tb_frame_sync;
         .s_sy_q        (sy_q[d]),
         .s_sy_symnum   (sy_symnum[d]),
         .s_sy_acq      (sy_acq[d]),
+        .s_sy_hold     (sy_hold[d]),
         .s_sy_bank     (sy_bank[d]),
         .s_sy_apply    (sy_apply[d]),
         .cstep_valid   (cstep_valid[d]),
@@ -151,12 +155,14 @@ module tb_frame_sync;
   end
 
   rec_t expect_q[INSTANCES][NUM_CH][KINDS][$];
-  logic [FIELDS-1:0][31:0] trace_q[2][$];
+  logic [FIELDS-1:0][31:0] trace_q[2][KINDS][$];
+  int trace_count;
   int session[INSTANCES][NUM_CH];
   logic [1:0] state_seen[INSTANCES][NUM_CH];
   int checked[INSTANCES][KINDS];
   logic [1:0] mod_cfg[INSTANCES][NUM_CH];
   int slips_seen[NUM_CH];
+  int handover_released[NUM_CH];
   int errors;
   int cycle;
   string out_dir;
@@ -263,6 +269,7 @@ module tb_frame_sync;
     sy_epoch[d]      = v[2][0];
     sy_ontime[d]     = v[3][0];
     sy_acq[d]        = v[3][1];
+    sy_hold[d]       = v[3][2];
     sy_i[d]          = v[4][11:0];
     sy_q[d]          = v[5][11:0];
     sy_symnum[d]     = v[6][15:0];
@@ -284,7 +291,7 @@ module tb_frame_sync;
   // Log every output of an instance in order, for the alone comparison
   task automatic trace(int d);
     if (fs_valid[d] && fs_ch[d] == 0)
-      trace_q[d].push_back({
+      trace_q[d][K_REL].push_back({
                            32'(K_REL),
                            32'(fs_i[d]),
                            32'(fs_q[d]),
@@ -294,7 +301,7 @@ module tb_frame_sync;
                            32'(fs_noise[d])
                            });
     if (cstep_valid[d] && cstep_ch[d] == 0)
-      trace_q[d].push_back({
+      trace_q[d][K_STEP].push_back({
                            32'(K_STEP),
                            32'(cstep_symnum[d]),
                            32'(cstep_phase[d]),
@@ -304,7 +311,7 @@ module tb_frame_sync;
                            32'd0
                            });
     if (cmode_valid[d] && cmode_ch[d] == 0)
-      trace_q[d].push_back({
+      trace_q[d][K_MODE].push_back({
                            32'(K_MODE),
                            32'(cmode_symnum[d]),
                            32'(cmode_mode[d]),
@@ -314,7 +321,7 @@ module tb_frame_sync;
                            32'd0
                            });
     if (tgear_valid[d] && tgear_ch[d] == 0)
-      trace_q[d].push_back(
+      trace_q[d][K_GEAR].push_back(
           {32'(K_GEAR), 32'(tgear_symnum[d]), 32'(tgear_acq[d]), 32'd0, 32'd0, 32'd0, 32'd0});
   endtask
 
@@ -369,6 +376,7 @@ module tb_frame_sync;
           ))
         fail("released symbol carries wrong mode, shift or epoch");
       if (d == MAIN && fs_slip[d]) slips_seen[fs_ch[d]]++;
+      if (d == HANDOVER) handover_released[fs_ch[d]]++;
       check(d, fs_ch[d], K_REL, got);
     end
     if (cstep_valid[d])
@@ -404,19 +412,24 @@ module tb_frame_sync;
     int fd_slots;
     int fd_alone;
     int fd_held;
+    int fd_handover;
     bit done_main;
     bit done_alone;
     bit done_held;
+    bit done_handover;
     int pending;
 
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     load_expect(MAIN, "expect.txt");
     load_expect(HELD, "held_expect.txt");
+    load_expect(HANDOVER, "handover_expect.txt");
 
     fd_slots = $fopen({out_dir, "/slots.txt"}, "r");
     fd_alone = $fopen({out_dir, "/alone.txt"}, "r");
     fd_held  = $fopen({out_dir, "/held_slots.txt"}, "r");
-    if (fd_slots == 0 || fd_alone == 0 || fd_held == 0) $fatal(1, "cannot open slot files");
+    fd_handover = $fopen({out_dir, "/handover_slots.txt"}, "r");
+    if (fd_slots == 0 || fd_alone == 0 || fd_held == 0 || fd_handover == 0)
+      $fatal(1, "cannot open slot files");
 
     for (int d = 0; d < INSTANCES; d++) begin
       epoch_vec[d] = '0;
@@ -424,6 +437,7 @@ module tb_frame_sync;
     end
     session = '{default: 0};
     slips_seen = '{default: 0};
+    handover_released = '{default: 0};
     state_seen = '{default: 2'd0};
     errors = 0;
     checked = '{default: 0};
@@ -434,18 +448,22 @@ module tb_frame_sync;
     done_main = 1'b0;
     done_alone = 1'b0;
     done_held = 1'b0;
+    done_handover = 1'b0;
     cycle = 0;
-    while (!done_main || !done_alone || !done_held) begin
+    while (!done_main || !done_alone || !done_held || !done_handover) begin
       if (!done_main) drive(MAIN, fd_slots, done_main);
       else drive(MAIN, 0, done_main);
       if (!done_alone) drive(ALONE, fd_alone, done_alone);
       else drive(ALONE, 0, done_alone);
       if (!done_held) drive(HELD, fd_held, done_held);
       else drive(HELD, 0, done_held);
+      if (!done_handover) drive(HANDOVER, fd_handover, done_handover);
+      else drive(HANDOVER, 0, done_handover);
       @(posedge clk);
 
       check_outputs(MAIN);
       check_outputs(HELD);
+      check_outputs(HANDOVER);
       if (apost_valid[ALONE] || applied_valid[ALONE]) fail("channel 0 alone posted an apply point");
       trace(MAIN);
       trace(ALONE);
@@ -469,23 +487,43 @@ module tb_frame_sync;
     end
     if (pending != 0) errors++;
 
-    // Channel 0 alone must behave exactly as among the others
-    if (trace_q[0].size() != trace_q[1].size() || trace_q[0].size() == 0) begin
-      fail($sformatf(
-           "channel 0 alone gave %0d events, interleaved %0d", trace_q[1].size(), trace_q[0].size()
-           ));
-    end else begin
-      foreach (trace_q[0][k]) begin
-        if (trace_q[0][k] != trace_q[1][k]) begin
-          fail($sformatf("channel 0 alone differs at event %0d", k));
+    // Channel 0 alone must post and release exactly as among the others. The
+    // order between kinds is free, because phase steps leave 7 cycles after
+    // mode posts and released symbols.
+    trace_count = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      trace_count += trace_q[1][k].size();
+      if (trace_q[0][k].size() != trace_q[1][k].size()) begin
+        fail($sformatf(
+             "channel 0 alone gave %0d events of kind %0d, interleaved %0d",
+             trace_q[1][k].size(),
+             k,
+             trace_q[0][k].size()
+             ));
+        continue;
+      end
+      foreach (trace_q[0][k][e]) begin
+        if (trace_q[0][k][e] != trace_q[1][k][e]) begin
+          fail($sformatf(
+               "channel 0 alone differs at event %0d of kind %0d: alone%s interleaved%s",
+               e,
+               k,
+               fields(
+                   trace_q[1][k][e]
+               ),
+               fields(
+                   trace_q[0][k][e]
+               )
+               ));
           break;
         end
       end
     end
+    if (trace_count == 0) fail("channel 0 alone gave no events");
 
     $display("frame_sync: checked rel %0d step %0d mode %0d gear %0d state %0d, alone events %0d",
              checked[MAIN][0], checked[MAIN][1], checked[MAIN][2], checked[MAIN][3],
-             checked[MAIN][4], trace_q[1].size());
+             checked[MAIN][4], trace_count);
     for (int c = 0; c < NUM_CH; c++) begin
       if (slips_seen[c] != 0) $display("frame_sync: channel %0d slip flags %0d", c, slips_seen[c]);
     end
@@ -501,6 +539,15 @@ module tb_frame_sync;
     if (checked[HELD][K_REL] < 1000 || checked[HELD][K_STATE] != 11 ||
         checked[HELD][K_POST] != 3 || checked[HELD][K_APPLIED] != 3)
       $fatal(1, "frame_sync: too few held commit events checked");
+    $display("frame_sync: handover cases, checked rel %0d step %0d mode %0d gear %0d state %0d",
+             checked[HANDOVER][K_REL], checked[HANDOVER][K_STEP], checked[HANDOVER][K_MODE],
+             checked[HANDOVER][K_GEAR], checked[HANDOVER][K_STATE]);
+    for (int c = 0; c < NUM_CH; c++) begin
+      $display("frame_sync: handover channel %0d released %0d symbols", c, handover_released[c]);
+      if (handover_released[c] == 0) $fatal(1, "frame_sync: handover channel %0d released nothing", c);
+    end
+    if (checked[HANDOVER][K_STEP] < 25 || checked[HANDOVER][K_MODE] < 25)
+      $fatal(1, "frame_sync: too few handover events checked");
     $display("PASS frame_sync");
     $finish;
   end
