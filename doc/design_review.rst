@@ -14,6 +14,9 @@ trials after lock and changes the carrier handover. Rows R11 to R16 come from a
 review of a first form of that change, which held the carrier for one frame,
 worked through on the specification with a copy of the reference model and a
 symbol-level simulation of its formulas. Their fixes are in the
+specification. Rows R17 to R19 come from a review of the two-frame handover,
+worked through on the specification with an implementation of it in a copy of
+the reference model and a symbol-level simulation. Their fixes are in the
 specification.
 
 .. list-table::
@@ -400,3 +403,37 @@ specification.
        not released, and the first frame with the new fields is then the next
        released frame.
      - Not covered by a test.
+   * - R17
+     - A commit applied at ``E + 1`` of the VERIFY unique word raises
+       ``UW_LEN`` from 24 to 64 and ``FRAME_LEN`` to 720. The refinement words
+       then measure the error far more precisely than the first estimate
+       left it, ``(df2 + df3) / 3`` gives the first estimate too much weight,
+       and 27% of refinements take the wrong turn at 6 dB (8.8% at
+       ``FRAME_LEN`` 464, 52% for 8PSK from 16 to 64 at ``FRAME_LEN`` 1576).
+     - Data corruption at a legal commit
+     - A commit applied in Hold 1 or Hold 2 moves the channel to Wait, so the
+       three words of a refinement share their fields, and the restart word
+       chooses the handover again from the new fields.
+     - Not covered yet.
+   * - R18
+     - A wrong turn with the recovery at two slips in a row. The phase loop
+       follows part of the ``1 / FRAME_LEN`` error and slips only every
+       second to tenth unique word, so the restart came 14 to 45 frames after
+       the refinement in three traced target 3 trials, with every frame in
+       between released.
+     - Data corruption, misses target 3
+     - Two slips within four found unique words move the channel to Wait. The
+       text states that frames released before the restart can carry slips.
+     - Not covered yet. The unit test plants two slips in consecutive words
+       only.
+   * - R19
+     - Noise alone reaches twice ``A_ref`` on 0.5% to 3.6% of unique words at
+       6 dB and at 4.3 dB, which set the level flag in 7 of 200 target 3
+       trials at a constant level. A flag from the second refinement word
+       also came back from the restart word's own window, so one noise sample
+       withheld six frames.
+     - Withheld frames, no corruption
+     - Only a saturated output (a component at -2048 or 2047) or the level
+       hold sets the flag, and a flagged second refinement word moves the
+       channel to Wait, so the restart takes a word a frame later.
+     - Not covered yet.

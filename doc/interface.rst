@@ -641,8 +641,8 @@ the trials with the right turn count.
 
 The last two rows show why the refinement is limited to the range given under
 Carrier handover. A wrong turn is caught by the recovery described there, at
-the cost of the frames that slip before it and three frames that are not
-released.
+the cost of the frames released with slips before it and four frames that
+are not released.
 
 Loop delay
 ----------
@@ -870,11 +870,10 @@ Carrier handover
 
 The frame sync hands the carrier of a channel in LOCK over from the frequency
 loop to the phase loop in one of two ways, chosen at the VERIFY unique word
-from the ``MOD``, ``UW_LEN`` and ``FRAME_LEN`` that are active for that word.
-The refined handover is used when ``FRAME_LEN`` is at most the limit in the
-table, and the direct handover otherwise. The choice holds until the channel
-leaves LOCK, so a commit applied after the VERIFY unique word does not change
-it.
+and again at each restart word (below), from the ``MOD``, ``UW_LEN`` and
+``FRAME_LEN`` that are active for that word. The refined handover is used
+when ``FRAME_LEN`` is at most the limit in the table, and the direct handover
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -928,13 +927,14 @@ error at the search hit within +-0.015 cycles per symbol.
 ``python3 scripts/refine_budget.py`` checks every limit and fails when one
 exceeds 0.6%. At a lower Es/N0 the rate rises (2.3% for BPSK at 4.3 dB,
 ``UW_LEN`` 32 and ``FRAME_LEN`` 256), and the recovery below catches the
-wrong turns.
+wrong turns. The figures hold for three unique words with the same fields,
+which the rule for held commits below ensures.
 
 Direct handover
 ~~~~~~~~~~~~~~~
 
 The carrier back switches to phase acquisition mode at ``S`` of the VERIFY
-unique word, and the channel enters the pull-in stage below. The refinement,
+unique word or restart word, and the channel enters the pull-in stage below. The refinement,
 the level flag and the restarts are not used. The phase loop must then pull in
 the whole error left by the first unique word. At 6 dB that error exceeds the
 0.0004 cycles per symbol of the acquisition gear in 91% of sessions at
@@ -963,12 +963,13 @@ carrier mode taking effect at ``S`` of that word.
      - The first refinement word
    * - Wait
      - Hold mode
-     - A unique word missed in Hold 1, Hold 2 or Wait, or the second of two
-       slips in a row in Track
+     - A unique word missed in Hold 1, Hold 2 or Wait, a flagged second
+       refinement word, an apply symbol in Hold 1 or Hold 2, or a slip in
+       Track that follows another within four found unique words
    * - Pull-in
      - Phase acquisition mode
-     - The second refinement word, or the VERIFY unique word in the direct
-       handover
+     - The second refinement word, or the VERIFY unique word or a restart
+       word in the direct handover
    * - Track
      - Phase tracking mode
      - The first unique word found in Pull-in that is not a restart word
@@ -988,10 +989,10 @@ At each expected unique word in LOCK the frame sync acts by stage:
      - Moves to Wait
      - Not released
    * - Hold 2
-     - Second refinement word. With the level flag set it is a restart word.
-       Otherwise the frame sync refines the frequency, posts the step below,
-       switches the carrier back to phase acquisition mode and moves to
-       Pull-in.
+     - Second refinement word. With the level flag set the frame sync posts
+       no step and moves to Wait. Otherwise it refines the frequency, posts
+       the step below, switches the carrier back to phase acquisition mode
+       and moves to Pull-in.
      - Moves to Wait
      - Not released
    * - Wait
@@ -1006,11 +1007,19 @@ At each expected unique word in LOCK the frame sync acts by stage:
      - Released, except after a restart word
    * - Track
      - Handled as any unique word found in LOCK. In the refined handover, a
-       word whose ``k`` is nonzero, when the last unique word found before it
-       was found in Pull-in or Track and also had a nonzero ``k``, then
+       word whose ``k`` is nonzero, when one of the three unique words found
+       before it since the last restart also had a nonzero ``k``, then
        switches the carrier back to hold mode and moves to Wait.
      - Stays in Track
      - Released, except after a word that moves to Wait
+
+A held commit whose apply symbol ``A`` follows a unique word that left the
+channel in Hold 1 or Hold 2 moves the channel to Wait at ``A``, with no step
+and no mode change. The three unique words of a refinement therefore always
+share their ``UW_LEN``, ``FRAME_LEN`` and ``MOD``, and the restart word after
+the commit chooses the handover again from the new fields. The wrong-turn
+rates above hold only for words with the same fields. With a longer second
+word, for example, ``fc`` would give the first estimate too much weight.
 
 Every miss counts toward ``MISS_LIMIT`` as in any LOCK state, and
 ``MISS_LIMIT`` consecutive misses return the channel to SEARCH from any stage.
@@ -1048,24 +1057,33 @@ quarter estimate, and ``df2`` and ``df3`` measure ``e`` with that spread
 again. Of the estimates from these three, ``fc`` has the least spread,
 ``1 / sqrt(3)`` of one quarter estimate. When ``D fc`` lies more than half a
 turn from ``D e``, ``n`` is wrong by one and ``dfr`` is off by about ``1 /
-D``. ``D`` stays right when a commit applied at the VERIFY unique word changes
-``UW_LEN`` or ``FRAME_LEN``.
+D``. Because the fields cannot change during a refinement, ``D`` equals
+``FRAME_LEN``. The general form is given so that the computation does not
+depend on that rule.
 
 A restart word is handled like the VERIFY unique word: the frame sync forms
 ``df`` and ``ph`` from its whole correlation and its quarters, posts a phase
-step for ``S = E + 24`` with phase ``ph + df * 24`` and frequency ``df``,
-switches the carrier back to hold mode at ``S`` and moves to Hold 1. It
-posts no step of ``k / M`` or of ``ph`` for 8PSK, rotates no payload symbols
-and counts no slip. A restart repeats the whole refinement from a new first
-estimate, because a phase step cannot remove a frequency error.
+step for ``S = E + 24`` with phase ``ph + df * 24`` and frequency ``df`` and
+chooses the handover from the fields of the word. In the refined handover it
+switches the carrier back to hold mode at ``S``, when the carrier is not
+already there, and moves to Hold 1. In the direct handover it switches the
+carrier back to phase acquisition mode at ``S`` and moves to Pull-in. A
+restart word posts no step of ``k / M`` or of ``ph`` for 8PSK, rotates no
+payload symbols and counts no slip. A restart repeats the whole refinement
+from a new first estimate, because a phase step cannot remove a frequency
+error.
 
-Two slips in a row in Track move the channel to Wait, and the next unique
-word found there restarts the refinement. The second slip is counted and
-stepped like any other, and its frame is not released, so its slip flag is
-not seen. The restart waits for the next unique word, because the slip is
-known only from ``C_J`` and the restart takes ``J`` = 0. Two slips in a row,
-rather than one, are needed because a slip of the phase loop can also come
-from noise in a channel with the right turn count. A
+Two slips within four found unique words in Track move the channel to Wait,
+and the next unique word found there restarts the refinement. The second slip
+is counted and stepped like any other, and its frame is not released, so its
+slip flag is not seen. The restart waits for the next unique word, because
+the slip is known only from ``C_J`` and the restart takes ``J`` = 0. After a
+wrong turn the phase loop follows part of the error, so its slips come every
+few frames rather than at every unique word, and a rule of two slips in a row
+would wait for tens of frames. Every frame released before the restart can
+carry a slip, and the restart itself withholds four frames. Two slips, rather
+than one, are needed because a slip of the phase loop can also come from noise
+in a channel with the right turn count. A
 quarter estimate above ``1 / (2 FRAME_LEN)`` is not used as a sign of a wrong
 turn. At 6 dB, ``UW_LEN`` 32 and ``FRAME_LEN`` 256 a quarter estimate with
 the rms of 0.00121 from the budget under Carrier back exceeds it in about 11%
@@ -1077,7 +1095,7 @@ the VERIFY unique word and of each restart word, and then sets it when:
 
 * an on-time output inside the window ``E - N + 1 .. E`` of the VERIFY
   unique word, a restart word or a refinement word carries the level hold or
-  is large (see Matched filter and symbol gain), or
+  has a component at the limit of the 12-bit output (-2048 or 2047), or
 * an on-time output ``E + 1 .. E + 96`` after the end of such a window
   carries the level hold.
 
@@ -1086,11 +1104,17 @@ the clear. A hold that follows a step inside a window reaches the outputs of
 block ``c + 2`` or ``c + 3``, up to 96 on-time outputs after the step, which
 the second rule covers. Outputs outside these windows do not set the flag,
 because the carrier is held there and the refinement measures phase on the
-unique words only. A flag set by the end of the second refinement word makes
-that word a restart word. A flag set after it, by an output ``E3 + 1 .. E3 +
-96``, makes the next unique word found in Pull-in a restart word. The frame
-after the second refinement word is not released, so nothing that it carries
-leaves before the restart.
+unique words only. A flag set by the end of the second refinement word moves
+the channel to Wait, so that the restart takes a unique word whose own window
+lies a frame after the step. A flag set after it, by an output ``E3 + 1 ..
+E3 + 96``, makes the next unique word found in Pull-in a restart word. The
+frame after the second refinement word is not released, so nothing that it
+carries leaves before the restart.
+
+A saturated output, rather than the large test of the symbol gain, sets the
+flag, because noise alone reaches twice ``A_ref`` on a few percent of the
+unique words at the Es/N0 of the budget, while only a level step drives an
+output to the limit of the 12-bit output.
 
 Demapper and output FIFOs
 -------------------------
@@ -1231,9 +1255,9 @@ is not released, it is the next released frame instead. That is the case when
 the word moves the channel into LOCK, is a found or missed refinement word, is
 a restart word or is missed in the Wait stage (see Carrier handover). The miss
 count carries over, and the noise estimate of the unique word that ends at ``A
-- 1`` is used for that frame as usual. A commit that changes ``UW_LEN`` or
-``FRAME_LEN`` during the refined handover changes the distance ``D`` between
-the unique words, which the refinement takes from their expected ends.
+- 1`` is used for that frame as usual. A commit applied while the channel is
+in Hold 1 or Hold 2 of the carrier handover moves the channel to Wait, so the
+refinement starts again with the new fields.
 
 Symbol ``A - 1`` is an expected end in every case but two: the decision was
 taken in SEARCH, or ``A`` is ``E + FRAME_LEN + 1`` and the frame sync returned
