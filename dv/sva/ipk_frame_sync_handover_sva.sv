@@ -7,6 +7,7 @@ module ipk_frame_sync_handover_sva (
     input logic       verify_found,
     input logic       lock_found,
     input logic       lock_miss,
+    input logic       apply,
     input logic       in_range,
     input logic [2:0] stage_old,
     input logic [2:0] stage_new,
@@ -65,7 +66,7 @@ module ipk_frame_sync_handover_sva (
   // direct handover, and tracks only from pull-in
   a_acq_source :
   assert property (mode_valid && mode == CMODE_PHASE_ACQ |->
-                   post_refine || (verify_found && !in_range));
+                   post_refine || (post_verify && !in_range));
 
   a_track_source :
   assert property (mode_valid && mode == CMODE_PHASE_TRACK |->
@@ -80,17 +81,28 @@ module ipk_frame_sync_handover_sva (
   a_direct_no_restart :
   assert property (slot15_live && lock_found && !refined_old && !in_hold |-> !post_verify);
 
-  // A pull-in that was flagged restarts
+  // A flag restarts a pull-in and sends a second refinement word to Wait
   a_flag_restarts :
   assert property (slot15_live && lock_found && stage_old == ST_PULLIN && refined_old && flag_old
-                   |-> post_verify && stage_new == ST_HOLD1);
+                   |-> post_verify);
+
+  a_flag_waits :
+  assert property (slot15_live && lock_found && stage_old == ST_HOLD2 && flag_now |->
+                   stage_new == ST_WAIT && !post_verify && !post_refine);
+
+  // A commit applied in the hold stages sends the channel to Wait
+  a_apply_waits :
+  assert property (slot15_live && apply && (stage_old == ST_HOLD1 || stage_old == ST_HOLD2) |->
+                   stage_new == ST_WAIT);
 
   c_refine :
   cover property (slot15_live && post_refine);
   c_restart_wait :
   cover property (slot15_live && lock_found && stage_old == ST_WAIT);
-  c_restart_flag :
+  c_flag_wait :
   cover property (slot15_live && lock_found && stage_old == ST_HOLD2 && flag_now);
+  c_apply_wait :
+  cover property (slot15_live && apply && (stage_old == ST_HOLD1 || stage_old == ST_HOLD2));
   c_restart_late :
   cover property (slot15_live && lock_found && stage_old == ST_PULLIN && refined_old && flag_old);
   c_track_to_wait :
@@ -107,6 +119,7 @@ bind ipk_frame_sync_handover ipk_frame_sync_handover_sva u_handover_sva (
     .verify_found(verify_found),
     .lock_found  (lock_found),
     .lock_miss   (lock_miss),
+    .apply       (apply),
     .in_range    (in_range),
     .stage_old   (stage_old),
     .stage_new   (stage_new),

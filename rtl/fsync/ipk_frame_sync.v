@@ -102,10 +102,13 @@ module ipk_frame_sync #(
   localparam integer EV_HIT = 6;
   localparam integer EV_MARK_WINDOW = 7;
   localparam integer EV_MARK_LATE = 8;
-  localparam integer EV_W = 9;
+  localparam integer EV_APPLY = 9;
+  localparam integer EV_W = 10;
 
   // Held outputs this many symbols after a unique word end set the level flag
   localparam [SYMNUM_W-1:0] LATE_SPAN = 16'd96;
+  localparam signed [SYM_W-1:0] SYM_MAX = 12'sd2047;
+  localparam signed [SYM_W-1:0] SYM_MIN = -12'sd2048;
 
   // Phase step posts wait for the refinement
   localparam integer POST_FIRST = 16;
@@ -144,9 +147,9 @@ module ipk_frame_sync #(
   reg                           acq_reg          [       1:4];
   wire                          acq9;
   reg                           hold_reg         [       1:4];
-  reg                           large4_reg;
+  reg                           saturated4_reg;
   wire                          hold9;
-  wire                          large9;
+  wire                          saturated9;
   reg signed  [      SYM_W-1:0] sym_i_reg        [       1:3];
   reg signed  [      SYM_W-1:0] sym_q_reg        [       1:3];
   reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
@@ -373,16 +376,16 @@ module ipk_frame_sync #(
     verify_th4_reg <= verify_th3;
   end
 
-  // Mark an output outside -1024 to 1023 in either component as large
+  // Mark an output with a component at either limit of its range
   always @(posedge clk) begin
-    large4_reg <= (sym_i_reg[3][SYM_W-1] != sym_i_reg[3][SYM_W-2]) ||
-        (sym_q_reg[3][SYM_W-1] != sym_q_reg[3][SYM_W-2]);
+    saturated4_reg <= (sym_i_reg[3] == SYM_MAX) || (sym_i_reg[3] == SYM_MIN) ||
+        (sym_q_reg[3] == SYM_MAX) || (sym_q_reg[3] == SYM_MIN);
   end
 
   // Carry the number, the acquired mark, the level marks and the fields that
   // the state window uses from cycle 4 to cycle 9 in the late ring, which runs
   // like the side ring
-  assign late_wr_data = {symnum_reg[4], acq_reg[4], hold_reg[4], large4_reg, late4_reg};
+  assign late_wr_data = {symnum_reg[4], acq_reg[4], hold_reg[4], saturated4_reg, late4_reg};
 
   ipk_ram_1r1w #(
       .WIDTH (LATE_RING_W),
@@ -399,7 +402,7 @@ module ipk_frame_sync #(
       .wr_data(late_wr_data)
   );
 
-  assign {symnum9, acq9, hold9, large9, late9} = late_rd_data;
+  assign {symnum9, acq9, hold9, saturated9, late9} = late_rd_data;
   assign uw_len9 = late9[LATE_NLEN+:7];
   assign frame_len9 = late9[LATE_FLEN+:FRAME_W];
 
@@ -591,9 +594,9 @@ module ipk_frame_sync #(
       .applied_ch   (applied_ch)
   );
 
-  // Mark held or large outputs of an expected unique word, and held outputs
-  // just after a unique word end
-  assign mark_window9 = (state_old != FS_SEARCH) && (hold9 || large9) &&
+  // Mark held or saturated outputs of an expected unique word, and held
+  // outputs just after a unique word end
+  assign mark_window9 = (state_old != FS_SEARCH) && (hold9 || saturated9) &&
       ((uw_end_old - symnum9) < {9'd0, uw_len9});
   assign mark_late9 = hold9 && (frame_offset != 16'd0) && (frame_offset <= LATE_SPAN);
 
@@ -610,6 +613,7 @@ module ipk_frame_sync #(
     event_reg[10][EV_HIT] <= ev_hit;
     event_reg[10][EV_MARK_WINDOW] <= mark_window9;
     event_reg[10][EV_MARK_LATE] <= mark_late9;
+    event_reg[10][EV_APPLY] <= slot9_apply;
     uw_len_reg[10] <= uw_len9;
     frame_len_reg[10] <= frame_len9;
     rel_reg[10] <= {
@@ -673,6 +677,7 @@ module ipk_frame_sync #(
       .lock_found   (ev15[EV_LOCK_FOUND]),
       .lock_miss    (ev15[EV_LOCK_MISS]),
       .loss         (ev15[EV_LOSS]),
+      .apply        (ev15[EV_APPLY]),
       .slip         (slip),
       .lock_post    (lock_post),
       .mark_window  (ev15[EV_MARK_WINDOW]),

@@ -20,6 +20,7 @@ module ipk_frame_sync_handover #(
     input  wire                     lock_found,
     input  wire                     lock_miss,
     input  wire                     loss,
+    input  wire                     apply,
     input  wire                     slip,
     input  wire                     lock_post,
     input  wire                     mark_window,
@@ -45,7 +46,8 @@ module ipk_frame_sync_handover #(
 
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam integer STAGE_W = 3;
-  localparam integer ROW_W = STAGE_W + 5 + SYMNUM_W + 24 + 16;
+  localparam integer SLIP_W = 3;
+  localparam integer ROW_W = STAGE_W + 4 + SLIP_W + SYMNUM_W + 24 + 16;
 
   // Handover stages
   localparam [STAGE_W-1:0] ST_TRACK = 3'd0;
@@ -59,11 +61,11 @@ module ipk_frame_sync_handover #(
   localparam integer F_FREQ = 16;
   localparam integer F_SPAN = 40;
   localparam integer F_SLIP = 56;
-  localparam integer F_ARMED = 57;
-  localparam integer F_WINDOW = 58;
-  localparam integer F_FLAG = 59;
-  localparam integer F_REFINED = 60;
-  localparam integer F_STAGE = 61;
+  localparam integer F_ARMED = 59;
+  localparam integer F_WINDOW = 60;
+  localparam integer F_FLAG = 61;
+  localparam integer F_REFINED = 62;
+  localparam integer F_STAGE = 63;
 
   integer                     ch_idx;
 
@@ -75,7 +77,7 @@ module ipk_frame_sync_handover #(
   wire                        flag_old;
   wire                        window_old;
   wire                        armed_old;
-  wire                        slip_old;
+  wire        [   SLIP_W-1:0] slip_old;
   wire        [ SYMNUM_W-1:0] span_old;
   wire signed [         23:0] freq_old;
   wire signed [         15:0] phase_old;
@@ -84,7 +86,7 @@ module ipk_frame_sync_handover #(
   reg                         flag_new;
   reg                         window_new;
   reg                         armed_new;
-  reg                         slip_new;
+  reg         [   SLIP_W-1:0] slip_new;
   reg         [ SYMNUM_W-1:0] span_new;
   reg signed  [         23:0] freq_new;
   reg signed  [         15:0] phase_new;
@@ -95,6 +97,7 @@ module ipk_frame_sync_handover #(
   reg                         in_range;
   reg         [          7:0] limit;
   reg                         restart;
+  reg                         slip_twice;
   reg                         withhold;
   reg                         whole;
 
@@ -123,7 +126,7 @@ module ipk_frame_sync_handover #(
   assign flag_old    = row_old[F_FLAG];
   assign window_old  = row_old[F_WINDOW];
   assign armed_old   = row_old[F_ARMED];
-  assign slip_old    = row_old[F_SLIP];
+  assign slip_old    = row_old[F_SLIP+:SLIP_W];
   assign span_old    = row_old[F_SPAN+:SYMNUM_W];
   assign freq_old    = row_old[F_FREQ+:24];
   assign phase_old   = row_old[F_PHASE+:16];
@@ -190,6 +193,7 @@ module ipk_frame_sync_handover #(
     mode         = CMODE_HOLD;
     slip_counted = 1'b0;
     restart      = 1'b0;
+    slip_twice   = 1'b0;
     withhold     = 1'b0;
 
     if (hit) begin
@@ -201,20 +205,9 @@ module ipk_frame_sync_handover #(
       armed_new  = 1'b0;
     end
 
-    if (verify_found) begin
-      refined_new = in_range;
-      post_verify = 1'b1;
-      slip_new    = 1'b0;
-      if (in_range) begin
-        stage_new = ST_HOLD1;
-        flag_new  = word_level;
-        armed_new = 1'b1;
-        span_new  = centre;
-      end else begin
-        stage_new  = ST_PULLIN;
-        mode_valid = 1'b1;
-        mode       = CMODE_PHASE_ACQ;
-      end
+    // A commit applied in the hold stages starts the refinement again
+    if (apply && ((stage_old == ST_HOLD1) || (stage_old == ST_HOLD2))) begin
+      stage_new = ST_WAIT;
     end
 
     if (lock_found) begin
@@ -229,15 +222,15 @@ module ipk_frame_sync_handover #(
           withhold  = 1'b1;
         end
         ST_HOLD2: begin
+          withhold = 1'b1;
           if (flag_now) begin
-            restart = 1'b1;
+            stage_new = ST_WAIT;
           end else begin
             stage_new   = ST_PULLIN;
             armed_new   = 1'b1;
             post_refine = 1'b1;
             mode_valid  = 1'b1;
             mode        = CMODE_PHASE_ACQ;
-            withhold    = 1'b1;
           end
         end
         ST_WAIT: begin
@@ -245,13 +238,12 @@ module ipk_frame_sync_handover #(
         end
         ST_PULLIN: begin
           if (refined_old && flag_old) begin
-            restart    = 1'b1;
-            mode_valid = 1'b1;
+            restart = 1'b1;
           end else begin
             stage_new    = ST_TRACK;
             post_lock    = lock_post;
             slip_counted = slip;
-            slip_new     = slip;
+            slip_new     = {slip_old[SLIP_W-2:0], slip};
             mode_valid   = 1'b1;
             mode         = CMODE_PHASE_TRACK;
           end
@@ -259,8 +251,9 @@ module ipk_frame_sync_handover #(
         default: begin
           post_lock    = lock_post;
           slip_counted = slip;
-          slip_new     = slip;
-          if (refined_old && slip && slip_old) begin
+          slip_new     = {slip_old[SLIP_W-2:0], slip};
+          slip_twice   = slip && (slip_old != {SLIP_W{1'b0}});
+          if (refined_old && slip_twice) begin
             stage_new  = ST_WAIT;
             mode_valid = 1'b1;
             withhold   = 1'b1;
@@ -269,15 +262,24 @@ module ipk_frame_sync_handover #(
       endcase
     end
 
-    // A restart word takes the place of the VERIFY unique word
-    if (restart) begin
-      stage_new   = ST_HOLD1;
-      flag_new    = word_level;
-      armed_new   = 1'b1;
-      slip_new    = 1'b0;
-      span_new    = centre;
+    // The VERIFY unique word and a restart word choose the handover
+    if (verify_found || restart) begin
+      refined_new = in_range;
       post_verify = 1'b1;
-      withhold    = 1'b1;
+      slip_new    = {SLIP_W{1'b0}};
+      withhold    = restart;
+      if (in_range) begin
+        stage_new  = ST_HOLD1;
+        flag_new   = word_level;
+        armed_new  = 1'b1;
+        span_new   = centre;
+        mode_valid = (stage_old == ST_PULLIN) && restart;
+        mode       = CMODE_HOLD;
+      end else begin
+        stage_new  = ST_PULLIN;
+        mode_valid = 1'b1;
+        mode       = CMODE_PHASE_ACQ;
+      end
     end
 
     if (lock_miss && (stage_old != ST_PULLIN) && (stage_old != ST_TRACK)) begin

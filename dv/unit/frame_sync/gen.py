@@ -41,7 +41,9 @@ MF_DELAY = 8
 # SEARCH and after an armed decision and a VERIFY miss. Channel 2 commits the
 # same fields with MISS_LIMIT 1, decides in LOCK and loses lock at the unique
 # word it was armed on. The unique word hit before the apply symbol must lock a
-# frame of the old length later in every case.
+# frame of the old length later in every case. Channel 3 commits a longer frame
+# that applies right after its VERIFY unique word, in the first hold stage of
+# the carrier handover, so its refinement starts again at the next unique word.
 HELD_SEED = 808
 HELD_SYMBOLS = 1500
 HELD_CASES = {
@@ -53,17 +55,23 @@ HELD_CASES = {
     2: dict(frame=256, new_frame=256, miss_limit=1, ends=[100, 356, 652, 908, 1164, 1420],
             decide=602, apply=869,
             states=[(100, VERIFY), (356, LOCK), (612, SEARCH), (652, VERIFY), (908, LOCK)]),
+    3: dict(frame=128, new_frame=160, miss_limit=3,
+            ends=[100, 228, 388, 548, 708, 868, 1028, 1188, 1348],
+            decide=150, apply=229, states=[(100, VERIFY), (228, LOCK)],
+            handover=["verify", "apply", "restart", "first", "refine"]),
 }
 
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
 # count it as (frame, J, k)), a negative position lying in the frame before.
+# Counted slips lie at least four unique words apart, so that none of them
+# restarts the carrier refinement.
 # The QPSK slip at the middle of the unique word takes |C|^2 below the found
 # threshold, so that unique word is a miss and the next one counts the slip.
 SLIP_PLAN = {
-    3: [(5, -12, 0.125, (5, 0, 1)), (8, 32, -0.125, (8, 2, 7)), (11, 40, 0.125, (11, 3, 1)),
-        (14, 70, -0.125, (15, 0, 7))],
-    4: [(5, -12, 0.25, (5, 0, 1)), (8, 16, -0.25, (8, 1, 3)), (11, 32, 0.25, (12, 0, 1)),
-        (14, 52, -0.25, (14, 3, 3)), (17, 70, 0.25, (18, 0, 1))],
+    3: [(5, -12, 0.125, (5, 0, 1)), (9, 32, -0.125, (9, 2, 7)), (13, 40, 0.125, (13, 3, 1)),
+        (17, 70, -0.125, (18, 0, 7))],
+    4: [(5, -12, 0.25, (5, 0, 1)), (9, 16, -0.25, (9, 1, 3)), (13, 32, 0.25, (14, 0, 1)),
+        (18, 52, -0.25, (18, 3, 3)), (22, 70, 0.25, (23, 0, 1))],
 }
 
 
@@ -179,7 +187,7 @@ class Model:
         self.miss_limit = MISS_LIMIT
         # Carrier handover
         self.stage, self.refined, self.flag, self.window = None, False, False, False
-        self.late_armed, self.slip_last, self.centre, self.first = False, False, 0, None
+        self.late_armed, self.slips_before, self.centre, self.first = False, [], 0, None
         self.handover = []
 
     def front(self, j):
@@ -225,22 +233,37 @@ class Model:
         self.post(j, "apost", sym=(a + MF_DELAY) & 0xFFFF, bank=1)
         return a
 
-    def restart_word(self, j, c, word_level):
-        """Handle a unique word like the VERIFY unique word and start the refinement again."""
+    def restart_word(self, j, c, word_level, carrier_phase_mode):
+        """Handle a unique word like the VERIFY unique word and choose the handover."""
         n, s = self.n, j + STEP
         df = quarter_estimate(self.p, n)
         ph = np.angle(c) / (2 * np.pi) + df * (n - 1) / 2
         self.post(j, "cstep", sym=s, phase=wrap(ph + STEP * df), freq=df, clear=0)
         self.pending.append((s, "step", (ph + STEP * df, df, False)))
-        self.stage, self.flag, self.late_armed, self.slip_last = HOLD1, word_level, True, False
-        self.centre = j - n // 2
-        self.handover.append((j, "restart"))
+        limit = REFINE_LIMITS.get(n, (0, 0))[1 if self.m == 8 else 0]
+        self.refined, self.slips_before = self.frame <= limit, []
+        if self.refined:
+            self.stage, self.flag, self.late_armed = HOLD1, word_level, True
+            self.centre = j - n // 2
+            if carrier_phase_mode:
+                self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
+                self.pending.append((s, "mode", (CM_HOLD,)))
+            self.handover.append((j, "restart"))
+        else:
+            self.post(j, "cmode", sym=s, mode=CM_ACQ, clear=0)
+            self.pending.append((s, "mode", (CM_ACQ,)))
+            self.stage = PULLIN
+            self.handover.append((j, "direct"))
 
     def step(self, j, yi, yq, acquired=True, hold=False):
         n, q = self.n, self.n // 4
         if self.apply is not None and j == self.apply:
-            # The frame from the apply symbol on has the committed length
+            # The frame from the apply symbol on has the committed length, and
+            # a refinement in progress starts again
             self.frame = self.new_frame
+            if self.state == LOCK and self.stage in (HOLD1, HOLD2):
+                self.stage = WAIT
+                self.handover.append((j, "apply"))
             if self.armed and self.state == LOCK:
                 self.end = j - 1 + self.frame
             self.post(j, "applied")
@@ -248,7 +271,7 @@ class Model:
         y = complex(yi, yq)
         self.hist.append(complex(1 if yi >= 0 else -1, 1 if yq >= 0 else -1))
         u = self.st.uw
-        large = not (-1024 <= yi <= 1023 and -1024 <= yq <= 1023)
+        saturated = yi in (-2048, 2047) or yq in (-2048, 2047)
         if self.state != SEARCH:
             off = j - (self.end - n + 1)
             if 0 <= off < n:
@@ -257,7 +280,7 @@ class Model:
                     self.w = 0.0
                 self.p[off // q] += u[off] * y
                 self.w += yi * yi + yq * yq
-                self.window |= hold or large
+                self.window |= hold or saturated
         if self.late_armed and hold and 1 <= j - self.desc[0] <= LATE_SPAN:
             self.flag = True
         old_state = self.state
@@ -289,20 +312,9 @@ class Model:
                 self.est = (a, sig2)
             if self.state == VERIFY:
                 if found:
-                    limit = REFINE_LIMITS.get(n, (0, 0))[1 if self.m == 8 else 0]
-                    self.refined = self.frame <= limit
+                    self.restart_word(j, c, word_level, False)
                     if self.refined:
-                        self.restart_word(j, c, word_level)
                         self.handover[-1] = (j, "verify")
-                    else:
-                        df = quarter_estimate(self.p, n)
-                        ph = np.angle(c) / (2 * np.pi) + df * (n - 1) / 2
-                        self.post(j, "cstep", sym=s, phase=wrap(ph + STEP * df), freq=df, clear=0)
-                        self.post(j, "cmode", sym=s, mode=CM_ACQ, clear=0)
-                        self.pending += [(s, "step", (ph + STEP * df, df, False)),
-                                         (s, "mode", (CM_ACQ,))]
-                        self.stage, self.slip_last = PULLIN, False
-                        self.handover.append((j, "direct"))
                     self.state, self.end, self.miss, self.tracked = LOCK, j + self.frame, 0, False
                     self.desc = (j, False, False, 0)
                 else:
@@ -354,12 +366,13 @@ def lock_found(self, j, c, c_tail, last, word_level):
         self.handover.append((j, "first"))
         self.desc = (j, False, False, 0)
         return
-    if (self.stage == HOLD2 and (self.flag or word_level)) or self.stage == WAIT or (
-            self.stage == PULLIN and self.refined and self.flag):
-        if self.stage == PULLIN:
-            self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
-            self.pending.append((s, "mode", (CM_HOLD,)))
-        self.restart_word(j, c, word_level)
+    if self.stage == HOLD2 and (self.flag or word_level):
+        self.stage = WAIT
+        self.handover.append((j, "flag"))
+        self.desc = (j, False, False, 0)
+        return
+    if self.stage == WAIT or (self.stage == PULLIN and self.refined and self.flag):
+        self.restart_word(j, c, word_level, self.stage == PULLIN)
         self.desc = (j, False, False, 0)
         return
     if self.stage == HOLD2:
@@ -389,12 +402,12 @@ def lock_found(self, j, c, c_tail, last, word_level):
         self.post(j, "cmode", sym=s, mode=CM_TRACK, clear=0)
         self.pending.append((s, "mode", (CM_TRACK,)))
         self.stage = TRACK
-    elif self.refined and k != 0 and self.slip_last:
+    elif self.refined and k != 0 and any(self.slips_before[-3:]):
         self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
         self.pending.append((s, "mode", (CM_HOLD,)))
         self.stage, released = WAIT, False
         self.handover.append((j, "wait"))
-    self.slip_last = k != 0
+    self.slips_before.append(k != 0)
     self.desc = (j, released, k != 0, rot)
 
 
@@ -570,6 +583,9 @@ def held_cases(out):
             ch, states, case["decide"], apply_at.get(ch), model.gap))
         if apply_at.get(ch) != case["apply"] or states != case["states"]:
             sys.exit("frame_sync gen: held ch %d does not follow its planned path" % ch)
+        steps = [h[1] for h in model.handover]
+        if "handover" in case and steps[:len(case["handover"])] != case["handover"]:
+            sys.exit("frame_sync gen: held ch %d took handover steps %s" % (ch, steps))
 
 
 # Carrier handover cases, each on its own channel of a fourth instance: a
@@ -585,11 +601,12 @@ HANDOVER_CASES = {
             plan=["verify", "miss", "restart", "first", "refine", "wait", "restart", "first",
                   "refine"]),
     1: dict(n=32, frame=128, mod=4, freq=-0.004, symbols=2200,
-            plan=["verify", "first", "restart", "first", "restart", "first", "refine"]),
+            plan=["verify", "first", "flag", "restart", "first", "refine"]),
     2: dict(n=32, frame=128, mod=4, freq=0.002, symbols=2200,
             plan=["verify", "first", "refine", "restart", "first", "refine"]),
     3: dict(n=32, frame=128, mod=4, freq=0.0035, symbols=2200,
-            plan=["verify", "first", "restart", "first", "restart", "first", "refine"]),
+            plan=["verify", "first", "flag", "restart", "first", "flag", "restart", "first",
+                  "refine"]),
     4: dict(n=32, frame=256, mod=4, freq=-0.003, symbols=2600, plan=["verify", "first", "refine"]),
     5: dict(n=32, frame=512, mod=4, freq=0.001, symbols=3600, plan=["direct"]),
     6: dict(n=32, frame=512, mod=8, freq=-0.0015, symbols=3600, plan=["verify", "first", "refine"]),
@@ -615,11 +632,11 @@ def handover_cases(out):
     frames = {ch: HANDOVER_START + case["n"] - 1 + case["frame"] * np.arange(40)
               for ch, case in HANDOVER_CASES.items()}
     models[0].st.missing = {3}
-    models[0].st.slips = [(frames[0][8] - 10, 0.25), (frames[0][9] - 10, 0.25)]
+    models[0].st.slips = [(frames[0][8] - 10, 0.25), (frames[0][10] - 10, 0.25)]
     models[1].st.holds = [(frames[1][4] - 5, frames[1][4] - 3)]
     models[2].st.holds = [(frames[2][4] + 60, frames[2][4] + 61)]
-    models[3].st.gains = [(frames[3][2] - 8, frames[3][2] - 2, 3.0)]
-    models[3].st.holds = [(frames[3][4] - 20, frames[3][4] - 20)]
+    models[3].st.gains = [(frames[3][2] - 8, frames[3][2] - 2, 5.0)]
+    models[3].st.holds = [(frames[3][5] - 20, frames[3][5] - 20)]
     models[4].st.holds = [(frames[4][2] + 130, frames[4][2] + 140)]
     models[7].st.slips = [(frames[7][2] - 7, 0.25)]
 
@@ -849,7 +866,7 @@ def main():
         sys.exit("frame_sync gen: schedule lacks hold posts or a VERIFY miss")
     for ch, model in models.items():
         st = [kw["value"] for _, k, kw in model.events if k == "state"]
-        print("  ch %d states %s" % (ch, st))
+        print("  ch %d states %s, handover %s" % (ch, st, [h[:2] for h in model.handover]))
     st = [kw["value"] for _, k, kw in second_model.events if k == "state"]
     print("  ch %d session 1 states %s" % (restart_ch, st))
     if len(apply_at) != len(notice_at) or counts.get("applied", 0) != len(notice_at):
