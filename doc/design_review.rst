@@ -333,8 +333,10 @@ specification.
        unique words that follow refine the frequency from the phase turned
        over the first frame, and the phase loop starts only then (see the
        specification, Carrier handover). Rows R11 to R16 shape the rule.
-     - Not covered yet. The reference model, the RTL and the unit tests of
-       the frame sync do not implement the two-frame refinement.
+     - Unit test ``frame_sync``, the handover on every channel and its cases
+       in a fourth instance. On the RTL before the handover the test fails at
+       the first mode post of channel 0. The target 3 trials of the reference
+       model with the handover are not run yet.
    * - R11
      - QPSK at 6 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256, with the turn count
        taken from half of the quarter estimate of one refinement word. The
@@ -346,9 +348,11 @@ specification.
      - Data corruption, misses target 3
      - The turn count comes from ``(df2 + df3) / 3`` over two held frames,
        which takes the wrong turn in 0.50% of refinements at these settings
-       (``python3 scripts/refine_budget.py``). Two found unique words in a
-       row with a nonzero ``k`` after the refinement restart it.
-     - Not covered yet.
+       (``python3 scripts/refine_budget.py``). Two slips after the refinement
+       restart it (see R18).
+     - ``python3 scripts/refine_budget.py`` for the rate. Unit test
+       ``frame_sync``, a refinement with a turn count of -1 after a phase jump
+       in the VERIFY unique word.
    * - R12
      - ``FRAME_LEN`` 512 or more, ``UW_LEN`` 16, or BPSK at 4.3 dB. The window
        of the turn count is ``1 / L`` wide and the spread of the quarter
@@ -360,8 +364,9 @@ specification.
        0.6% at 6 dB (13 dB for 8PSK). Outside it the handover is direct, as
        before the refinement. BPSK at 4.3 dB takes 2.3% wrong turns within the
        range, which the restarts catch.
-     - ``python3 scripts/refine_budget.py`` checks every limit. No test runs
-       the direct handover yet.
+     - ``python3 scripts/refine_budget.py`` checks every limit. Unit test
+       ``frame_sync``, the direct handover for QPSK at ``FRAME_LEN`` 512 and
+       the refined one for 8PSK at 512.
    * - R13
      - A commit applied at ``E + 1`` of the VERIFY unique word changes
        ``UW_LEN`` (16 to 64, ``FRAME_LEN`` 128). The two word centres are then
@@ -369,8 +374,9 @@ specification.
        the error.
      - Slips after lock
      - The refinement divides by the distance ``D`` between the word centres,
-       taken from the expected ends and the ``UW_LEN`` of both words.
-     - Not covered yet.
+       taken from the expected ends and the ``UW_LEN`` of both words. Row R17
+       then keeps the fields constant during a refinement.
+     - Unit test ``frame_sync``, the held commit of channel 3 (see R17).
    * - R14
      - A 30 dB input step in the frame between the two unique words sets the
        level flag although neither word is touched, so the phase loop starts
@@ -382,8 +388,11 @@ specification.
        held and large outputs counted, and from held outputs in the 96
        symbols after each window. A flag set by the second refinement word
        restarts the refinement there, and one set after it restarts it at the
-       next found unique word.
-     - Not covered yet. ``input_step_30db`` steps long after the refinement.
+       next found unique word. Row R19 changes the large test to saturation.
+     - Unit test ``frame_sync``, the hold in and after the second refinement
+       word, saturated outputs in the VERIFY unique word and a hold between
+       the words that does not count. ``input_step_30db`` steps long after the
+       refinement, and no top-level test steps inside it yet.
    * - R15
      - The refinement unique word is missed and ``MISS_LIMIT`` is more than 1.
        The carrier has turned for a frame in hold, the phase loop starts at an
@@ -393,7 +402,8 @@ specification.
      - A miss in a hold stage keeps the hold and releases nothing, and the
        next found unique word restarts the refinement. The miss still counts
        toward ``MISS_LIMIT``.
-     - Not covered yet.
+     - Unit test ``frame_sync``, a first refinement word sent without its
+       unique word.
    * - R16
      - A held commit whose apply symbol ``A`` follows a found refinement
        unique word. Apply at the unique word said that the frame from ``A``
@@ -414,7 +424,9 @@ specification.
      - A commit applied in Hold 1 or Hold 2 moves the channel to Wait, so the
        three words of a refinement share their fields, and the restart word
        chooses the handover again from the new fields.
-     - Not covered yet.
+     - Unit test ``frame_sync``, held instance, channel 3 commits a
+       ``FRAME_LEN`` of 160 that applies right after its VERIFY unique word.
+       On a copy of the RTL before the fix the test fails at that channel.
    * - R18
      - A wrong turn with the recovery at two slips in a row. The phase loop
        follows part of the ``1 / FRAME_LEN`` error and slips only every
@@ -424,8 +436,9 @@ specification.
      - Data corruption, misses target 3
      - Two slips within four found unique words move the channel to Wait. The
        text states that frames released before the restart can carry slips.
-     - Not covered yet. The unit test plants two slips in consecutive words
-       only.
+     - Unit test ``frame_sync``, two slips two unique words apart. The
+       slower cases with slips ten frames apart are not covered and still
+       release slipped frames.
    * - R19
      - Noise alone reaches twice ``A_ref`` on 0.5% to 3.6% of unique words at
        6 dB and at 4.3 dB, which set the level flag in 7 of 200 target 3
@@ -436,4 +449,5 @@ specification.
      - Only a saturated output (a component at -2048 or 2047) or the level
        hold sets the flag, and a flagged second refinement word moves the
        channel to Wait, so the restart takes a word a frame later.
-     - Not covered yet.
+     - Unit test ``frame_sync``, saturated outputs and the hold in the
+       windows. No test checks that noise alone leaves the flag clear.

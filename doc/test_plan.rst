@@ -82,7 +82,17 @@ RAM. Both runs must pass, print the same results and write the same files.
        24 symbols before a unique word end (the apply point posted to the
        timing front, the apply reported, and the committed frame length used
        from the apply symbol on), and a held commit armed before a VERIFY
-       miss, after which the unique word hit before the apply symbol must lock
+       miss, after which the unique word hit before the apply symbol must lock.
+       The carrier handover runs on every channel, and a fourth instance takes
+       its cases: a missed first refinement word, two slips two unique words
+       apart in Track, the level hold in the second refinement word and just
+       after it, saturated outputs in the VERIFY unique word, a hold between
+       the words that must not count, the direct handover at ``FRAME_LEN`` 512,
+       8PSK at ``FRAME_LEN`` 512, and a phase jump inside the VERIFY unique
+       word that leaves a whole turn to resolve. A held commit that applies
+       right after the VERIFY unique word restarts the refinement. Each case
+       must take its planned handover steps in the vector generator, and the
+       handover checker asserts the stage rules
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``
