@@ -964,8 +964,8 @@ carrier mode taking effect at ``S`` of that word.
    * - Wait
      - Hold mode
      - A unique word missed in Hold 1, Hold 2 or Wait, a flagged second
-       refinement word, an apply symbol in Hold 1 or Hold 2, or a slip in
-       Track that follows another within four found unique words
+       refinement word, an apply symbol in Hold 1 or Hold 2, or a sign of a
+       wrong turn in Track
    * - Pull-in
      - Phase acquisition mode
      - The second refinement word, or the VERIFY unique word or a restart
@@ -1006,10 +1006,10 @@ At each expected unique word in LOCK the frame sync acts by stage:
      - Stays in Pull-in
      - Released, except after a restart word
    * - Track
-     - Handled as any unique word found in LOCK. In the refined handover, a
-       word whose ``k`` is nonzero, when one of the three unique words found
-       before it since the last restart also had a nonzero ``k``, then
-       switches the carrier back to hold mode and moves to Wait.
+     - Handled as any unique word found in LOCK. In the refined handover, the
+       word then switches the carrier back to hold mode and moves to Wait when
+       it is the second slip within four found unique words, or the third
+       quarter estimate in a row beyond the bound (both below).
      - Stays in Track
      - Released, except after a word that moves to Wait
 
@@ -1066,28 +1066,49 @@ A restart word is handled like the VERIFY unique word: the frame sync forms
 step for ``S = E + 24`` with phase ``ph + df * 24`` and frequency ``df`` and
 chooses the handover from the fields of the word. In the refined handover it
 switches the carrier back to hold mode at ``S``, when the carrier is not
-already there, and moves to Hold 1. In the direct handover it switches the
+already there, and moves to Hold 1. The VERIFY unique word posts no mode in
+the refined handover, because the carrier back has been in hold mode since
+the search hit. In the direct handover it switches the
 carrier back to phase acquisition mode at ``S`` and moves to Pull-in. A
 restart word posts no step of ``k / M`` or of ``ph`` for 8PSK, rotates no
 payload symbols and counts no slip. A restart repeats the whole refinement
 from a new first estimate, because a phase step cannot remove a frequency
 error.
 
-Two slips within four found unique words in Track move the channel to Wait,
-and the next unique word found there restarts the refinement. The second slip
-is counted and stepped like any other, and its frame is not released, so its
-slip flag is not seen. The restart waits for the next unique word, because
-the slip is known only from ``C_J`` and the restart takes ``J`` = 0. After a
-wrong turn the phase loop follows part of the error, so its slips come every
-few frames rather than at every unique word, and a rule of two slips in a row
-would wait for tens of frames. Every frame released before the restart can
-carry a slip, and the restart itself withholds four frames. Two slips, rather
-than one, are needed because a slip of the phase loop can also come from noise
-in a channel with the right turn count. A
-quarter estimate above ``1 / (2 FRAME_LEN)`` is not used as a sign of a wrong
-turn. At 6 dB, ``UW_LEN`` 32 and ``FRAME_LEN`` 256 a quarter estimate with
-the rms of 0.00121 from the budget under Carrier back exceeds it in about 11%
-of the unique words of a channel with the right turn count.
+Either of two signs of a wrong turn moves a channel in Track to Wait, and the
+next unique word found there restarts the refinement. Only unique words found
+in Pull-in or Track since the last VERIFY or restart word count, and misses
+are skipped.
+
+* A slip, when one of the three unique words found before it also had a
+  nonzero ``k``.
+* A quarter estimate, formed like ``df`` in VERIFY, that exceeds ``1 / (2
+  L8)`` in magnitude, when the quarter estimates of the two unique words found
+  before it also exceeded it with the same sign. ``L8`` is ``FRAME_LEN`` with
+  every bit below its eight leading bits cleared.
+
+The word that moves the channel to Wait is counted and stepped like any other,
+and its frame is not released, so its slip flag is not seen. The restart waits
+for the next unique word, because the slip is known only from ``C_J`` and the
+restart takes ``J`` = 0.
+
+After a wrong turn the phase loop follows part of the error, so its slips come
+every few frames rather than at every unique word, and a rule of two slips in
+a row would wait for tens of frames. A wrong turn that the phase loop does not
+pull in at all turns the carrier by about one cycle per frame, so the unique
+words can show ``k`` = 0 while every payload symbol between them is rotated.
+The quarter estimate then lies near ``+-1 / FRAME_LEN`` at every unique word,
+which the second rule catches. Every frame released before the restart can
+carry rotated symbols, and the restart itself withholds four frames.
+
+Two slips, rather than one, are needed because a slip of the phase loop can
+also come from noise in a channel with the right turn count. Likewise a single
+quarter estimate beyond the bound is no sign of a wrong turn. In a channel
+with the right turn count at 6 dB, ``UW_LEN`` 32 and ``FRAME_LEN`` 256, one
+quarter estimate exceeds ``1 / (2 L8)`` with a given sign in 5.3% of the
+unique words, and three in a row with one sign occur at 3.0e-4 of them
+(``python3 scripts/refine_budget.py``). Each such case restarts the refinement
+with no need and withholds four frames.
 
 The level flag marks a refinement that may come from outputs clipped or
 scaled by a step of the input level. The frame sync clears it at the end of

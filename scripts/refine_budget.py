@@ -106,6 +106,15 @@ def main():
         print(f"Es/N0  6.0 dB UW_LEN {length:2d}: VERIFY error above {PULL_IN} in "
               f"{np.mean(np.abs(error) > PULL_IN) * 100:4.1f}% of trials", flush=True)
 
+    # report how often a channel with the right turn count looks like a wrong turn
+    for esn0, length, frame in ((6.0, 32, 256), (13.0, 32, 560)):
+        found, estimate, _ = unique_word(rng, length, esn0, np.zeros((args.trials, length)))
+        bound = 1 / (2 * leading8(frame))
+        above = np.mean(estimate[found] > bound)
+        print(f"Es/N0 {esn0:4.1f} dB UW_LEN {length:2d} FRAME_LEN {frame:4d}: quarter estimate above "
+              f"1/(2 L8) in {above * 100:.2f}% of unique words, three in a row with one sign "
+              f"{2 * above ** 3:.1e}", flush=True)
+
     if failures:
         print(f"refine_budget: {failures} limits above {WRONG_BOUND * 100:.1f}% wrong turns")
         return 1
