@@ -434,11 +434,15 @@ specification.
        the refinement in three traced target 3 trials, with every frame in
        between released.
      - Data corruption, misses target 3
-     - Two slips within four found unique words move the channel to Wait. The
-       text states that frames released before the restart can carry slips.
-     - Unit test ``frame_sync``, two slips two unique words apart. The
-       slower cases with slips ten frames apart are not covered and still
-       release slipped frames.
+     - Two slips within four found unique words move the channel to Wait, and
+       so do three quarter estimates in a row beyond ``1 / (2 L8)`` with one
+       sign, which catch a wrong turn whose unique words show no slip at all.
+       The text states that frames released before the restart can carry
+       rotated symbols.
+     - Unit test ``frame_sync``, two slips two unique words apart and a ramp
+       of one cycle per frame that shows no slip. Wrong turns whose slips
+       come ten frames apart and whose quarter estimates stay within the
+       bound are not covered and still release slipped frames.
    * - R19
      - Noise alone reaches twice ``A_ref`` on 0.5% to 3.6% of unique words at
        6 dB and at 4.3 dB, which set the level flag in 7 of 200 target 3

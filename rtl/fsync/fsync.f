@@ -8,5 +8,6 @@ rtl/fsync/ipk_frame_sync_lock.v
 rtl/fsync/ipk_frame_sync_apply.v
 rtl/fsync/ipk_frame_sync_frame_rom.v
 rtl/fsync/ipk_frame_sync_refine.v
+rtl/fsync/ipk_frame_sync_bound.v
 rtl/fsync/ipk_frame_sync_handover.v
 rtl/fsync/ipk_frame_sync.v

@@ -264,6 +264,7 @@ module ipk_frame_sync #(
   wire signed [           23:0] refine_freq;
   wire        [     NUM_CH-1:0] whole_vec;
   wire        [     NUM_CH-1:0] withhold_vec;
+  wire        [           16:0] freq_bound;
 
   // Phase step posts on their way to the port
   wire                          post15;
@@ -656,6 +657,13 @@ module ipk_frame_sync #(
   assign ev15 = event_reg[15];
   assign amp_update = ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND];
 
+  // Take 1 / (2 L8) for the slot in cycle 15
+  ipk_frame_sync_bound u_bound (
+      .clk      (clk),
+      .frame_len(frame_len_reg[12]),
+      .bound    (freq_bound)
+  );
+
   // Hand the carrier over from the frequency loop to the phase loop
   ipk_frame_sync_handover #(
       .NUM_CH(NUM_CH)
@@ -683,6 +691,7 @@ module ipk_frame_sync #(
       .mark_window  (ev15[EV_MARK_WINDOW]),
       .mark_late    (ev15[EV_MARK_LATE]),
       .quarter_freq (verify_freq),
+      .bound        (freq_bound),
       .corr_phase   (corr_phase),
       .post_verify  (post_verify),
       .post_refine  (post_refine),

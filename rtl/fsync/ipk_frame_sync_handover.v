@@ -26,6 +26,7 @@ module ipk_frame_sync_handover #(
     input  wire                     mark_window,
     input  wire                     mark_late,
     input  wire signed [      23:0] quarter_freq,
+    input  wire        [      16:0] bound,
     input  wire signed [      15:0] corr_phase,
     output reg                      post_verify,
     output reg                      post_refine,
@@ -47,7 +48,8 @@ module ipk_frame_sync_handover #(
   localparam integer IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam integer STAGE_W = 3;
   localparam integer SLIP_W = 3;
-  localparam integer ROW_W = STAGE_W + 4 + SLIP_W + SYMNUM_W + 24 + 16;
+  localparam integer DRIFT_W = 4;
+  localparam integer ROW_W = STAGE_W + 4 + DRIFT_W + SLIP_W + SYMNUM_W + 24 + 16;
 
   // Handover stages
   localparam [STAGE_W-1:0] ST_TRACK = 3'd0;
@@ -61,11 +63,12 @@ module ipk_frame_sync_handover #(
   localparam integer F_FREQ = 16;
   localparam integer F_SPAN = 40;
   localparam integer F_SLIP = 56;
-  localparam integer F_ARMED = 59;
-  localparam integer F_WINDOW = 60;
-  localparam integer F_FLAG = 61;
-  localparam integer F_REFINED = 62;
-  localparam integer F_STAGE = 63;
+  localparam integer F_DRIFT = 59;
+  localparam integer F_ARMED = 63;
+  localparam integer F_WINDOW = 64;
+  localparam integer F_FLAG = 65;
+  localparam integer F_REFINED = 66;
+  localparam integer F_STAGE = 67;
 
   integer                     ch_idx;
 
@@ -78,6 +81,7 @@ module ipk_frame_sync_handover #(
   wire                        window_old;
   wire                        armed_old;
   wire        [   SLIP_W-1:0] slip_old;
+  wire        [  DRIFT_W-1:0] drift_old;
   wire        [ SYMNUM_W-1:0] span_old;
   wire signed [         23:0] freq_old;
   wire signed [         15:0] phase_old;
@@ -87,6 +91,7 @@ module ipk_frame_sync_handover #(
   reg                         window_new;
   reg                         armed_new;
   reg         [   SLIP_W-1:0] slip_new;
+  reg         [  DRIFT_W-1:0] drift_new;
   reg         [ SYMNUM_W-1:0] span_new;
   reg signed  [         23:0] freq_new;
   reg signed  [         15:0] phase_new;
@@ -98,6 +103,9 @@ module ipk_frame_sync_handover #(
   reg         [          7:0] limit;
   reg                         restart;
   reg                         slip_twice;
+  wire        [         23:0] freq_mag;
+  wire                        beyond;
+  wire                        drift_thrice;
   reg                         withhold;
   reg                         whole;
 
@@ -127,6 +135,7 @@ module ipk_frame_sync_handover #(
   assign window_old  = row_old[F_WINDOW];
   assign armed_old   = row_old[F_ARMED];
   assign slip_old    = row_old[F_SLIP+:SLIP_W];
+  assign drift_old   = row_old[F_DRIFT+:DRIFT_W];
   assign span_old    = row_old[F_SPAN+:SYMNUM_W];
   assign freq_old    = row_old[F_FREQ+:24];
   assign phase_old   = row_old[F_PHASE+:16];
@@ -175,6 +184,13 @@ module ipk_frame_sync_handover #(
   assign flag_now   = flag_old || word_level;
   assign centre     = slot15_symnum - {10'd0, uw_len[6:1]};
 
+  // Compare the quarter estimate with half a turn per frame. The history keeps
+  // the bound test and the sign of the last two found words.
+  assign freq_mag = quarter_freq[23] ? -quarter_freq : quarter_freq;
+  assign beyond = (freq_mag > {7'd0, bound});
+  assign drift_thrice = beyond && drift_old[1] && drift_old[3] &&
+      (drift_old[0] == quarter_freq[23]) && (drift_old[2] == quarter_freq[23]);
+
   // Step through the handover stages at each unique word end
   always @(*) begin
     stage_new    = stage_old;
@@ -183,6 +199,7 @@ module ipk_frame_sync_handover #(
     window_new   = window_old || mark_window;
     armed_new    = armed_old;
     slip_new     = slip_old;
+    drift_new    = drift_old;
     span_new     = span_old;
     freq_new     = freq_old;
     phase_new    = phase_old;
@@ -244,6 +261,7 @@ module ipk_frame_sync_handover #(
             post_lock    = lock_post;
             slip_counted = slip;
             slip_new     = {slip_old[SLIP_W-2:0], slip};
+            drift_new    = {drift_old[1:0], beyond, quarter_freq[23]};
             mode_valid   = 1'b1;
             mode         = CMODE_PHASE_TRACK;
           end
@@ -252,8 +270,9 @@ module ipk_frame_sync_handover #(
           post_lock    = lock_post;
           slip_counted = slip;
           slip_new     = {slip_old[SLIP_W-2:0], slip};
+          drift_new    = {drift_old[1:0], beyond, quarter_freq[23]};
           slip_twice   = slip && (slip_old != {SLIP_W{1'b0}});
-          if (refined_old && slip_twice) begin
+          if (refined_old && (slip_twice || drift_thrice)) begin
             stage_new  = ST_WAIT;
             mode_valid = 1'b1;
             withhold   = 1'b1;
@@ -267,6 +286,7 @@ module ipk_frame_sync_handover #(
       refined_new = in_range;
       post_verify = 1'b1;
       slip_new    = {SLIP_W{1'b0}};
+      drift_new   = {DRIFT_W{1'b0}};
       withhold    = restart;
       if (in_range) begin
         stage_new  = ST_HOLD1;
@@ -288,7 +308,16 @@ module ipk_frame_sync_handover #(
     end
 
     row_new = {
-      stage_new, refined_new, flag_new, window_new, armed_new, slip_new, span_new, freq_new, phase_new
+      stage_new,
+      refined_new,
+      flag_new,
+      window_new,
+      armed_new,
+      drift_new,
+      slip_new,
+      span_new,
+      freq_new,
+      phase_new
     };
   end
 

@@ -128,6 +128,7 @@ class Stream:
         self.ends = None         # unique word ends that replace the framing
         self.holds = []          # (first, last) symbols that carry the level hold
         self.gains = []          # (first, last, gain) of a level step at the output
+        self.ramps = []          # (first symbol, cycles per symbol) that the phase loop misses
 
     def hold(self, j):
         return any(a <= j <= b for a, b in self.holds)
@@ -137,6 +138,7 @@ class Stream:
 
     def true_phase(self, j):
         extra = sum(c for s, c in self.slips if j >= s)
+        extra += sum(f * (j - s) for s, f in self.ramps if j >= s)
         return self.phase + self.freq * j + extra, extra
 
     def symbol(self, j):
@@ -188,6 +190,7 @@ class Model:
         # Carrier handover
         self.stage, self.refined, self.flag, self.window = None, False, False, False
         self.late_armed, self.slips_before, self.centre, self.first = False, [], 0, None
+        self.drifts = []
         self.handover = []
 
     def front(self, j):
@@ -241,7 +244,7 @@ class Model:
         self.post(j, "cstep", sym=s, phase=wrap(ph + STEP * df), freq=df, clear=0)
         self.pending.append((s, "step", (ph + STEP * df, df, False)))
         limit = REFINE_LIMITS.get(n, (0, 0))[1 if self.m == 8 else 0]
-        self.refined, self.slips_before = self.frame <= limit, []
+        self.refined, self.slips_before, self.drifts = self.frame <= limit, [], []
         if self.refined:
             self.stage, self.flag, self.late_armed = HOLD1, word_level, True
             self.centre = j - n // 2
@@ -398,11 +401,16 @@ def lock_found(self, j, c, c_tail, last, word_level):
         self.post(j, "cstep", sym=s, phase=rot, freq=0.0, clear=0)
         self.pending.append((s, "step", (rot, 0.0, False)))
     released = True
+    dq = quarter_estimate(self.p, n)
+    drift = (abs(dq) > 1 / (2 * leading8(self.frame)), dq < 0)
+    drift_thrice = drift[0] and len(self.drifts) >= 2 and all(
+        d == (True, drift[1]) for d in self.drifts[-2:])
+    self.drifts.append(drift)
     if self.stage == PULLIN:
         self.post(j, "cmode", sym=s, mode=CM_TRACK, clear=0)
         self.pending.append((s, "mode", (CM_TRACK,)))
         self.stage = TRACK
-    elif self.refined and k != 0 and any(self.slips_before[-3:]):
+    elif self.refined and ((k != 0 and any(self.slips_before[-3:])) or drift_thrice):
         self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
         self.pending.append((s, "mode", (CM_HOLD,)))
         self.stage, released = WAIT, False
@@ -589,9 +597,10 @@ def held_cases(out):
 
 
 # Carrier handover cases, each on its own channel of a fourth instance: a
-# missed first refinement word, two slips in a row in Track, the level hold in
-# the second refinement word, a hold just after it, large outputs in the first
-# refinement word, a hold between the words that must not count, the direct
+# missed first refinement word and two slips two unique words apart in Track,
+# the level hold in the second refinement word, a hold just after it,
+# saturated outputs in the VERIFY unique word, a hold between the words that
+# must not count and a frequency ramp that the phase loop misses, the direct
 # handover outside the range, 8PSK with a long frame inside its range, and a
 # phase jump inside the VERIFY unique word that leaves a whole turn to resolve.
 # Each case lists the handover steps that its channel must take first.
@@ -607,7 +616,8 @@ HANDOVER_CASES = {
     3: dict(n=32, frame=128, mod=4, freq=0.0035, symbols=2200,
             plan=["verify", "first", "flag", "restart", "first", "flag", "restart", "first",
                   "refine"]),
-    4: dict(n=32, frame=256, mod=4, freq=-0.003, symbols=2600, plan=["verify", "first", "refine"]),
+    4: dict(n=32, frame=256, mod=4, freq=-0.003, symbols=3200,
+            plan=["verify", "first", "refine", "wait", "restart", "first"]),
     5: dict(n=32, frame=512, mod=4, freq=0.001, symbols=3600, plan=["direct"]),
     6: dict(n=32, frame=512, mod=8, freq=-0.0015, symbols=3600, plan=["verify", "first", "refine"]),
     7: dict(n=32, frame=128, mod=4, freq=0.001, symbols=2200, plan=["verify", "first", "refine"],
@@ -638,6 +648,7 @@ def handover_cases(out):
     models[3].st.gains = [(frames[3][2] - 8, frames[3][2] - 2, 5.0)]
     models[3].st.holds = [(frames[3][5] - 20, frames[3][5] - 20)]
     models[4].st.holds = [(frames[4][2] + 130, frames[4][2] + 140)]
+    models[4].st.ramps = [(frames[4][5] + 10, 1 / 256)]
     models[7].st.slips = [(frames[7][2] - 7, 0.25)]
 
     rows = []
