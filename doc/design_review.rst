@@ -17,7 +17,8 @@ symbol-level simulation of its formulas. Their fixes are in the
 specification. Rows R17 to R19 come from a review of the two-frame handover,
 worked through on the specification with an implementation of it in a copy of
 the reference model and a symbol-level simulation. Their fixes are in the
-specification.
+specification. Row R20 comes from the same review and is not caused by the
+handover.
 
 .. list-table::
    :header-rows: 1
@@ -455,3 +456,17 @@ specification.
        channel to Wait, so the restart takes a word a frame later.
      - Unit test ``frame_sync``, saturated outputs and the hold in the
        windows. No test checks that noise alone leaves the flag clear.
+   * - R20
+     - A 30 dB input step inside the VERIFY unique word, the first hold frame
+       or a refinement word, QPSK at 10 dB with the Input level conditions.
+       In 4 of 32 traced step cases the symbol timing moved by one symbol
+       after the step, the next three unique words were missed in the hold
+       stages and the channel lost lock. The reference model without the
+       handover loses lock in the same four cases and releases three wrong
+       frames in each.
+     - Loss of lock after a level step
+     - Not fixed by the handover. The cause is the one-symbol timing slip, and
+       the fix is a move of the frame position at a miss that applies in the
+       hold stages as in every other stage of LOCK, with the moved miss
+       sending the channel to Wait.
+     - Not covered. No top-level test steps the level inside the refinement.
