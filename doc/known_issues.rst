@@ -382,8 +382,9 @@ Weaknesses
        ideal timing.
    * - The target 3 trials with the two-frame handover have not been run on
        the RTL.
-     - The handover was checked by the frame sync unit test and by five
-       top-level tests against a reference model that implements it.
+     - The committed reference model does not implement the handover yet.
+       The frame sync unit test checks it, and five top-level tests passed
+       against a version of the model with the handover.
    * - The refinement unit and the frequency bound of the handover have not
        been through synthesis. The refinement unit has a 30 by 17 multiply
        alone in one stage.
