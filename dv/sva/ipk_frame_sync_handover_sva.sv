@@ -38,9 +38,7 @@ module ipk_frame_sync_handover_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_stage_code :
+  default disable iff (!rst_n); a_stage_code :
   assert property (slot15_live |-> stage_new <= ST_PULLIN);
 
   // A slot posts at most one kind of phase step

@@ -11,7 +11,7 @@ module ipk_frame_sync_bound (
   reg  [       6:0] lead_index;
   reg  [LEAD_W-1:0] lead_pos;
   reg  [       6:0] lead_index_reg;
-  reg  [LEAD_W-1:0] lead_pos_reg    [1:2];
+  reg  [LEAD_W-1:0] lead_pos_reg   [1:2];
   wire [      15:0] recip;
   reg  [      15:0] recip_reg;
 

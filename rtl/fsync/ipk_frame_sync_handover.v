@@ -70,44 +70,44 @@ module ipk_frame_sync_handover #(
   localparam integer F_REFINED = 66;
   localparam integer F_STAGE = 67;
 
-  integer                     ch_idx;
+  integer                    ch_idx;
 
-  wire        [    ROW_W-1:0] row_old;
-  wire                        unused_row_fresh;
-  reg         [    ROW_W-1:0] row_new;
-  wire        [  STAGE_W-1:0] stage_old;
-  wire                        refined_old;
-  wire                        flag_old;
-  wire                        window_old;
-  wire                        armed_old;
-  wire        [   SLIP_W-1:0] slip_old;
-  wire        [  DRIFT_W-1:0] drift_old;
-  wire        [ SYMNUM_W-1:0] span_old;
-  wire signed [         23:0] freq_old;
-  wire signed [         15:0] phase_old;
-  reg         [  STAGE_W-1:0] stage_new;
-  reg                         refined_new;
-  reg                         flag_new;
-  reg                         window_new;
-  reg                         armed_new;
-  reg         [   SLIP_W-1:0] slip_new;
-  reg         [  DRIFT_W-1:0] drift_new;
-  reg         [ SYMNUM_W-1:0] span_new;
-  reg signed  [         23:0] freq_new;
-  reg signed  [         15:0] phase_new;
-  wire                        word_end;
-  wire                        word_level;
-  wire                        flag_now;
-  wire        [ SYMNUM_W-1:0] centre;
-  reg                         in_range;
-  reg         [          7:0] limit;
-  reg                         restart;
-  reg                         slip_twice;
-  wire        [         23:0] freq_mag;
-  wire                        beyond;
-  wire                        drift_thrice;
-  reg                         withhold;
-  reg                         whole;
+  wire        [   ROW_W-1:0] row_old;
+  wire                       unused_row_fresh;
+  reg         [   ROW_W-1:0] row_new;
+  wire        [ STAGE_W-1:0] stage_old;
+  wire                       refined_old;
+  wire                       flag_old;
+  wire                       window_old;
+  wire                       armed_old;
+  wire        [  SLIP_W-1:0] slip_old;
+  wire        [ DRIFT_W-1:0] drift_old;
+  wire        [SYMNUM_W-1:0] span_old;
+  wire signed [        23:0] freq_old;
+  wire signed [        15:0] phase_old;
+  reg         [ STAGE_W-1:0] stage_new;
+  reg                        refined_new;
+  reg                        flag_new;
+  reg                        window_new;
+  reg                        armed_new;
+  reg         [  SLIP_W-1:0] slip_new;
+  reg         [ DRIFT_W-1:0] drift_new;
+  reg         [SYMNUM_W-1:0] span_new;
+  reg signed  [        23:0] freq_new;
+  reg signed  [        15:0] phase_new;
+  wire                       word_end;
+  wire                       word_level;
+  wire                       flag_now;
+  wire        [SYMNUM_W-1:0] centre;
+  reg                        in_range;
+  reg         [         7:0] limit;
+  reg                        restart;
+  reg                        slip_twice;
+  wire        [        23:0] freq_mag;
+  wire                       beyond;
+  wire                       drift_thrice;
+  reg                        withhold;
+  reg                        whole;
 
   // Keep stage, level flag and first refinement word per channel
   ipk_ctx_pipe #(
@@ -179,10 +179,10 @@ module ipk_frame_sync_handover #(
   end
 
   // Gather the level marks of the windows and of the symbols after them
-  assign word_end   = verify_found || lock_found || lock_miss || loss;
+  assign word_end = verify_found || lock_found || lock_miss || loss;
   assign word_level = window_old || mark_window;
-  assign flag_now   = flag_old || word_level;
-  assign centre     = slot15_symnum - {10'd0, uw_len[6:1]};
+  assign flag_now = flag_old || word_level;
+  assign centre = slot15_symnum - {10'd0, uw_len[6:1]};
 
   // Compare the quarter estimate with half a turn per frame. The history keeps
   // the bound test and the sign of the last two found words.

@@ -97,12 +97,12 @@ module ipk_frame_sync_refine (
 
   // Stage 1: sum of the two quarter estimates and a third of the span
   always @(posedge clk) begin
-    sum_reg            <= $signed({first_freq[23], first_freq}) + $signed({second_freq[23], second_freq});
-    third_reg          <= span * ONE_THIRD;
+    sum_reg <= $signed({first_freq[23], first_freq}) + $signed({second_freq[23], second_freq});
+    third_reg <= span * ONE_THIRD;
     first_phase_reg[1] <= first_phase;
-    lead_index_reg     <= lead_index;
-    lead_pos_reg[1]    <= lead_pos;
-    uw_len_reg[1]      <= uw_len;
+    lead_index_reg <= lead_index;
+    lead_pos_reg[1] <= lead_pos;
+    uw_len_reg[1] <= uw_len;
   end
 
   ipk_frame_sync_frame_rom u_frame_rom (
@@ -120,8 +120,8 @@ module ipk_frame_sync_refine (
   // Stage 3: ph2 + n, taken as the turn moved to the nearest value of ph2
   // modulo one cycle. A tie goes up, as floor(x + 1/2) does.
   assign turn_phase = turn_reg >>> 12;
-  assign turn_ext   = turn_phase[REFINED_W-1:0];
-  assign offset     = first_phase_reg[2] - turn_phase[15:0];
+  assign turn_ext = turn_phase[REFINED_W-1:0];
+  assign offset = first_phase_reg[2] - turn_phase[15:0];
   assign offset_ext = (offset == 16'h8000) ? 30'sd32768 : {{(REFINED_W - 16) {offset[15]}}, offset};
 
   always @(posedge clk) begin
