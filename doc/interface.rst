@@ -947,7 +947,8 @@ Refined handover
 
 Each channel in LOCK is in one of the stages below. The stage is set at the
 VERIFY unique word and changes only at an expected unique word, with the new
-carrier mode taking effect at ``S`` of that word.
+carrier mode taking effect at ``S`` of that word, or at the apply symbol of a
+held commit (below).
 
 .. list-table::
    :header-rows: 1
@@ -1066,11 +1067,10 @@ A restart word is handled like the VERIFY unique word: the frame sync forms
 step for ``S = E + 24`` with phase ``ph + df * 24`` and frequency ``df`` and
 chooses the handover from the fields of the word. In the refined handover it
 switches the carrier back to hold mode at ``S``, when the carrier is not
-already there, and moves to Hold 1. The VERIFY unique word posts no mode in
-the refined handover, because the carrier back has been in hold mode since
-the search hit. In the direct handover it switches the
-carrier back to phase acquisition mode at ``S`` and moves to Pull-in. A
-restart word posts no step of ``k / M`` or of ``ph`` for 8PSK, rotates no
+already there, and moves to Hold 1. In the direct handover it switches the
+carrier back to phase acquisition mode at ``S`` and moves to Pull-in. The
+VERIFY unique word posts no mode in the refined handover, because the carrier
+back has been in hold mode since the search hit. A restart word posts no step of ``k / M`` or of ``ph`` for 8PSK, rotates no
 payload symbols and counts no slip. A restart repeats the whole refinement
 from a new first estimate, because a phase step cannot remove a frequency
 error.
