@@ -437,8 +437,8 @@ discriminator, whose gain grows with the eighth power of the amplitude for
 QPSK, would throw the carrier loop far beyond its range.
 
 Every on-time output also carries a level hold, which the timing back and the
-carrier back obey. The frame sync uses it, with the large test below, only
-to judge a frequency refinement (see Carrier handover). The hold is set for
+carrier back obey. The frame sync uses it, with saturated outputs, only to
+judge a frequency refinement (see Carrier handover). The hold is set for
 the on-time
 outputs of block ``c + 2`` when the update computed from block ``c``, from
 block 11 on, exceeds 1/2 in magnitude after rounding, that is when the mean
