@@ -99,6 +99,14 @@ XFAIL and do not fail ``make test``.
        positions are missed, and the frames released after those misses carry
        the payload shifted by one symbol (85% to 99% agreement with the
        transmitted frame at that shift). No rule yet withholds them.
+   * - ``level_high`` (``make sim BUILD=large TEST=level_high SEED=3``) fails
+       its lock bound. The check puts the RTL lock at symbol 3115 against the
+       bound of 3000, while the model locks at symbol 2094 and the released
+       frames agree with it.
+     - The check takes the RTL lock from the unique word before the first
+       released frame. The carrier handover withholds at least the three
+       frames after the VERIFY unique word, so that estimate lies at least
+       three frames after the lock. The check, not the RTL, must change.
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 releases
        its first frame three frames after the model, and channel 18 exceeds
        its error bound.
