@@ -348,7 +348,7 @@ handover.
        frame for the rest of the session.
      - Data corruption, misses target 3
      - The turn count comes from ``(df2 + df3) / 3`` over two held frames,
-       which takes the wrong turn in 0.50% of refinements at these settings
+       which takes the wrong turn in 0.52% of refinements at these settings
        (``python3 scripts/refine_budget.py``). Two slips after the refinement
        restart it (see R18).
      - ``python3 scripts/refine_budget.py`` for the rate. Unit test

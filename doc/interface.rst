@@ -605,9 +605,10 @@ one frame of the acquisition gear must both come before it.
 
 The table gives the error left by the refinement at ideal timing, with the
 offset at the search hit spread evenly over +-0.015 cycles per symbol and
-50,000 trials per row, from ``python3 scripts/refine_budget.py``. A trial
-counts when all three unique words pass the found test at the reset
-``VERIFY_TH``. The right-turn columns give the magnitude of the error over
+50,000 trials per row, from ``python3 scripts/refine_budget.py``. The phase
+error of the first unique word is carried into the refinement words, as the
+step at its ``S`` carries it. A trial counts when all three unique words pass
+the found test at the reset ``VERIFY_TH``. The right-turn columns give the magnitude of the error over
 the trials with the right turn count.
 
 .. list-table::
@@ -620,24 +621,24 @@ the trials with the right turn count.
      - Right turns, 99th percentile
    * - 32, 256, 6 dB
      - 0.00121
-     - 0.50%
-     - 0.000064
-     - 0.000102
+     - 0.52%
+     - 0.000098
+     - 0.000155
    * - 32, 256, 4.3 dB
      - 0.00149
-     - 2.30%
-     - 0.000078
-     - 0.000123
+     - 2.34%
+     - 0.000119
+     - 0.000192
    * - 16, 128, 6 dB (direct handover)
      - 0.00352
      - 5.54%
-     - 0.000183
-     - 0.000288
+     - 0.000263
+     - 0.000411
    * - 32, 512, 6 dB (direct handover)
      - 0.00122
-     - 16.15%
-     - 0.000032
-     - 0.000051
+     - 16.20%
+     - 0.000049
+     - 0.000078
 
 The last two rows show why the refinement is limited to the range given under
 Carrier handover. A wrong turn is caught by the recovery described there, at
@@ -925,7 +926,7 @@ The limits keep the rate of wrong turns of the refinement at or below 0.6%
 at Es/N0 6 dB for BPSK and QPSK and at 13 dB for 8PSK, with the frequency
 error at the search hit within +-0.015 cycles per symbol.
 ``python3 scripts/refine_budget.py`` checks every limit and fails when one
-exceeds 0.6%. At a lower Es/N0 the rate rises (2.3% for BPSK at 4.3 dB,
+exceeds 0.6%. At a lower Es/N0 the rate rises (2.34% for BPSK at 4.3 dB,
 ``UW_LEN`` 32 and ``FRAME_LEN`` 256), and the recovery below catches the
 wrong turns. The figures hold for three unique words with the same fields,
 which the rule for held commits below ensures.

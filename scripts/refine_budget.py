@@ -58,11 +58,13 @@ def refine(rng, trials, esn0, length, frame, offset=0.015):
     offsets = rng.uniform(-offset, offset, trials)
     start = rng.uniform(0, 1, trials)
     taps = np.arange(length) - (length - 1) / 2
-    found1, first, _ = unique_word(rng, length, esn0, start[:, None] + offsets[:, None] * taps)
-    # the VERIFY step leaves phase 0 at the centre of its word
+    found1, first, phase1 = unique_word(rng, length, esn0, start[:, None] + offsets[:, None] * taps)
+    # the VERIFY step leaves the phase at the centre of its word off by the
+    # error of its own phase estimate
     error = offsets - first
-    found2, second, phase2 = unique_word(rng, length, esn0, error[:, None] * (frame + taps))
-    found3, third, _ = unique_word(rng, length, esn0, error[:, None] * (2 * frame + taps))
+    slant = (phase1 - start + 0.5) % 1.0 - 0.5
+    found2, second, phase2 = unique_word(rng, length, esn0, error[:, None] * (frame + taps) - slant[:, None])
+    found3, third, _ = unique_word(rng, length, esn0, error[:, None] * (2 * frame + taps) - slant[:, None])
     turns = np.floor(frame * (second + third) / 3 - phase2 + 0.5)
     left = error - (phase2 + turns) / leading8(frame)
     kept = found1 & found2 & found3
