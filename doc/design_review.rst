@@ -17,8 +17,8 @@ symbol-level simulation of its formulas. Their fixes are in the
 specification. Rows R17 to R19 come from a review of the two-frame handover,
 worked through on the specification with an implementation of it in a copy of
 the reference model and a symbol-level simulation. Their fixes are in the
-specification. Row R20 comes from the same review and is not caused by the
-handover.
+specification. Rows R20 and R21 come from the same review, and neither is
+caused by the handover. Rows R22 and R23 come from it as well and are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -470,3 +470,40 @@ handover.
        hold stages as in every other stage of LOCK, with the moved miss
        sending the channel to Wait.
      - Not covered. No top-level test steps the level inside the refinement.
+   * - R21
+     - QPSK at 6 dB outside the refinement limits (``UW_LEN`` 32 and
+       ``FRAME_LEN`` 512, or ``UW_LEN`` 16). The direct handover is the
+       handover that slips after lock before this change. In a copy of the
+       reference model with the handover, 32 of 100 trials slip after lock at
+       ``FRAME_LEN`` 512 and 15 of 20 at ``UW_LEN`` 16 with ``FRAME_LEN``
+       128.
+     - Misses target 3 outside the limits
+     - Not fixed. A refinement on a baseline shorter than a frame, for
+       example from the ``M``-th power of the payload in the first held
+       frame, would be needed for long frames. The text and the known issues
+       state that the direct handover slips.
+     - ``python3 scripts/refine_budget.py`` gives the share of sessions that
+       start outside the pull-in range. No top-level test runs the direct
+       handover.
+   * - R22
+     - A channel locked at ``UW_LEN`` 32 and ``FRAME_LEN`` 256 takes
+       ``FRAME_LEN`` 1024 by a held commit in Track, and its next restart
+       refines with the new length (48% wrong turns at 6 dB).
+     - Data corruption at a legal commit
+     - Each restart word chooses the handover again from its own fields, so
+       it takes the direct handover there. The signs of a wrong turn are not
+       taken while the active fields lie outside the table, so a commit in
+       Track does not bring a channel from its running phase loop to the
+       direct handover.
+     - Not covered. No unit or top-level case commits fields outside the
+       table in Track.
+   * - R23
+     - The budget of the refinement started the first refinement word at the
+       exact phase ``e D``, without the phase error of the first unique word
+       that the VERIFY step carries. The right-turn percentiles were low by
+       about 1.5 times.
+     - Documentation
+     - ``scripts/refine_budget.py`` carries the phase error and the table was
+       made again (p90 0.000098 and p99 0.000155 at 6 dB). The wrong-turn
+       rates did not change beyond their spread.
+     - ``python3 scripts/refine_budget.py``.

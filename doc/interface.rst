@@ -1079,7 +1079,10 @@ error.
 Either of two signs of a wrong turn moves a channel in Track to Wait, and the
 next unique word found there restarts the refinement. Only unique words found
 in Pull-in or Track since the last VERIFY or restart word count, and misses
-are skipped.
+are skipped. The signs are not taken while the ``MOD``, ``UW_LEN`` and
+``FRAME_LEN`` active for the word lie outside the table, because the restart
+would then choose the direct handover, which pulls in less than the phase
+loop that is already running.
 
 * A slip, when one of the three unique words found before it also had a
   nonzero ``k``.

@@ -43,6 +43,15 @@ Missed targets
      - The frequency step taken in VERIFY from quarters of the unique word
        leaves 0.001 to 0.003 cycles per symbol, more than the QPSK
        decision-directed loop pulls in at 6 dB without a slip.
+   * - A locked channel must not slip also outside the refinement limits of
+       the carrier handover. In the reference model with the handover, QPSK
+       at 6 dB with ``UW_LEN`` 32 and ``FRAME_LEN`` 512 slips after lock in
+       32 of 100 trials (``python3 -m dv.model.acq --trials 100 --seed 1
+       --frame 512``).
+     - Outside the limits the handover is direct, and the error left by the
+       first unique word lies beyond the pull-in range of the phase loop in
+       74% of sessions at ``UW_LEN`` 32 (``python3 scripts/refine_budget.py``).
+       A refinement over a shorter baseline than a frame is not designed.
    * - Target 3, 95 of 100 trials locked within 3,000 symbols. The reference
        model locks 93 to 99 in 18 sets, with 94 at -45 dBFS from seed 1 and 93
        at -20 dBFS from seed 5101 (``python3 -m dv.model.acq --trials 100

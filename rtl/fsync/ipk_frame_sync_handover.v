@@ -272,7 +272,7 @@ module ipk_frame_sync_handover #(
           slip_new     = {slip_old[SLIP_W-2:0], slip};
           drift_new    = {drift_old[1:0], beyond, quarter_freq[23]};
           slip_twice   = slip && (slip_old != {SLIP_W{1'b0}});
-          if (refined_old && (slip_twice || drift_thrice)) begin
+          if (refined_old && in_range && (slip_twice || drift_thrice)) begin
             stage_new  = ST_WAIT;
             mode_valid = 1'b1;
             withhold   = 1'b1;

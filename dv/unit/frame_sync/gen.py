@@ -410,7 +410,8 @@ def lock_found(self, j, c, c_tail, last, word_level):
         self.post(j, "cmode", sym=s, mode=CM_TRACK, clear=0)
         self.pending.append((s, "mode", (CM_TRACK,)))
         self.stage = TRACK
-    elif self.refined and ((k != 0 and any(self.slips_before[-3:])) or drift_thrice):
+    elif self.refined and self.frame <= REFINE_LIMITS.get(n, (0, 0))[1 if self.m == 8 else 0] and (
+            (k != 0 and any(self.slips_before[-3:])) or drift_thrice):
         self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
         self.pending.append((s, "mode", (CM_HOLD,)))
         self.stage, released = WAIT, False
