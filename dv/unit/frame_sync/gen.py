@@ -44,6 +44,8 @@ MF_DELAY = 8
 # frame of the old length later in every case. Channel 3 commits a longer frame
 # that applies right after its VERIFY unique word, in the first hold stage of
 # the carrier handover, so its refinement starts again at the next unique word.
+# Channel 4 commits a frame beyond the refinement limits in Track, and two
+# slips in a row after it must not restart the refinement.
 HELD_SEED = 808
 HELD_SYMBOLS = 1500
 HELD_CASES = {
@@ -59,6 +61,10 @@ HELD_CASES = {
             ends=[100, 228, 388, 548, 708, 868, 1028, 1188, 1348],
             decide=150, apply=229, states=[(100, VERIFY), (228, LOCK)],
             handover=["verify", "apply", "restart", "first", "refine"]),
+    4: dict(frame=128, new_frame=512, miss_limit=3,
+            ends=[100, 228, 356, 484, 612, 740, 1252, 1764, 2276],
+            decide=700, apply=741, states=[(100, VERIFY), (228, LOCK)],
+            handover=["verify", "first", "refine"], slips=[1242, 1754], symbols=2300),
 }
 
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
@@ -527,6 +533,7 @@ def held_cases(out):
         stream = Stream(32, case["frame"], 16, 0.0008 * (ch + 1), 0.1 + 0.2 * ch, 0,
                         rng=np.random.default_rng(HELD_SEED + 1 + ch))
         stream.ends = case["ends"]
+        stream.slips = [(j, 0.25) for j in case.get("slips", [])]
         model = Model(stream, ch, 0)
         model.new_frame = case["new_frame"]
         model.miss_limit = case["miss_limit"]
@@ -542,7 +549,8 @@ def held_cases(out):
     notice_at, apply_at = {}, {}
     last_ch = None
     cyc = 0
-    while min(symnum.values()) < HELD_SYMBOLS or len(rows) < START:
+    limits = {ch: case.get("symbols", HELD_SYMBOLS) for ch, case in HELD_CASES.items()}
+    while any(symnum[ch] < limits[ch] for ch in HELD_CASES) or len(rows) < START:
         row = blank_row()
         if cyc < len(cfg):
             c = cfg[cyc]
@@ -553,7 +561,7 @@ def held_cases(out):
         for ch in noticed:
             row.update(nv=1, nch=ch)
         ch = int(held_rng.integers(0, len(HELD_CASES) + 1)) if cyc >= START else None
-        if ch not in HELD_CASES or ch == last_ch or symnum[ch] >= HELD_SYMBOLS:
+        if ch not in HELD_CASES or ch == last_ch or symnum[ch] >= limits[ch]:
             ch = None
         if ch is not None:
             row.update(valid=1, ch=ch)
@@ -595,6 +603,10 @@ def held_cases(out):
         steps = [h[1] for h in model.handover]
         if "handover" in case and steps[:len(case["handover"])] != case["handover"]:
             sys.exit("frame_sync gen: held ch %d took handover steps %s" % (ch, steps))
+        counted = [j for j, last, k in model.tails if k]
+        if "slips" in case and (counted != [e for e in case["ends"] if any(
+                e - 32 < j <= e for j in case["slips"])] or "wait" in steps):
+            sys.exit("frame_sync gen: held ch %d counted slips at %s, steps %s" % (ch, counted, steps))
 
 
 # Carrier handover cases, each on its own channel of a fourth instance: a

@@ -536,8 +536,8 @@ module tb_frame_sync;
     if (checked[MAIN][K_REL] < 1000 || checked[MAIN][K_STEP] < 10 || checked[MAIN][K_MODE] < 15 ||
         checked[MAIN][K_STATE] < 10 || checked[MAIN][K_POST] != 3 || checked[MAIN][K_APPLIED] != 3)
       $fatal(1, "frame_sync: too few events checked");
-    if (checked[HELD][K_REL] < 1000 || checked[HELD][K_STATE] != 13 ||
-        checked[HELD][K_POST] != 4 || checked[HELD][K_APPLIED] != 4)
+    if (checked[HELD][K_REL] < 1000 || checked[HELD][K_STATE] != 15 ||
+        checked[HELD][K_POST] != 5 || checked[HELD][K_APPLIED] != 5)
       $fatal(1, "frame_sync: too few held commit events checked");
     $display("frame_sync: handover cases, checked rel %0d step %0d mode %0d gear %0d state %0d",
              checked[HANDOVER][K_REL], checked[HANDOVER][K_STEP], checked[HANDOVER][K_MODE],
