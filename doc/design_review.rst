@@ -495,8 +495,11 @@ caused by the handover. Rows R22 and R23 come from it as well and are fixed.
        taken while the active fields lie outside the table, so a commit in
        Track does not bring a channel from its running phase loop to the
        direct handover.
-     - Not covered. No unit or top-level case commits fields outside the
-       table in Track.
+     - Unit test ``frame_sync``, held instance, channel 4 commits a
+       ``FRAME_LEN`` of 512 in Track and then slips at two unique words in a
+       row, which must not restart the refinement. On a copy of the RTL
+       without the range condition the test fails at that channel. No case
+       restarts into the direct handover after such a commit.
    * - R23
      - The budget of the refinement started the first refinement word at the
        exact phase ``e D``, without the phase error of the first unique word

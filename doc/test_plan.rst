@@ -91,7 +91,9 @@ RAM. Both runs must pass, print the same results and write the same files.
        that the phase loop misses, the direct handover at ``FRAME_LEN`` 512,
        8PSK at ``FRAME_LEN`` 512, and a phase jump inside the VERIFY unique
        word that leaves a whole turn to resolve. A held commit that applies
-       right after the VERIFY unique word restarts the refinement. Each case
+       right after the VERIFY unique word restarts the refinement, and one
+       that moves ``FRAME_LEN`` beyond the limits in Track keeps two slips in
+       a row from restarting it. Each case
        must take its planned handover steps in the vector generator, and the
        handover checker asserts the stage rules
    * - ``demapper``
