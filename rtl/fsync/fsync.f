@@ -9,5 +9,6 @@ rtl/fsync/ipk_frame_sync_apply.v
 rtl/fsync/ipk_frame_sync_frame_rom.v
 rtl/fsync/ipk_frame_sync_refine.v
 rtl/fsync/ipk_frame_sync_bound.v
+rtl/fsync/ipk_frame_sync_step.v
 rtl/fsync/ipk_frame_sync_handover.v
 rtl/fsync/ipk_frame_sync.v

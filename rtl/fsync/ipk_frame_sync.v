@@ -26,12 +26,12 @@ module ipk_frame_sync #(
     input  wire                s_sy_hold,
     input  wire                s_sy_bank,
     input  wire                s_sy_apply,
-    output reg                 cstep_valid,
-    output reg  [         5:0] cstep_ch,
-    output reg  [        15:0] cstep_symnum,
-    output reg  [        15:0] cstep_phase,
-    output reg  [        23:0] cstep_freq,
-    output reg                 cstep_clear,
+    output wire                cstep_valid,
+    output wire [         5:0] cstep_ch,
+    output wire [        15:0] cstep_symnum,
+    output wire [        15:0] cstep_phase,
+    output wire [        23:0] cstep_freq,
+    output wire                cstep_clear,
     output reg                 cmode_valid,
     output reg  [         5:0] cmode_ch,
     output reg  [        15:0] cmode_symnum,
@@ -109,10 +109,6 @@ module ipk_frame_sync #(
   localparam [SYMNUM_W-1:0] LATE_SPAN = 16'd96;
   localparam signed [SYM_W-1:0] SYM_MAX = 12'sd2047;
   localparam signed [SYM_W-1:0] SYM_MIN = -12'sd2048;
-
-  // Phase step posts wait for the refinement
-  localparam integer POST_FIRST = 16;
-  localparam integer POST_LAST = 22;
 
   // Fields carried from the configuration register to the state window
   localparam integer LATE_MOD = 0;
@@ -268,14 +264,7 @@ module ipk_frame_sync #(
 
   // Phase step posts on their way to the port
   wire                          post15;
-  reg                           post_valid_reg   [POST_FIRST:POST_LAST];
-  reg                           post_refine_reg  [POST_FIRST:POST_LAST];
-  reg                           post_clear_reg   [POST_FIRST:POST_LAST];
-  reg                           post_epoch_reg   [POST_FIRST:POST_LAST];
-  reg         [       CH_W-1:0] post_ch_reg      [POST_FIRST:POST_LAST];
-  reg         [   SYMNUM_W-1:0] post_symnum_reg  [POST_FIRST:POST_LAST];
-  reg         [           15:0] post_phase_reg   [POST_FIRST:POST_LAST];
-  reg         [           23:0] post_freq_reg    [POST_FIRST:POST_LAST];
+  wire        [   SYMNUM_W-1:0] step_symnum;
 
   // Register the slot; only on-time outputs are seen here
   always @(posedge clk) begin
@@ -734,58 +723,36 @@ module ipk_frame_sync #(
     tgear_acq <= ev15[EV_LOSS];
   end
 
-  // Delay every phase step by the seven cycles of the refinement, so that
-  // steps leave in slot order and never meet at the port
+  // Delay every phase step by the cycles of the refinement
   assign post15 = live15 && (post_verify || post_refine || post_lock || ev15[EV_LOSS]);
   assign step_rot_full = lock_phase + 16'd32;
+  assign step_symnum = symnum15 + STEP_OFFSET;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (stage = POST_FIRST; stage <= POST_LAST; stage = stage + 1) begin
-        post_valid_reg[stage] <= 1'b0;
-      end
-      cstep_valid <= 1'b0;
-    end else begin
-      post_valid_reg[POST_FIRST] <= post15;
-      for (stage = POST_FIRST + 1; stage <= POST_LAST; stage = stage + 1) begin
-        post_valid_reg[stage] <= post_valid_reg[stage-1];
-      end
-      cstep_valid <= post_valid_reg[POST_LAST] &&
-          (post_epoch_reg[POST_LAST] == epoch_vec[post_ch_reg[POST_LAST][IDX_W-1:0]]);
-    end
-  end
-
-  always @(posedge clk) begin
-    post_refine_reg[POST_FIRST] <= post_refine;
-    post_clear_reg[POST_FIRST] <= ev15[EV_LOSS];
-    post_epoch_reg[POST_FIRST] <= epoch15;
-    post_ch_reg[POST_FIRST] <= ch15;
-    post_symnum_reg[POST_FIRST] <= symnum15 + STEP_OFFSET;
-    if (post_verify) begin
-      post_phase_reg[POST_FIRST] <= verify_phase;
-      post_freq_reg[POST_FIRST]  <= verify_freq;
-    end else if (ev15[EV_LOSS]) begin
-      post_phase_reg[POST_FIRST] <= 16'd0;
-      post_freq_reg[POST_FIRST]  <= 24'd0;
-    end else begin
-      post_phase_reg[POST_FIRST] <= lock_phase;
-      post_freq_reg[POST_FIRST]  <= 24'd0;
-    end
-    for (stage = POST_FIRST + 1; stage <= POST_LAST; stage = stage + 1) begin
-      post_refine_reg[stage] <= post_refine_reg[stage-1];
-      post_clear_reg[stage]  <= post_clear_reg[stage-1];
-      post_epoch_reg[stage]  <= post_epoch_reg[stage-1];
-      post_ch_reg[stage]     <= post_ch_reg[stage-1];
-      post_symnum_reg[stage] <= post_symnum_reg[stage-1];
-      post_phase_reg[stage]  <= post_phase_reg[stage-1];
-      post_freq_reg[stage]   <= post_freq_reg[stage-1];
-    end
-    cstep_ch     <= post_ch_reg[POST_LAST];
-    cstep_symnum <= post_symnum_reg[POST_LAST];
-    cstep_phase  <= post_refine_reg[POST_LAST] ? refine_phase : post_phase_reg[POST_LAST];
-    cstep_freq   <= post_refine_reg[POST_LAST] ? refine_freq : post_freq_reg[POST_LAST];
-    cstep_clear  <= post_clear_reg[POST_LAST];
-  end
+  ipk_frame_sync_step #(
+      .NUM_CH(NUM_CH)
+  ) u_step (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .epoch_vec   (epoch_vec),
+      .post_valid  (post15),
+      .post_verify (post_verify),
+      .post_refine (post_refine),
+      .post_clear  (ev15[EV_LOSS]),
+      .post_epoch  (epoch15),
+      .post_ch     (ch15),
+      .post_symnum (step_symnum),
+      .verify_phase(verify_phase),
+      .verify_freq (verify_freq),
+      .lock_phase  (lock_phase),
+      .refine_phase(refine_phase),
+      .refine_freq (refine_freq),
+      .cstep_valid (cstep_valid),
+      .cstep_ch    (cstep_ch),
+      .cstep_symnum(cstep_symnum),
+      .cstep_phase (cstep_phase),
+      .cstep_freq  (cstep_freq),
+      .cstep_clear (cstep_clear)
+  );
 
   // Write the estimates back in the release cycle
   assign row_wr_valid = live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
