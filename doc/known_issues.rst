@@ -38,11 +38,18 @@ Missed targets
    * - Target and best figure
      - Reason
    * - A locked channel at the target 3 conditions must not slip. In the
-       reference model 36 of 100 trials slip after lock and 2 lose lock within
-       20 frames (``python3 -m dv.model.acq --trials 100 --seed 1``).
-     - The frequency step taken in VERIFY from quarters of the unique word
-       leaves 0.001 to 0.003 cycles per symbol, more than the QPSK
-       decision-directed loop pulls in at 6 dB without a slip.
+       reference model without the carrier handover 36 of 100 trials slip
+       after lock and 2 lose lock within 20 frames (``python3 -m dv.model.acq
+       --trials 100 --seed 1``). In a version of the model with the handover
+       and the frame-position move for timing slips, 2 trials slip and 2
+       lose lock with the same command.
+     - Without the handover, the frequency step taken in VERIFY from quarters
+       of the unique word leaves 0.001 to 0.003 cycles per symbol, more than
+       the QPSK decision-directed loop pulls in at 6 dB without a slip. With
+       it, the two slipping trials are wrong turns of the refinement (about
+       ``1 / FRAME_LEN`` left), each caught after one slip and one restart
+       with two frames released wrong, and the two losses of lock follow a
+       timing loop that sits most of a symbol off for three frames.
    * - A locked channel must not slip also outside the refinement limits of
        the carrier handover. In the reference model with the handover, QPSK
        at 6 dB with ``UW_LEN`` 32 and ``FRAME_LEN`` 512 slips after lock in
