@@ -48,8 +48,8 @@ Missed targets
        the QPSK decision-directed loop pulls in at 6 dB without a slip. With
        it, the two slipping trials are wrong turns of the refinement (about
        ``1 / FRAME_LEN`` left), each caught after one slip and one restart
-       with two frames released wrong, and the two losses of lock follow a
-       timing loop that sits most of a symbol off for three frames.
+       with two frames released wrong. The causes of the two losses of lock
+       were not traced in that run.
    * - A locked channel must not slip also outside the refinement limits of
        the carrier handover. In the reference model with the handover, QPSK
        at 6 dB with ``UW_LEN`` 32 and ``FRAME_LEN`` 512 slips after lock in
