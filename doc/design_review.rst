@@ -18,7 +18,7 @@ specification. Rows R17 to R19 come from a review of the two-frame handover,
 worked through on the specification with an implementation of it in a copy of
 the reference model and a symbol-level simulation. Their fixes are in the
 specification. Rows R20 and R21 come from the same review, and neither is
-caused by the handover. Rows R22 and R23 come from it as well and are fixed.
+caused by the handover. Rows R22 to R25 come from it as well and are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -436,7 +436,7 @@ caused by the handover. Rows R22 and R23 come from it as well and are fixed.
        between released.
      - Data corruption, misses target 3
      - Two slips within four found unique words move the channel to Wait, and
-       so do three quarter estimates in a row beyond ``1 / (2 L8)`` with one
+       so do three quarter estimates in a row beyond ``3 / (4 L8)`` with one
        sign, which catch a wrong turn whose unique words show no slip at all.
        The text states that frames released before the restart can carry
        rotated symbols.
@@ -510,3 +510,27 @@ caused by the handover. Rows R22 and R23 come from it as well and are fixed.
        made again (p90 0.000098 and p99 0.000155 at 6 dB). The wrong-turn
        rates did not change beyond their spread.
      - ``python3 scripts/refine_budget.py``.
+   * - R24
+     - BPSK at its SER 1e-2 point (4.32 dB), ``UW_LEN`` 32, ``FRAME_LEN`` 256,
+       with the sign of a wrong turn at a bound of ``1 / (2 L8)``. The
+       quarter estimate (rms 0.0015) passes the bound with one sign three
+       times in a row at 1.5e-3 of the unique words, so a channel with the
+       right turn count restarts about once per 150,000 symbols, and each
+       restart withholds four frames. In a model run the withheld frames
+       cost 1.3 dB of the SER at target 2.
+     - Misses target 2 for BPSK
+     - The bound is ``3 / (4 L8)``, which gives 3.0e-5 at that point and at
+       most 8.9e-7 for QPSK at 6 dB (``python3 scripts/refine_budget.py``).
+       The text gives the rate at every SER 1e-2 point.
+     - ``python3 scripts/refine_budget.py`` prints the rates. No target 2
+       run with the handover.
+   * - R25
+     - The level flag is set after the second refinement word and the next
+       unique word is missed. The channel stayed in Pull-in and released the
+       frame after the miss, although the refinement may have come from a
+       clipped word.
+     - Data corruption, one frame
+     - A miss in Pull-in with the level flag set moves the channel to Wait
+       and withholds its frame.
+     - Unit test ``frame_sync``, a hold after the second refinement word
+       followed by a missed unique word.

@@ -965,9 +965,9 @@ held commit (below).
      - The first refinement word
    * - Wait
      - Hold mode
-     - A unique word missed in Hold 1, Hold 2 or Wait, a flagged second
-       refinement word, an apply symbol in Hold 1 or Hold 2, or a sign of a
-       wrong turn in Track
+     - A unique word missed in Hold 1, Hold 2 or Wait, or in Pull-in with the
+       level flag set, a flagged second refinement word, an apply symbol in
+       Hold 1 or Hold 2, or a sign of a wrong turn in Track
    * - Pull-in
      - Phase acquisition mode
      - The second refinement word, or the VERIFY unique word or a restart
@@ -1005,8 +1005,9 @@ At each expected unique word in LOCK the frame sync acts by stage:
      - With the level flag set in the refined handover, a restart word.
        Otherwise handled as any unique word found in LOCK, and the carrier
        back switches to phase tracking mode. Moves to Track.
-     - Stays in Pull-in
-     - Released, except after a restart word
+     - Stays in Pull-in. With the level flag set in the refined handover,
+       switches the carrier back to hold mode and moves to Wait.
+     - Released, except after a restart word or a miss that moves to Wait
    * - Track
      - Handled as any unique word found in LOCK. In the refined handover, the
        word then switches the carrier back to hold mode and moves to Wait when
@@ -1086,7 +1087,7 @@ loop that is already running.
 
 * A slip, when one of the three unique words found before it also had a
   nonzero ``k``.
-* A quarter estimate, formed like ``df`` in VERIFY, that exceeds ``1 / (2
+* A quarter estimate, formed like ``df`` in VERIFY, that exceeds ``3 / (4
   L8)`` in magnitude, when the quarter estimates of the two unique words found
   before it also exceeded it with the same sign. ``L8`` is ``FRAME_LEN`` with
   every bit below its eight leading bits cleared.
@@ -1107,12 +1108,42 @@ carry rotated symbols, and the restart itself withholds four frames.
 
 Two slips, rather than one, are needed because a slip of the phase loop can
 also come from noise in a channel with the right turn count. Likewise a single
-quarter estimate beyond the bound is no sign of a wrong turn. In a channel
-with the right turn count at 6 dB, ``UW_LEN`` 32 and ``FRAME_LEN`` 256, one
-quarter estimate exceeds ``1 / (2 L8)`` with a given sign in 5.3% of the
-unique words, and three in a row with one sign occur at 3.0e-4 of them
-(``python3 scripts/refine_budget.py``). Each such case restarts the refinement
-with no need and withholds four frames.
+quarter estimate beyond the bound is no sign of a wrong turn, and the bound
+lies at three quarters of the error of a wrong turn rather than at half of it,
+because at the SER 1e-2 point of BPSK (4.32 dB) the quarter estimate of a
+32-symbol unique word spreads over most of ``1 / (2 L8)``. The table gives,
+for a channel with the right turn count, the share of unique words whose
+quarter estimate exceeds ``3 / (4 L8)`` with a given sign and the share at
+which three in a row do so, from ``python3 scripts/refine_budget.py``. Each
+such case restarts the refinement with no need and withholds four frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0, ``UW_LEN``, ``FRAME_LEN``
+     - One estimate beyond the bound
+     - Three in a row
+   * - 4.32 dB, 24, 160
+     - 2.2%
+     - 2.2e-5
+   * - 4.32 dB, 32, 256
+     - 2.5%
+     - 3.0e-5
+   * - 4.32 dB, 64, 720
+     - 2.1%
+     - 1.9e-5
+   * - 6 dB, 32, 256
+     - 0.76%
+     - 8.9e-7
+   * - 8.22 dB, 32, 256
+     - 0.075%
+     - 8.4e-10
+   * - 13.55 dB, 32, 560
+     - 0.34%
+     - 7.6e-8
+   * - 13.55 dB, 16, 200
+     - 0.41%
+     - 1.4e-7
 
 The level flag marks a refinement that may come from outputs clipped or
 scaled by a step of the input level. The frame sync clears it at the end of
@@ -1132,9 +1163,10 @@ because the carrier is held there and the refinement measures phase on the
 unique words only. A flag set by the end of the second refinement word moves
 the channel to Wait, so that the restart takes a unique word whose own window
 lies a frame after the step. A flag set after it, by an output ``E3 + 1 ..
-E3 + 96``, makes the next unique word found in Pull-in a restart word. The
-frame after the second refinement word is not released, so nothing that it
-carries leaves before the restart.
+E3 + 96``, makes the next unique word found in Pull-in a restart word, and a
+unique word missed in Pull-in moves the channel to Wait. The frame after the
+second refinement word is not released, so no frame that the refinement may
+have turned leaves before the restart.
 
 A saturated output, rather than the large test of the symbol gain, sets the
 flag, because noise alone reaches twice ``A_ref`` on a few percent of the

@@ -385,18 +385,18 @@ Weaknesses
        sums from ``ipk_rrc_filter`` to ``ipk_symbol_gain`` pass two adder
        levels).
    * - A wrong turn of the carrier refinement whose phase loop slips only
-       every few frames, with quarter estimates within ``1 / (2 L8)``, is
+       every few frames, with quarter estimates within ``3 / (4 L8)``, is
        caught only at the second slip within four unique words. The frames
        released before that carry rotated symbols.
      - The two signs of a wrong turn are the slips and the quarter estimate.
        Tighter rules would restart channels with the right turn count more
        often.
-   * - Three quarter estimates in a row beyond ``1 / (2 L8)`` with one sign
-       restart the refinement in a channel with the right turn count at 3.0e-4
-       of the unique words (QPSK, 6 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256), and
-       each restart withholds four frames.
-     - The bound is half of the error that a wrong turn leaves, and the
-       quarter estimate spreads over most of it at the Es/N0 of the budget.
+   * - Three quarter estimates in a row beyond ``3 / (4 L8)`` with one sign
+       restart the refinement in a channel with the right turn count at 3.0e-5
+       of the unique words for BPSK at 4.32 dB (``UW_LEN`` 32, ``FRAME_LEN``
+       256), and each restart withholds four frames.
+     - The quarter estimate of a 32-symbol unique word spreads over most of
+       the bound at the SER 1e-2 point of BPSK.
    * - The refinement limits are fixed per modulation at one Es/N0 (6 dB for
        BPSK and QPSK, 13 dB for 8PSK). BPSK at 4.3 dB takes the wrong turn in
        2.3% of refinements, and settings outside the limits keep the direct

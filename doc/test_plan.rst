@@ -86,7 +86,8 @@ RAM. Both runs must pass, print the same results and write the same files.
        The carrier handover runs on every channel, and a fourth instance takes
        its cases: a missed first refinement word, two slips two unique words
        apart in Track, the level hold in the second refinement word and just
-       after it, saturated outputs in the VERIFY unique word, a hold between
+       after it (once before a found and once before a missed unique word),
+       saturated outputs in the VERIFY unique word, a hold between
        the words that must not count, a frequency ramp of one cycle per frame
        that the phase loop misses, the direct handover at ``FRAME_LEN`` 512,
        8PSK at ``FRAME_LEN`` 512, and a phase jump inside the VERIFY unique

@@ -30,6 +30,8 @@ WRONG_BOUND = 0.006
 VERIFY_TH = 64
 # Frequency error that the acquisition gear pulls in for QPSK at 6 dB
 PULL_IN = 0.0004
+# Bound on the quarter estimate of a sign of a wrong turn, in cycles per frame
+DRIFT_BOUND = 0.75
 
 
 def leading8(value):
@@ -108,14 +110,16 @@ def main():
         print(f"Es/N0  6.0 dB UW_LEN {length:2d}: VERIFY error above {PULL_IN} in "
               f"{np.mean(np.abs(error) > PULL_IN) * 100:4.1f}% of trials", flush=True)
 
-    # report how often a channel with the right turn count looks like a wrong turn
-    for esn0, length, frame in ((6.0, 32, 256), (13.0, 32, 560)):
-        found, estimate, _ = unique_word(rng, length, esn0, np.zeros((args.trials, length)))
-        bound = 1 / (2 * leading8(frame))
+    # report how often a channel with the right turn count looks like a wrong
+    # turn, at the Es/N0 of each modulation's SER 1e-2 point and of the budget
+    for esn0, length, frame in ((4.32, 24, 160), (4.32, 32, 256), (4.32, 64, 720), (6.0, 32, 256),
+                                (8.22, 32, 256), (13.55, 32, 560), (13.55, 16, 200)):
+        found, estimate, _ = unique_word(rng, length, esn0, np.zeros((4 * args.trials, length)))
+        bound = DRIFT_BOUND / leading8(frame)
         above = np.mean(estimate[found] > bound)
-        print(f"Es/N0 {esn0:4.1f} dB UW_LEN {length:2d} FRAME_LEN {frame:4d}: quarter estimate above "
-              f"1/(2 L8) in {above * 100:.2f}% of unique words, three in a row with one sign "
-              f"{2 * above ** 3:.1e}", flush=True)
+        print(f"Es/N0 {esn0:5.2f} dB UW_LEN {length:2d} FRAME_LEN {frame:4d}: quarter estimate above "
+              f"{DRIFT_BOUND}/L8 in {above * 100:.3f}% of unique words, three in a row with one "
+              f"sign {2 * above ** 3:.1e}", flush=True)
 
     if failures:
         print(f"refine_budget: {failures} limits above {WRONG_BOUND * 100:.1f}% wrong turns")

@@ -73,7 +73,8 @@ module ipk_frame_sync_handover_sva (
   // A hold is posted only to a carrier in a phase mode
   a_hold_from_phase :
   assert property (mode_valid && mode == CMODE_HOLD |->
-                   lock_found && (stage_old == ST_PULLIN || stage_old == ST_TRACK));
+                   (lock_found && (stage_old == ST_PULLIN || stage_old == ST_TRACK)) ||
+                   (lock_miss && stage_old == ST_PULLIN && flag_old));
 
   // The direct handover never restarts
   a_direct_no_restart :
@@ -103,6 +104,8 @@ module ipk_frame_sync_handover_sva (
   cover property (slot15_live && apply && (stage_old == ST_HOLD1 || stage_old == ST_HOLD2));
   c_restart_late :
   cover property (slot15_live && lock_found && stage_old == ST_PULLIN && refined_old && flag_old);
+  c_flagged_miss :
+  cover property (slot15_live && lock_miss && stage_old == ST_PULLIN && flag_old);
   c_track_to_wait :
   cover property (slot15_live && lock_found && stage_old == ST_TRACK && stage_new == ST_WAIT);
   c_direct :

@@ -1,4 +1,4 @@
-// Half a turn per frame as a frequency bound
+// Three quarters of a turn per frame as a frequency bound
 
 module ipk_frame_sync_bound (
     input  wire        clk,
@@ -14,6 +14,7 @@ module ipk_frame_sync_bound (
   reg  [LEAD_W-1:0] lead_pos_reg   [1:2];
   wire [      15:0] recip;
   reg  [      15:0] recip_reg;
+  wire [      16:0] triple;
 
   // Normalize the frame length to its eight leading bits; it is never below 128
   always @(*) begin
@@ -48,18 +49,17 @@ module ipk_frame_sync_bound (
       .value(recip)
   );
 
+  assign triple = {recip_reg, 1'b0} + {1'b0, recip_reg};
+
   always @(posedge clk) begin
     recip_reg       <= recip;
     lead_pos_reg[2] <= lead_pos_reg[1];
   end
 
-  // 2^23 / L8 in 2^-24 cycles per symbol is the reciprocal times 2^(8 - p)
+  // 3 2^22 / L8 in 2^-24 cycles per symbol is three times the reciprocal
+  // shifted right by p - 7
   always @(posedge clk) begin
-    if (lead_pos_reg[2] == 4'd7) begin
-      bound <= {recip_reg, 1'b0};
-    end else begin
-      bound <= {1'b0, recip_reg} >> (lead_pos_reg[2] - 4'd8);
-    end
+    bound <= triple >> (lead_pos_reg[2] - 4'd7);
   end
 
 endmodule

@@ -184,7 +184,7 @@ module ipk_frame_sync_handover #(
   assign flag_now = flag_old || word_level;
   assign centre = slot15_symnum - {10'd0, uw_len[6:1]};
 
-  // Compare the quarter estimate with half a turn per frame. The history keeps
+  // Compare the quarter estimate with three quarters of a turn per frame. The history keeps
   // the bound test and the sign of the last two found words.
   assign freq_mag = quarter_freq[23] ? -quarter_freq : quarter_freq;
   assign beyond = (freq_mag > {7'd0, bound});
@@ -305,6 +305,14 @@ module ipk_frame_sync_handover #(
     if (lock_miss && (stage_old != ST_PULLIN) && (stage_old != ST_TRACK)) begin
       stage_new = ST_WAIT;
       withhold  = 1'b1;
+    end
+
+    // A flagged pull-in holds the carrier at a miss as well
+    if (lock_miss && (stage_old == ST_PULLIN) && refined_old && flag_old) begin
+      stage_new  = ST_WAIT;
+      mode_valid = 1'b1;
+      mode       = CMODE_HOLD;
+      withhold   = 1'b1;
     end
 
     row_new = {

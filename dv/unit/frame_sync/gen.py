@@ -355,6 +355,12 @@ class Model:
                         if held:
                             self.stage = WAIT
                             self.handover.append((j, "miss"))
+                        elif self.stage == PULLIN and self.refined and self.flag:
+                            held = True
+                            self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
+                            self.pending.append((s, "mode", (CM_HOLD,)))
+                            self.stage = WAIT
+                            self.handover.append((j, "flagmiss"))
                         self.desc = (j, not held, False, 0)
         if self.state != old_state:
             self.post(j, "state", value=self.state)
@@ -408,7 +414,7 @@ def lock_found(self, j, c, c_tail, last, word_level):
         self.pending.append((s, "step", (rot, 0.0, False)))
     released = True
     dq = quarter_estimate(self.p, n)
-    drift = (abs(dq) > 1 / (2 * leading8(self.frame)), dq < 0)
+    drift = (abs(dq) > 0.75 / leading8(self.frame), dq < 0)
     drift_thrice = drift[0] and len(self.drifts) >= 2 and all(
         d == (True, drift[1]) for d in self.drifts[-2:])
     self.drifts.append(drift)
@@ -625,7 +631,8 @@ HANDOVER_CASES = {
     1: dict(n=32, frame=128, mod=4, freq=-0.004, symbols=2200,
             plan=["verify", "first", "flag", "restart", "first", "refine"]),
     2: dict(n=32, frame=128, mod=4, freq=0.002, symbols=2200,
-            plan=["verify", "first", "refine", "restart", "first", "refine"]),
+            plan=["verify", "first", "refine", "restart", "first", "refine", "flagmiss", "restart",
+                  "first", "refine"]),
     3: dict(n=32, frame=128, mod=4, freq=0.0035, symbols=2200,
             plan=["verify", "first", "flag", "restart", "first", "flag", "restart", "first",
                   "refine"]),
@@ -657,7 +664,8 @@ def handover_cases(out):
     models[0].st.missing = {3}
     models[0].st.slips = [(frames[0][8] - 10, 0.25), (frames[0][10] - 10, 0.25)]
     models[1].st.holds = [(frames[1][4] - 5, frames[1][4] - 3)]
-    models[2].st.holds = [(frames[2][4] + 60, frames[2][4] + 61)]
+    models[2].st.holds = [(frames[2][4] + 60, frames[2][4] + 61), (frames[2][7] + 60, frames[2][7] + 60)]
+    models[2].st.missing = {8}
     models[3].st.gains = [(frames[3][2] - 8, frames[3][2] - 2, 5.0)]
     models[3].st.holds = [(frames[3][5] - 20, frames[3][5] - 20)]
     models[4].st.holds = [(frames[4][2] + 130, frames[4][2] + 140)]
