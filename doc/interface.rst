@@ -724,6 +724,57 @@ with the frame start flag on its first symbol, except for the payload that
 follows the unique word that moved the channel into LOCK. A frame whose unique
 word was missed is still released while the channel stays in LOCK.
 
+The timing loop can slip by one whole symbol in LOCK, mostly at low Es/N0.
+Every later unique word then ends one symbol before or after its expected end,
+where the soft correlation misses it, and the payload that follows is shifted
+by one symbol. The hard-decision correlator of SEARCH runs in every state, so
+the frame sync tests a missed unique word with it. ``H_j`` is true when the
+metric ``Lambda`` of the ``N`` symbols that end at ``j`` reaches the search
+threshold. A unique word missed at ``E`` that leaves the channel in LOCK is
+handled as follows:
+
+* When ``H_E`` is true, the alignment is confirmed and the payload that follows
+  is released, as above.
+* When ``H_E`` is false, the payload that follows is not released. If exactly
+  one of ``H_(E-1)`` and ``H_(E+1)`` is true, the frame sync moves the frame
+  timing by that symbol at ``E + 1``. The next unique word is then expected to
+  end at ``E - 1 + FRAME_LEN`` or ``E + 1 + FRAME_LEN``, and the soft
+  correlation window moves with it. If both or neither are true, the frame
+  timing stays.
+
+The frame timing is not moved while a held commit of the channel waits for its
+apply symbol, that is, when the apply symbol ``A`` was decided at ``E + 1`` or
+earlier and ``A >= E + 1``. That apply symbol was placed from the old timing,
+and the miss is handled as one in which neither neighbour is true. Nothing is
+moved in VERIFY, at a found unique word or at a miss that returns the channel
+to SEARCH, so a move needs ``MISS_LIMIT`` of 2 or more. A move leaves the
+carrier and timing loops, the amplitude, the noise estimate and the rotation
+as they were. It counts only as the miss that it follows, in ``UW_MISSES``,
+and raises no event of its own. At the output it shows as one frame that is
+not delivered.
+
+The rule withholds a frame only where the soft and the hard correlation both
+miss an expected unique word, which at the SER 1e-2 points of the symbol error
+rate target happens almost only after a slip. In the reference model run of
+``ser_sps28.txt`` at seed 1 (``python3 -m dv.model.gen``), the QPSK and 8PSK
+channels at 8.22 and 13.55 dB miss none of the more than 500 unique words that
+each meets in LOCK, and the BPSK channel at 4.32 dB misses only the unique
+words after its two timing slips. A slip then costs one frame when the first
+missed unique word is found beside its expected end, and one more frame for
+each further miss.
+
+The payload after a found unique word is never withheld by this rule, so every
+frame released after a found unique word still carries the rotation that the
+word shows. The frame in whose payload the timing slips was released before
+the slip could be seen. Its payload is shifted by one symbol from the slip on,
+and the rule cannot withhold it.
+
+The test relies on a pattern whose hard metric one or two symbols away from
+its own position stays well below the search threshold, whatever the data next
+to it. With a pattern that correlates strongly at those offsets, a miss that no
+slip caused can move the frame timing, and the next unique word then moves it
+back at the cost of one more miss and one more frame.
+
 Demapper and output FIFOs
 -------------------------
 
