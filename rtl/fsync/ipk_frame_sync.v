@@ -147,6 +147,7 @@ module ipk_frame_sync #(
   wire                          slot2_bank;
   wire                          slot3_apply;
   wire                          slot9_apply;
+  wire                          slot9_held;
 
   // Configuration row and its carried fields
   wire        [     UW_MAX-1:0] pattern3;
@@ -208,6 +209,8 @@ module ipk_frame_sync #(
   wire                          ev_verify_miss;
   wire                          ev_hit;
   wire        [   SYMNUM_W-1:0] frame_offset;
+  wire                          move_valid;
+  wire                          move_late;
   wire                          payload;
   reg         [            1:0] state10_reg;
   reg         [       EV_W-1:0] event_reg        [10:DEPTH-1];
@@ -410,7 +413,7 @@ module ipk_frame_sync #(
       .restart_ch   (restart_ch)
   );
 
-  assign note_post = live9 && ev_hit;
+  assign note_post = live9 && (ev_hit || move_valid);
   assign note_post_data = {uw_end_new, symnum9[NOTE_TAG_W-1:0]};
 
   // Search the hard decisions and evaluate the soft correlation. The search
@@ -486,6 +489,9 @@ module ipk_frame_sync #(
       .miss_limit     (late9[LATE_MISS+:4]),
       .hit            (hit_reg),
       .found          (found_d9_reg),
+      .miss_release   (hit_reg),
+      .move_valid     (move_valid),
+      .move_late      (move_late),
       .state_old      (state_old),
       .uw_end_old     (uw_end_old),
       .state_new      (state_new),
@@ -499,6 +505,26 @@ module ipk_frame_sync #(
       .ev_hit         (ev_hit),
       .frame_offset   (frame_offset),
       .payload        (payload)
+  );
+
+  // Test the neighbours of a unique word missed in LOCK
+  ipk_frame_sync_realign #(
+      .NUM_CH(NUM_CH)
+  ) u_realign (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch),
+      .slot8_valid  (valid_reg[8]),
+      .slot8_ch     (ch_reg[8]),
+      .slot9_live   (live9),
+      .slot9_ch     (ch_reg[9]),
+      .locked       (state_old == FS_LOCK),
+      .hit          (hit_reg),
+      .lock_miss    (ev_lock_miss),
+      .commit_held  (slot9_held),
+      .move_valid   (move_valid),
+      .move_late    (move_late)
   );
 
   // Hold commits and choose their apply points
@@ -529,6 +555,7 @@ module ipk_frame_sync #(
       .slot2_bank   (slot2_bank),
       .slot3_apply  (slot3_apply),
       .slot9_apply  (slot9_apply),
+      .slot9_held   (slot9_held),
       .apost_valid  (apost_valid),
       .apost_ch     (apost_ch),
       .apost_symnum (apost_symnum),

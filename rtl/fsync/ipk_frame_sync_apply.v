@@ -27,6 +27,7 @@ module ipk_frame_sync_apply #(
     output wire              slot2_bank,
     output wire              slot3_apply,
     output wire              slot9_apply,
+    output wire              slot9_held,
     output reg               apost_valid,
     output reg  [       5:0] apost_ch,
     output reg  [      15:0] apost_symnum,
@@ -92,6 +93,7 @@ module ipk_frame_sync_apply #(
   assign slot2_bank  = bank_reg[2];
   assign slot3_apply = apply_reg[3] && armed_reg[slot3_ch[IDX_W-1:0]];
   assign slot9_apply = apply_reg[9] && armed_reg[slot9_ch[IDX_W-1:0]];
+  assign slot9_held  = armed_reg[slot9_ch[IDX_W-1:0]] || take_reg[9];
 
   // Choose the apply point of a held commit and post its on-time output to the
   // timing front, which is MF_DELAY symbols ahead of the matched filter output

@@ -19,6 +19,9 @@ module ipk_frame_sync_lock #(
     input  wire [ 3:0] miss_limit,
     input  wire        hit,
     input  wire        found,
+    input  wire        miss_release,
+    input  wire        move_valid,
+    input  wire        move_late,
     output wire [ 1:0] state_old,
     output wire [15:0] uw_end_old,
     output reg  [ 1:0] state_new,
@@ -138,13 +141,19 @@ module ipk_frame_sync_lock #(
       end
     endcase
 
+    // Move the next end by the symbol that the shift test found
+    if (move_valid) begin
+      uw_end_new = move_late ? uw_end_old + 16'd1 : uw_end_old - 16'd1;
+    end
+
     // The frame after an apply point has the new length
     if (slot9_apply && (state_old == FS_LOCK)) begin
       uw_end_new = slot9_symnum - 16'd1 + {3'd0, frame_len};
     end
   end
 
-  // Release the payload that follows a unique word in LOCK
+  // Release the payload that follows a unique word in LOCK, after a miss only
+  // when the hard decisions still hit at the expected end
   assign desc_update = ev_verify_found || ev_lock_found || ev_lock_miss || ev_loss;
   assign frame_offset = slot9_symnum - desc_end_old;
   assign payload_len = {3'd0, frame_len} - {9'd0, uw_len};
@@ -156,7 +165,7 @@ module ipk_frame_sync_lock #(
     miss_new,
     tracked_new,
     desc_update ? slot9_symnum : desc_end_old,
-    desc_update ? (ev_lock_found || ev_lock_miss) : release_old
+    desc_update ? (ev_lock_found || (ev_lock_miss && miss_release)) : release_old
   };
 
 endmodule
