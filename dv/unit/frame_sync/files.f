@@ -7,3 +7,4 @@ rtl/macros/fakeregfile_128x64.v
 -f rtl/fsync/fsync.f
 dv/sva/ipk_frame_sync_sva.sv
 dv/sva/ipk_frame_sync_slip_sva.sv
+dv/sva/ipk_frame_sync_realign_sva.sv

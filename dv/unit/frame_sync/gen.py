@@ -55,6 +55,29 @@ HELD_CASES = {
             states=[(100, VERIFY), (356, LOCK), (612, SEARCH), (652, VERIFY), (908, LOCK)]),
 }
 
+# One-symbol shifts of the framing in LOCK, each on its own channel of a fourth
+# instance. Channel 0 drops a symbol before the unique word that ends at 867, so
+# the frame sync misses it at 868 and moves early. Channel 1 adds a symbol and
+# moves late. Channel 2 sends no unique word at 868, so that frame is withheld
+# and nothing moves. Channel 3 shifts early while a held commit waits for its
+# apply symbol 869, so the move waits for the next miss at 1124. Channel 4 has
+# MISS_LIMIT 1 and loses lock at the first miss instead.
+SHIFT_SEED = 909
+SHIFT_SYMBOLS = 1800
+SHIFT_CASES = {
+    0: dict(ends=[100, 356, 612, 867, 1123, 1379, 1635], moves=[(869, -1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)]),
+    1: dict(ends=[100, 356, 612, 869, 1125, 1381, 1637], moves=[(869, 1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)]),
+    2: dict(ends=[100, 356, 612, 1124, 1380, 1636], moves=[], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)]),
+    3: dict(ends=[100, 356, 612, 867, 1123, 1379, 1635], moves=[(1125, -1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)], decide=830, apply=869),
+    4: dict(ends=[100, 356, 612, 867, 1123, 1379, 1635], moves=[], miss_limit=1,
+            states=[(100, VERIFY), (356, LOCK), (868, SEARCH), (1123, VERIFY), (1379, LOCK)]),
+}
+SHIFT_WITHHELD = {0: [868], 1: [868], 2: [868], 3: [868, 1124], 4: []}
+
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
 # count it as (frame, J, k)), a negative position lying in the frame before.
 # The QPSK slip at the middle of the unique word takes |C|^2 below the found
@@ -147,6 +170,23 @@ class Model:
         self.tails = []
         self.apply, self.armed, self.new_frame = None, False, None
         self.miss_limit = MISS_LIMIT
+        self.shift_test = None
+        self.moves = []
+        self.withheld = []
+
+    def hard_hit(self, back=0):
+        """Search hit of the n hard decisions that end back symbols ago."""
+        n, q = self.n, self.n // 4
+        if len(self.hist) < n + back:
+            return False
+        h = self.hist[len(self.hist) - n - back:len(self.hist) - back]
+        u = self.st.uw
+        lam2 = 0
+        for m in range(4):
+            pm = sum(u[i] * h[i] for i in range(m * q, (m + 1) * q))
+            a, b = abs(pm.real), abs(pm.imag)
+            lam2 += int(2 * max(a, b) + min(a, b))
+        return lam2 * 256 >= 3 * n * self.th_search
 
     def front(self, j):
         true, extra = self.st.true_phase(j)
@@ -193,6 +233,8 @@ class Model:
 
     def step(self, j, yi, yq, acquired=True):
         n, q = self.n, self.n // 4
+        # A held commit decided by now keeps the frame timing where it is
+        held = self.apply is not None and self.armed
         if self.apply is not None and j == self.apply:
             # The frame from the apply symbol on has the committed length
             self.frame = self.new_frame
@@ -212,6 +254,16 @@ class Model:
                 self.p[off // q] += u[off] * y
                 self.w += yi * yi + yq * yq
         old_state = self.state
+
+        # Move the frame timing when one neighbour of a missed end hits
+        if self.shift_test is not None:
+            early = self.shift_test
+            self.shift_test = None
+            late = self.hard_hit()
+            if self.state == LOCK and not held and early != late:
+                shift = 1 if late else -1
+                self.end += shift
+                self.moves.append((j, shift))
         if self.state == SEARCH:
             if len(self.hist) >= n:
                 h = self.hist[-n:]
@@ -278,8 +330,13 @@ class Model:
                         self.desc = (j, False, False, 0)
                         self.armed = False
                     else:
+                        # Release only a frame whose hard decisions still hit here
+                        centre = self.hard_hit()
                         self.end = j + self.frame
-                        self.desc = (j, True, False, 0)
+                        self.desc = (j, centre, False, 0)
+                        if not centre:
+                            self.withheld.append(j)
+                            self.shift_test = self.hard_hit(1)
         if self.state != old_state:
             self.post(j, "state", value=self.state)
         e, rel, slip, rot = self.desc
@@ -459,6 +516,86 @@ def held_cases(out):
             ch, states, case["decide"], apply_at.get(ch), model.gap))
         if apply_at.get(ch) != case["apply"] or states != case["states"]:
             sys.exit("frame_sync gen: held ch %d does not follow its planned path" % ch)
+
+
+def shift_cases(out):
+    """Write the slots and events of the framing shift instance."""
+    shift_rng = np.random.default_rng(SHIFT_SEED)
+    models = {}
+    cfg = []
+    for ch, case in SHIFT_CASES.items():
+        stream = Stream(32, 256, 16, 0.0005 * (ch + 1), 0.15 + 0.2 * ch, 0,
+                        rng=np.random.default_rng(SHIFT_SEED + 1 + ch))
+        stream.ends = case["ends"]
+        model = Model(stream, ch, 0)
+        model.new_frame = 256
+        model.miss_limit = case["miss_limit"]
+        models[ch] = model
+        mode = (case["miss_limit"] << 12) | 0x301
+        for bank in (0, 1):
+            cfg += [(ch, 1, mode, bank), (ch, 3, frame_word(32, 256), bank),
+                    (ch, 4, 0xD4F208B8, bank), (ch, 5, 0x7A687E0E, bank),
+                    (ch, 10, (TH_VERIFY << 8) | TH_SEARCH, bank)]
+
+    rows = []
+    symnum = {ch: 0 for ch in SHIFT_CASES}
+    notice_at, apply_at = {}, {}
+    last_ch = None
+    cyc = 0
+    while min(symnum.values()) < SHIFT_SYMBOLS or len(rows) < START:
+        row = blank_row()
+        if cyc < len(cfg):
+            c = cfg[cyc]
+            row.update(cv=1, cch=c[0], cw=c[1], cd=c[2], cb=c[3])
+        noticed = [ch for ch, at in notice_at.items() if cyc == at]
+        for ch in noticed:
+            row.update(nv=1, nch=ch)
+        ch = int(shift_rng.integers(0, len(SHIFT_CASES) + 1)) if cyc >= START else None
+        if ch not in SHIFT_CASES or ch == last_ch or symnum[ch] >= SHIFT_SYMBOLS:
+            ch = None
+        if ch is not None:
+            row.update(valid=1, ch=ch)
+            if shift_rng.random() < 0.12:
+                row.update(i=int(shift_rng.integers(-900, 900)), q=int(shift_rng.integers(-900, 900)),
+                           sym=symnum[ch] & 0xFFFF)
+            else:
+                model, j, case = models[ch], symnum[ch], SHIFT_CASES[ch]
+                if ch in notice_at and cyc > notice_at[ch] and ch not in apply_at:
+                    apply_at[ch] = model.decide(j)
+                    if j != case["decide"]:
+                        sys.exit("frame_sync gen: shift ch %d decided at %d" % (ch, j))
+                yi, yq = model.front(j)
+                acquired = j >= ACQ_FROM
+                model.step(j, yi, yq, acquired)
+                row.update(ontime=1 + 2 * int(acquired), i=yi, q=yq, sym=j & 0xFFFF)
+                if ch in apply_at:
+                    row.update(bank=int(j >= apply_at[ch]), apply=int(j == apply_at[ch]))
+                if "decide" in case and j == case["decide"] - 1:
+                    notice_at[ch] = cyc + 1
+                symnum[ch] += 1
+        last_ch = ch
+        rows.append(row)
+        cyc += 1
+    rows += [blank_row() for _ in range(60)]
+
+    write_slots(f"{out}/shift_slots.txt", rows)
+    counts, _ = write_expect(f"{out}/shift_expect.txt", models.values(), lambda model, j, kind: True)
+    print("frame_sync gen: framing shift instance, cycles %d, expected %s" % (len(rows), counts))
+
+    # Require each case to take exactly its planned path
+    for ch, case in SHIFT_CASES.items():
+        model = models[ch]
+        states = [(j, kw["value"]) for j, kind, kw in model.events if kind == "state"]
+        starts = [j - 1 for j, kind, kw in model.events if kind == "rel" and kw["sof"]]
+        print("  shift ch %d states %s, moves %s, frame starts %s, withheld after %s" % (
+            ch, states, model.moves, starts, model.withheld))
+        if states != case["states"] or model.moves != case["moves"]:
+            sys.exit("frame_sync gen: shift ch %d does not follow its planned path" % ch)
+        if model.withheld != SHIFT_WITHHELD[ch]:
+            sys.exit("frame_sync gen: shift ch %d withholds after %s, planned %s" % (
+                ch, model.withheld, SHIFT_WITHHELD[ch]))
+    if apply_at.get(3) != SHIFT_CASES[3]["apply"]:
+        sys.exit("frame_sync gen: shift ch 3 applies at %s" % apply_at.get(3))
 
 
 def main():
@@ -669,6 +806,7 @@ def main():
             sys.exit("frame_sync gen: ch %d flags %d slips, planned %d" % (ch, flags, len(planned)))
 
     held_cases(OUT)
+    shift_cases(OUT)
 
 
 if __name__ == "__main__":

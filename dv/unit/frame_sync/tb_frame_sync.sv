@@ -18,7 +18,8 @@ module tb_frame_sync;
   localparam int MAIN = 0;
   localparam int ALONE = 1;
   localparam int HELD = 2;
-  localparam int INSTANCES = 3;
+  localparam int SHIFT = 3;
+  localparam int INSTANCES = 4;
 
   typedef struct packed {
     logic [31:0] sess;
@@ -29,8 +30,9 @@ module tb_frame_sync;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  // Three instances: all channels interleaved, channel 0 alone, and the held
-  // commits that meet a search hit near their apply symbol
+  // Four instances: all channels interleaved, channel 0 alone, the held
+  // commits that meet a search hit near their apply symbol, and framing shifts
+  // of one symbol in LOCK
   logic [NUM_CH-1:0] epoch_vec[INSTANCES];
   logic cfg_valid[INSTANCES];
   logic [5:0] cfg_ch[INSTANCES];
@@ -404,19 +406,24 @@ module tb_frame_sync;
     int fd_slots;
     int fd_alone;
     int fd_held;
+    int fd_shift;
     bit done_main;
     bit done_alone;
     bit done_held;
+    bit done_shift;
     int pending;
 
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     load_expect(MAIN, "expect.txt");
     load_expect(HELD, "held_expect.txt");
+    load_expect(SHIFT, "shift_expect.txt");
 
     fd_slots = $fopen({out_dir, "/slots.txt"}, "r");
     fd_alone = $fopen({out_dir, "/alone.txt"}, "r");
     fd_held  = $fopen({out_dir, "/held_slots.txt"}, "r");
-    if (fd_slots == 0 || fd_alone == 0 || fd_held == 0) $fatal(1, "cannot open slot files");
+    fd_shift = $fopen({out_dir, "/shift_slots.txt"}, "r");
+    if (fd_slots == 0 || fd_alone == 0 || fd_held == 0 || fd_shift == 0)
+      $fatal(1, "cannot open slot files");
 
     for (int d = 0; d < INSTANCES; d++) begin
       epoch_vec[d] = '0;
@@ -434,18 +441,22 @@ module tb_frame_sync;
     done_main = 1'b0;
     done_alone = 1'b0;
     done_held = 1'b0;
+    done_shift = 1'b0;
     cycle = 0;
-    while (!done_main || !done_alone || !done_held) begin
+    while (!done_main || !done_alone || !done_held || !done_shift) begin
       if (!done_main) drive(MAIN, fd_slots, done_main);
       else drive(MAIN, 0, done_main);
       if (!done_alone) drive(ALONE, fd_alone, done_alone);
       else drive(ALONE, 0, done_alone);
       if (!done_held) drive(HELD, fd_held, done_held);
       else drive(HELD, 0, done_held);
+      if (!done_shift) drive(SHIFT, fd_shift, done_shift);
+      else drive(SHIFT, 0, done_shift);
       @(posedge clk);
 
       check_outputs(MAIN);
       check_outputs(HELD);
+      check_outputs(SHIFT);
       if (apost_valid[ALONE] || applied_valid[ALONE]) fail("channel 0 alone posted an apply point");
       trace(MAIN);
       trace(ALONE);
@@ -494,6 +505,9 @@ module tb_frame_sync;
     $display("frame_sync: held commits, checked rel %0d state %0d apply posts %0d applied %0d",
              checked[HELD][K_REL], checked[HELD][K_STATE], checked[HELD][K_POST],
              checked[HELD][K_APPLIED]);
+    $display("frame_sync: framing shifts, checked rel %0d state %0d apply posts %0d applied %0d",
+             checked[SHIFT][K_REL], checked[SHIFT][K_STATE], checked[SHIFT][K_POST],
+             checked[SHIFT][K_APPLIED]);
     if (errors != 0) $fatal(1, "frame_sync: %0d errors", errors);
     if (checked[MAIN][K_REL] < 1000 || checked[MAIN][K_STEP] < 10 || checked[MAIN][K_MODE] < 15 ||
         checked[MAIN][K_STATE] < 10 || checked[MAIN][K_POST] != 3 || checked[MAIN][K_APPLIED] != 3)
@@ -501,6 +515,9 @@ module tb_frame_sync;
     if (checked[HELD][K_REL] < 1000 || checked[HELD][K_STATE] != 11 ||
         checked[HELD][K_POST] != 3 || checked[HELD][K_APPLIED] != 3)
       $fatal(1, "frame_sync: too few held commit events checked");
+    if (checked[SHIFT][K_REL] < 3000 || checked[SHIFT][K_STATE] != 13 ||
+        checked[SHIFT][K_POST] != 1 || checked[SHIFT][K_APPLIED] != 1)
+      $fatal(1, "frame_sync: too few framing shift events checked");
     $display("PASS frame_sync");
     $finish;
   end
