@@ -310,3 +310,38 @@ through by hand on the RTL, and both are fixed.
        so that the fault of R8 does not stop it first, fails because channel
        16 reads ``RESTART_BUSY`` as 0 after its session. The control checker
        asserts 255 cycles between two pulses of one channel.
+   * - S1
+     - ``UW_LEN`` 16 with the reset pattern and ``SEARCH_TH``, after a
+       one-symbol timing slip in LOCK. The hard metric passes the search
+       threshold in about 6% of the windows that end one symbol after the
+       word (BPSK at 4.32 dB) and in about a quarter of the windows that hold
+       data only. ``H_E`` then confirms a shifted frame and releases it, and a
+       wiped unique word moves the frame timing in up to a third of its
+       misses.
+     - Data corruption and lost frames
+     - The hard decisions are used only for a unique word of 32 symbols or
+       more. For a shorter word the payload after every missed unique word is
+       withheld and the frame timing never moves.
+     - Unit test ``frame_sync``, framing shift channel 5 (``UW_LEN`` 16, the
+       word one symbol early: four misses, every frame after them withheld, no
+       move), and the assertion ``a_miss_release`` of the shift test checker.
+   * - S2
+     - QPSK at 10 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256, a timing slip 20
+       symbols into a unique word in LOCK. The word is still found, its last
+       quarters look like a phase jump, and ``C_J`` rounds to ``k = 2``: a
+       false SLIP event, a 180-degree step, and the payload released shifted
+       with the slip flag. The next word is missed and the timing moves, and
+       the word after it counts a second false slip.
+     - Data corruption and a wrong ``SLIPS`` count
+     - A jump in LOCK counts only when ``|C_J| / N_J`` is at least half the
+       amplitude of the last found unique word. Otherwise the word posts no
+       step and counts no slip, the estimates stay, and the payload that
+       follows is withheld. The next unique word is then missed and tested
+       for a shift. A slip whose shifted quarters still keep half the
+       amplitude is not caught, and its frame is released shifted (see the
+       known issues).
+     - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped 26
+       symbols into the word that ends at 868: found with a jump that does not
+       count, no step and no slip, that frame and the next withheld, the
+       timing moved at 1125, the later frames released), and the assertions
+       ``a_unconfirmed_no_slip`` and ``a_unconfirmed_withheld``.

@@ -730,8 +730,8 @@ where the soft correlation misses it, and the payload that follows is shifted
 by one symbol. The hard-decision correlator of SEARCH runs in every state, so
 the frame sync tests a missed unique word with it. ``H_j`` is true when the
 metric ``Lambda`` of the ``N`` symbols that end at ``j`` reaches the search
-threshold. A unique word missed at ``E`` that leaves the channel in LOCK is
-handled as follows:
+threshold. A unique word of 32 symbols or more, missed at ``E`` in a way that
+leaves the channel in LOCK, is handled as follows:
 
 * When ``H_E`` is true, the alignment is confirmed and the payload that follows
   is released, as above.
@@ -763,17 +763,38 @@ words after its two timing slips. A slip then costs one frame when the first
 missed unique word is found beside its expected end, and one more frame for
 each further miss.
 
-The payload after a found unique word is never withheld by this rule, so every
-frame released after a found unique word still carries the rotation that the
-word shows. The frame in whose payload the timing slips was released before
-the slip could be seen. Its payload is shifted by one symbol from the slip on,
-and the rule cannot withhold it.
+A timing slip inside a unique word can leave the word found with its last
+quarters one symbol off. Those quarters no longer correlate and look like a
+phase jump, and ``C_J`` would give a false cycle slip. A jump in LOCK (``J >
+0``) therefore counts only when ``A_J = |C_J| / N_J`` is at least half the
+amplitude ``A`` of the last found unique word. A found unique word whose jump
+does not count clears the miss count, sets the next expected end to ``E +
+FRAME_LEN`` and switches the loops to tracking like any found unique word.
+The frame sync posts no step for it, counts no slip, keeps ``A``, ``sigma2``
+and the rotation of the last found unique word, and withholds the payload that
+follows. The next unique word is then missed and tested as above. A true slip
+part-way through the last quarter can fail the test as well, and it is then
+counted at the next unique word.
 
-The test relies on a pattern whose hard metric one or two symbols away from
-its own position stays well below the search threshold, whatever the data next
-to it. With a pattern that correlates strongly at those offsets, a miss that no
-slip caused can move the frame timing, and the next unique word then moves it
-back at the cost of one more miss and one more frame.
+Every frame released after a found unique word carries the rotation that the
+word shows. A timing slip in the payload, or in a unique word that is still
+found and whose jump counts or that shows no jump, is seen only at the next
+unique word, when the frame that follows the slip has been released. That
+frame's payload is shifted by one symbol from the slip on, and the rule cannot
+withhold it.
+
+The hard decisions are trusted only on a unique word of 32 symbols or more.
+For a shorter word the payload after every missed unique word is withheld and
+the frame timing never moves, so a slip there ends in a loss of lock as before.
+At ``UW_LEN`` 16 the reset pattern passes the search threshold for several
+percent of the windows one symbol after its own position and for a large share
+of windows that hold data only, so ``H_E`` would release shifted frames and a
+wiped unique word would move the timing. From 32 symbols on, the test still
+relies on a pattern whose hard metric one or two symbols away from its own
+position stays well below the search threshold, whatever the data next to it.
+With a pattern that correlates strongly at those offsets, a miss that no slip
+caused can move the frame timing, and the next unique word then moves it back
+at the cost of one more miss and one more frame.
 
 Demapper and output FIFOs
 -------------------------
