@@ -6,5 +6,6 @@ rtl/fsync/ipk_frame_sync_config.v
 rtl/fsync/ipk_frame_sync_window.v
 rtl/fsync/ipk_frame_sync_lock.v
 rtl/fsync/ipk_frame_sync_realign.v
+rtl/fsync/ipk_frame_sync_confirm.v
 rtl/fsync/ipk_frame_sync_apply.v
 rtl/fsync/ipk_frame_sync.v

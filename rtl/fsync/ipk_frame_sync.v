@@ -192,6 +192,10 @@ module ipk_frame_sync #(
   wire signed [           15:0] lock_phase;
   wire                          lock_post;
   wire                          slip;
+  wire                          jumped;
+  wire                          lock_confirmed;
+  wire                          lock_ok15;
+  wire                          withhold15;
   wire        [           15:0] amp;
   wire        [           15:0] noise;
   reg                           locked5_reg;
@@ -209,6 +213,7 @@ module ipk_frame_sync #(
   wire                          ev_verify_miss;
   wire                          ev_hit;
   wire        [   SYMNUM_W-1:0] frame_offset;
+  wire                          miss_confirmed;
   wire                          move_valid;
   wire                          move_late;
   wire                          payload;
@@ -453,6 +458,7 @@ module ipk_frame_sync #(
       .lock_phase      (lock_phase),
       .lock_post       (lock_post),
       .slip            (slip),
+      .jumped          (jumped),
       .amp             (amp),
       .noise           (noise)
   );
@@ -489,7 +495,7 @@ module ipk_frame_sync #(
       .miss_limit     (late9[LATE_MISS+:4]),
       .hit            (hit_reg),
       .found          (found_d9_reg),
-      .miss_release   (hit_reg),
+      .miss_release   (miss_confirmed),
       .move_valid     (move_valid),
       .move_late      (move_late),
       .state_old      (state_old),
@@ -511,20 +517,22 @@ module ipk_frame_sync #(
   ipk_frame_sync_realign #(
       .NUM_CH(NUM_CH)
   ) u_realign (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch),
-      .slot8_valid  (valid_reg[8]),
-      .slot8_ch     (ch_reg[8]),
-      .slot9_live   (live9),
-      .slot9_ch     (ch_reg[9]),
-      .locked       (state_old == FS_LOCK),
-      .hit          (hit_reg),
-      .lock_miss    (ev_lock_miss),
-      .commit_held  (slot9_held),
-      .move_valid   (move_valid),
-      .move_late    (move_late)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .restart_valid (restart_valid),
+      .restart_ch    (restart_ch),
+      .slot8_valid   (valid_reg[8]),
+      .slot8_ch      (ch_reg[8]),
+      .slot9_live    (live9),
+      .slot9_ch      (ch_reg[9]),
+      .locked        (state_old == FS_LOCK),
+      .hit           (hit_reg),
+      .lock_miss     (ev_lock_miss),
+      .commit_held   (slot9_held),
+      .uw_len        (uw_len9),
+      .miss_confirmed(miss_confirmed),
+      .move_valid    (move_valid),
+      .move_late     (move_late)
   );
 
   // Hold commits and choose their apply points
@@ -614,7 +622,28 @@ module ipk_frame_sync #(
   // posts hold for j + 24; the next mode post of the channel comes at the end
   // of VERIFY, a whole frame later, so the hold has taken effect by then.
   assign ev15 = event_reg[15];
-  assign amp_update = ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND];
+  assign amp_update = ev15[EV_VERIFY_FOUND] || lock_ok15;
+
+  // Confirm a jump in LOCK before its step, slip and payload are used
+  ipk_frame_sync_confirm #(
+      .NUM_CH(NUM_CH)
+  ) u_confirm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch),
+      .slot15_live  (live15),
+      .slot15_ch    (ch15),
+      .lock_found   (ev15[EV_LOCK_FOUND]),
+      .other_end    (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_MISS] || ev15[EV_LOSS]),
+      .jumped       (jumped),
+      .amp          (amp),
+      .amp_last     (row_amp),
+      .confirmed    (lock_confirmed),
+      .withhold     (withhold15)
+  );
+
+  assign lock_ok15 = ev15[EV_LOCK_FOUND] && lock_confirmed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -622,8 +651,7 @@ module ipk_frame_sync #(
       cmode_valid <= 1'b0;
       tgear_valid <= 1'b0;
     end else begin
-      cstep_valid <= live15 && (ev15[EV_VERIFY_FOUND] || (ev15[EV_LOCK_FOUND] && lock_post) ||
-                                ev15[EV_LOSS]);
+      cstep_valid <= live15 && (ev15[EV_VERIFY_FOUND] || (lock_ok15 && lock_post) || ev15[EV_LOSS]);
       cmode_valid <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOSS] || ev15[EV_TRACK] ||
                                 ev15[EV_VERIFY_MISS] || ev15[EV_HIT]);
       tgear_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_TRACK]);
@@ -659,8 +687,8 @@ module ipk_frame_sync #(
   assign row_wr_valid = live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
                                    ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
   assign row_wr_data = {
-    ev15[EV_LOCK_FOUND] && slip,
-    (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}},
+    lock_ok15 && slip,
+    (lock_ok15 && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}},
     amp_update ? amp : row_amp,
     amp_update ? noise : row_noise
   };
@@ -670,7 +698,7 @@ module ipk_frame_sync #(
   assign event_ch = ch15;
   assign event_lock = ev15[EV_VERIFY_FOUND];
   assign event_loss = ev15[EV_LOSS];
-  assign event_slip = ev15[EV_LOCK_FOUND] && slip;
+  assign event_slip = lock_ok15 && slip;
   assign event_miss = ev15[EV_LOCK_MISS] || ev15[EV_LOSS];
   assign noise_valid = amp_update;
   assign noise_value = noise;
@@ -704,7 +732,7 @@ module ipk_frame_sync #(
     if (!rst_n) begin
       m_fs_valid <= 1'b0;
     end else begin
-      m_fs_valid <= live15 && rel_reg[15][REL_PAYLOAD];
+      m_fs_valid <= live15 && rel_reg[15][REL_PAYLOAD] && !withhold15;
     end
   end
 

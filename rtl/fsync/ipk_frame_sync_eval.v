@@ -23,6 +23,7 @@ module ipk_frame_sync_eval (
     output reg signed  [15:0] lock_phase,
     output reg                lock_post,
     output reg                slip,
+    output reg                jumped,
     output reg         [15:0] amp,
     output reg         [15:0] noise
 );
@@ -142,6 +143,7 @@ module ipk_frame_sync_eval (
   reg         [             31:0] amp_prod;
   /* verilator lint_on UNUSEDSIGNAL */
   reg         [             15:0] amp_reg;
+  reg                             jumped_reg;
   reg signed  [             15:0] c_angle_reg;
   reg signed  [             15:0] lock_phase_reg;
   reg                             lock_post_reg;
@@ -418,6 +420,7 @@ module ipk_frame_sync_eval (
   // Keep the amplitude, the residual and the slip decision
   always @(posedge clk) begin
     amp_reg        <= amp_next;
+    jumped_reg     <= (tail_reg[9] != 2'd0);
     c_angle_reg    <= c_angle;
     lock_phase_reg <= (mod_reg[9] == MOD_8PSK) ? c_angle : step_phase;
     lock_post_reg  <= (mod_reg[9] == MOD_8PSK) || (ambiguity != 3'd0);
@@ -438,6 +441,7 @@ module ipk_frame_sync_eval (
     lock_phase <= lock_phase_reg;
     lock_post <= lock_post_reg;
     slip <= slip_reg;
+    jumped <= jumped_reg;
   end
 
   assign verify_phase = c_angle_d11_reg + phase_term_reg;

@@ -15,6 +15,8 @@ module ipk_frame_sync_realign #(
     input  wire       hit,
     input  wire       lock_miss,
     input  wire       commit_held,
+    input  wire [6:0] uw_len,
+    output wire       miss_confirmed,
     output wire       move_valid,
     output wire       move_late
 );
@@ -28,12 +30,14 @@ module ipk_frame_sync_realign #(
   localparam integer TEST_HIT = 2;
   localparam integer TEST_CHECK = 1;
   localparam integer TEST_EARLY = 0;
+  localparam [6:0] TEST_MIN_LEN = 7'd32;
 
   wire [TEST_W-1:0] test_rd_data;
   wire              unused_test_fresh;
   wire              hit_last_old;
   wire              check_old;
   wire              early_old;
+  wire              long_word;
   wire              check_new;
   wire [TEST_W-1:0] test_wr_data;
 
@@ -61,8 +65,14 @@ module ipk_frame_sync_realign #(
   assign check_old    = test_rd_data[TEST_CHECK];
   assign early_old    = test_rd_data[TEST_EARLY];
 
+  // Trust the hard decisions only on words of 32 symbols or more. Shorter words
+  // of the reset pattern pass the search threshold too often on data and one
+  // symbol off, so their misses are withheld and never move the timing.
+  assign long_word = (uw_len >= TEST_MIN_LEN);
+  assign miss_confirmed = hit && long_word;
+
   // Arm the test at a miss that stays in LOCK and has no hit at its own end
-  assign check_new = lock_miss && !hit;
+  assign check_new = lock_miss && !hit && long_word;
 
   // Move on the next symbol when exactly one neighbour of the end hits
   assign move_valid = slot9_live && check_old && locked && !commit_held && (early_old != hit);
