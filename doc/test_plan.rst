@@ -81,8 +81,14 @@ RAM. Both runs must pass, print the same results and write the same files.
        word, each flagged on exactly one frame, two held commits decided 23 and
        24 symbols before a unique word end (the apply point posted to the
        timing front, the apply reported, and the committed frame length used
-       from the apply symbol on), and a held commit armed before a VERIFY
-       miss, after which the unique word hit before the apply symbol must lock
+       from the apply symbol on), a held commit armed before a VERIFY
+       miss, after which the unique word hit before the apply symbol must lock,
+       and framing shifts of one symbol in LOCK (moved early and late with the
+       frame after the miss withheld, a missing unique word withheld with no
+       move, a move held back by a waiting commit and made at the next miss,
+       a loss of lock at ``MISS_LIMIT`` 1, a 16-symbol unique word whose misses
+       are all withheld with no move, and a symbol dropped inside a unique
+       word that is still found, whose jump does not count)
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``

@@ -61,7 +61,13 @@ HELD_CASES = {
 # moves late. Channel 2 sends no unique word at 868, so that frame is withheld
 # and nothing moves. Channel 3 shifts early while a held commit waits for its
 # apply symbol 869, so the move waits for the next miss at 1124. Channel 4 has
-# MISS_LIMIT 1 and loses lock at the first miss instead.
+# MISS_LIMIT 1 and loses lock at the first miss instead. Channel 5 shifts early
+# with a unique word of 16 symbols, too short to trust the hard decisions, so
+# every missed frame is withheld and nothing moves. Channel 6 drops a symbol 26
+# symbols into the unique word that ends at 868. The word is still found, its
+# last quarters look like a phase jump, and the jump is not confirmed because
+# those quarters no longer correlate, so neither that frame nor the next is
+# released and no slip is counted.
 SHIFT_SEED = 909
 SHIFT_SYMBOLS = 1800
 SHIFT_CASES = {
@@ -75,8 +81,13 @@ SHIFT_CASES = {
             states=[(100, VERIFY), (356, LOCK)], decide=830, apply=869),
     4: dict(ends=[100, 356, 612, 867, 1123, 1379, 1635], moves=[], miss_limit=1,
             states=[(100, VERIFY), (356, LOCK), (868, SEARCH), (1123, VERIFY), (1379, LOCK)]),
+    5: dict(ends=[100, 356, 612, 867, 1123, 1379, 1635], moves=[], miss_limit=15, n=16,
+            search_th=0xD0, states=[(100, VERIFY), (356, LOCK)]),
+    6: dict(ends=[100, 356, 612, 868, 1124, 1380, 1636, 1892], drop=863, moves=[(1125, -1)],
+            miss_limit=3, states=[(100, VERIFY), (356, LOCK)], unconfirmed=[868]),
 }
-SHIFT_WITHHELD = {0: [868], 1: [868], 2: [868], 3: [868, 1124], 4: []}
+SHIFT_WITHHELD = {0: [868], 1: [868], 2: [868], 3: [868, 1124], 4: [], 5: [868, 1124, 1380, 1636],
+                  6: [1124]}
 
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
 # count it as (frame, J, k)), a negative position lying in the frame before.
@@ -119,12 +130,15 @@ class Stream:
         self.missing = set()     # frame indices sent without their unique word
         self.change = None       # (first symbol, frame length) of a new frame format
         self.ends = None         # unique word ends that replace the framing
+        self.drop = None         # first symbol after one that is not sent
 
     def true_phase(self, j):
         extra = sum(c for s, c in self.slips if j >= s)
         return self.phase + self.freq * j + extra, extra
 
     def symbol(self, j):
+        if self.drop is not None and j >= self.drop:
+            j += 1
         if self.ends is not None:
             pos = next((j - e + self.n_uw - 1 for e in self.ends if e - self.n_uw < j <= e), None)
             if pos is not None:
@@ -173,6 +187,7 @@ class Model:
         self.shift_test = None
         self.moves = []
         self.withheld = []
+        self.unconfirmed = []
 
     def hard_hit(self, back=0):
         """Search hit of the n hard decisions that end back symbols ago."""
@@ -283,10 +298,17 @@ class Model:
             s = j + STEP
             last = tail_quarters(self.p, self.m) if self.state == LOCK else 0
             c_tail = self.p[last:].sum()
+            # A jump in LOCK counts only while the quarters after it keep half
+            # of the last amplitude
+            confirmed = True
             if found:
                 a = abs(c_tail) / ((4 - last) * q)
                 sig2 = max(self.w / n - a * a, a * a / 1024)
-                self.est = (a, sig2)
+                confirmed = self.state != LOCK or last == 0 or 2 * a >= self.est[0]
+                if confirmed:
+                    self.est = (a, sig2)
+                else:
+                    self.unconfirmed.append(j)
             if self.state == VERIFY:
                 if found:
                     d = sum(self.p[m] * np.conj(self.p[m - 1]) for m in range(1, 4))
@@ -303,7 +325,15 @@ class Model:
                     self.state = SEARCH
                     self.armed = False
             else:
-                if found:
+                if found and not confirmed:
+                    if not self.tracked:
+                        self.post(j, "cmode", sym=s, mode=CM_TRACK, clear=0)
+                        self.post(j, "tgear", sym=s, acq=0)
+                        self.tracked = True
+                    self.miss = 0
+                    self.end = j + self.frame
+                    self.desc = (j, False, False, 0)
+                elif found:
                     ph = np.angle(c_tail) / (2 * np.pi)
                     k = int(np.round(ph * self.m)) % self.m
                     self.tails.append((j, last, k))
@@ -330,13 +360,15 @@ class Model:
                         self.desc = (j, False, False, 0)
                         self.armed = False
                     else:
-                        # Release only a frame whose hard decisions still hit here
-                        centre = self.hard_hit()
+                        # Release only a frame whose hard decisions still hit here,
+                        # and trust them only on words of 32 symbols or more
+                        centre = self.hard_hit() and n >= 32
                         self.end = j + self.frame
                         self.desc = (j, centre, False, 0)
                         if not centre:
                             self.withheld.append(j)
-                            self.shift_test = self.hard_hit(1)
+                            if n >= 32:
+                                self.shift_test = self.hard_hit(1)
         if self.state != old_state:
             self.post(j, "state", value=self.state)
         e, rel, slip, rot = self.desc
@@ -524,18 +556,20 @@ def shift_cases(out):
     models = {}
     cfg = []
     for ch, case in SHIFT_CASES.items():
-        stream = Stream(32, 256, 16, 0.0005 * (ch + 1), 0.15 + 0.2 * ch, 0,
+        n, th = case.get("n", 32), case.get("search_th", TH_SEARCH)
+        stream = Stream(n, 256, 16, 0.0005 * (ch + 1), 0.15 + 0.2 * ch, 0,
                         rng=np.random.default_rng(SHIFT_SEED + 1 + ch))
         stream.ends = case["ends"]
-        model = Model(stream, ch, 0)
+        stream.drop = case.get("drop")
+        model = Model(stream, ch, 0, th_search=th)
         model.new_frame = 256
         model.miss_limit = case["miss_limit"]
         models[ch] = model
         mode = (case["miss_limit"] << 12) | 0x301
         for bank in (0, 1):
-            cfg += [(ch, 1, mode, bank), (ch, 3, frame_word(32, 256), bank),
+            cfg += [(ch, 1, mode, bank), (ch, 3, frame_word(n, 256), bank),
                     (ch, 4, 0xD4F208B8, bank), (ch, 5, 0x7A687E0E, bank),
-                    (ch, 10, (TH_VERIFY << 8) | TH_SEARCH, bank)]
+                    (ch, 10, (TH_VERIFY << 8) | th, bank)]
 
     rows = []
     symnum = {ch: 0 for ch in SHIFT_CASES}
@@ -587,8 +621,12 @@ def shift_cases(out):
         model = models[ch]
         states = [(j, kw["value"]) for j, kind, kw in model.events if kind == "state"]
         starts = [j - 1 for j, kind, kw in model.events if kind == "rel" and kw["sof"]]
-        print("  shift ch %d states %s, moves %s, frame starts %s, withheld after %s" % (
-            ch, states, model.moves, starts, model.withheld))
+        slips = [t for t in model.tails if t[2] != 0]
+        print("  shift ch %d states %s, moves %s, frame starts %s, withheld after %s, "
+              "unconfirmed %s, slips %s" % (ch, states, model.moves, starts, model.withheld,
+                                            model.unconfirmed, slips))
+        if model.unconfirmed != case.get("unconfirmed", []) or slips:
+            sys.exit("frame_sync gen: shift ch %d confirms the wrong jumps" % ch)
         if states != case["states"] or model.moves != case["moves"]:
             sys.exit("frame_sync gen: shift ch %d does not follow its planned path" % ch)
         if model.withheld != SHIFT_WITHHELD[ch]:
