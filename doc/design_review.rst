@@ -341,7 +341,9 @@ through by hand on the RTL, and both are fixed.
        amplitude is not caught, and its frame is released shifted (see the
        known issues).
      - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped 26
-       symbols into the word that ends at 868: found with a jump that does not
+       symbols into the word that ends at 1892: found with a jump that does not
        count, no step and no slip, that frame and the next withheld, the
-       timing moved at 1125, the later frames released), and the assertions
-       ``a_unconfirmed_no_slip`` and ``a_unconfirmed_withheld``.
+       timing moved at 2149, the later frames released), and the assertions
+       ``a_unconfirmed_no_slip`` and ``a_unconfirmed_withheld``. The same
+       channel with the symbol dropped 20 to 25 symbols into the word still
+       counts a false slip in the unit test's model (see the known issues).

@@ -98,7 +98,12 @@ XFAIL and do not fail ``make test``.
        a timing loop slips by one symbol in LOCK, the unique words at the old
        positions are missed, and the frames released after those misses carry
        the payload shifted by one symbol (85% to 99% agreement with the
-       transmitted frame at that shift). No rule yet withholds them.
+       transmitted frame at that shift). The frame sync now withholds those
+       frames and moves the frame timing (see the specification, Frame sync),
+       and passes the ``frame_sync`` unit test with it. The reference model
+       does not have the rule yet, and the run was not repeated. One frame,
+       the one in whose payload the slip falls, will still match no
+       transmitted frame.
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 releases
        its first frame three frames after the model, and channel 18 exceeds
        its error bound.
@@ -122,7 +127,56 @@ Weaknesses
    * - The model released two frames of ``mix64_blt`` channel 54 in which
        most symbols are in error.
      - A timing slip of one symbol in LOCK, as in ``ser_sps28`` at seed 1. The
-       frames carry the payload shifted by one symbol.
+       frames carry the payload shifted by one symbol. The reference model of
+       this release does not repeat it at seed 64: channel 54 locks at symbol
+       2599, misses no unique word and every released frame aligns.
+   * - The frame in whose payload a timing slip falls is released with its
+       payload shifted by one symbol from the slip on, and nothing at the
+       output marks it. So is the frame after a unique word that the slip
+       enters late enough for the word to be found with no jump, or with a
+       jump whose quarters keep half the amplitude.
+     - The slip shows only at the next unique word, when that frame has left.
+       Withholding it would need a buffer of one frame per channel.
+   * - A move of the frame timing is counted only as the miss that it
+       follows, so firmware cannot tell a recovered timing slip from a
+       miss caused by noise.
+     - No counter or event was added for it. The withheld frame shows at the
+       output.
+   * - The shift test uses the search threshold at one symbol either side of
+       the expected end, and only for unique words of 32 symbols or more. A
+       timing slip of two symbols or more, or any slip with a shorter word, is
+       not recovered and ends in a loss of lock, as before.
+     - For BPSK the quadrature hard decisions are noise, which narrows the
+       margin of the test at the wrong offsets. A pattern that correlates
+       strongly one or two symbols off its position can move the frame timing
+       at a miss that no slip caused, and the next unique word moves it back.
+   * - A timing slip 20 to 25 symbols into a unique word of 32 can leave the
+       word found with a jump at the last quarter boundary whose quarter keeps
+       more than half the amplitude, because the reset pattern's last quarter
+       correlates strongly one symbol off. A false slip (``k = 2`` for QPSK) is
+       then counted, a false step posted and the frame released shifted, and
+       the next found unique word counts a second false slip.
+     - Seen in the unit test's model with framing shift channel 6 at the
+       reset ``VERIFY_TH`` and the symbol dropped at 1881 to 1886. The
+       amplitude test catches the drop at 1887 and 1888. No rule that also
+       catches those cases was found in the time available.
+   * - A true cycle slip part-way through the last quarter of the unique word
+       can fail the amplitude test of a jump. Its frame is then withheld and
+       the slip is counted and flagged one frame late.
+     - The test compares the quarters after the jump with half the last
+       amplitude, and a partly turned last quarter loses magnitude (a BPSK
+       slip in its middle cancels it).
+   * - A move waits while a held commit waits for its apply symbol, so a slip
+       at that unique word costs one more frame, or a loss of lock at
+       ``MISS_LIMIT`` 2.
+     - The apply symbol was placed from the old frame timing. The ``frame_sync``
+       unit test covers the case.
+   * - No top-level test in this branch shows a move of the frame timing, and
+       the top-level tests were not all rerun with the rule.
+     - The scenario files have no event that shifts the transmitted framing.
+       ``make sim BUILD=small TEST=uw_slip SEED=11`` and ``make sim
+       BUILD=large TEST=qpsk_sps4 SEED=4`` pass with their output signatures
+       unchanged (a87394c89a1f5f6e and fda43aaa0850f3d4).
    * - Over the specified input range the AGC bypass changes the output very
        little, and no test catches it through the output alone.
      - The symbol gain alone brings the outputs to ``A_ref``. ``level_low``

@@ -56,38 +56,48 @@ HELD_CASES = {
 }
 
 # One-symbol shifts of the framing in LOCK, each on its own channel of a fourth
-# instance. Channel 0 drops a symbol before the unique word that ends at 867, so
-# the frame sync misses it at 868 and moves early. Channel 1 adds a symbol and
-# moves late. Channel 2 sends no unique word at 868, so that frame is withheld
-# and nothing moves. Channel 3 shifts early while a held commit waits for its
-# apply symbol 869, so the move waits for the next miss at 1124. Channel 4 has
+# instance, all placed at the unique word that ends at 1892, late enough for
+# the carrier loops to track. Channel 0 drops a symbol before that word, so
+# the frame sync misses it and moves early. Channel 1 adds a symbol and moves
+# late. Channel 2 sends no unique word there, so that frame is withheld and
+# nothing moves. Channel 3 shifts early while a held commit waits for its
+# apply symbol 1893, so the move waits for the next miss at 2148. Channel 4 has
 # MISS_LIMIT 1 and loses lock at the first miss instead. Channel 5 shifts early
 # with a unique word of 16 symbols, too short to trust the hard decisions, so
 # every missed frame is withheld and nothing moves. Channel 6 drops a symbol 26
-# symbols into the unique word that ends at 868. The word is still found, its
-# last quarters look like a phase jump, and the jump is not confirmed because
-# those quarters no longer correlate, so neither that frame nor the next is
-# released and no slip is counted.
+# symbols into the word. The word is still found, its last quarters look like
+# a phase jump, and the jump is not confirmed because those quarters no longer
+# correlate, so neither that frame nor the next is released and no slip is
+# counted. It runs at the reset VERIFY_TH, at which the word is still found.
 SHIFT_SEED = 909
-SHIFT_SYMBOLS = 1800
+SHIFT_SYMBOLS = 2800
+SHIFT_AT = 7
+
+
+def shift_ends(delta, missing=False):
+    """Unique word ends of frames of 256 symbols, moved by delta from the shift on."""
+    ends = [100 + 256 * k + (delta if k >= SHIFT_AT else 0) for k in range(11)]
+    return [e for k, e in enumerate(ends) if not (missing and k == SHIFT_AT)]
+
+
 SHIFT_CASES = {
-    0: dict(ends=[100, 356, 612, 867, 1123, 1379, 1635], moves=[(869, -1)], miss_limit=3,
+    0: dict(ends=shift_ends(-1), moves=[(1893, -1)], miss_limit=3,
             states=[(100, VERIFY), (356, LOCK)]),
-    1: dict(ends=[100, 356, 612, 869, 1125, 1381, 1637], moves=[(869, 1)], miss_limit=3,
+    1: dict(ends=shift_ends(1), moves=[(1893, 1)], miss_limit=3,
             states=[(100, VERIFY), (356, LOCK)]),
-    2: dict(ends=[100, 356, 612, 1124, 1380, 1636], moves=[], miss_limit=3,
+    2: dict(ends=shift_ends(0, missing=True), moves=[], miss_limit=3,
             states=[(100, VERIFY), (356, LOCK)]),
-    3: dict(ends=[100, 356, 612, 867, 1123, 1379, 1635], moves=[(1125, -1)], miss_limit=3,
-            states=[(100, VERIFY), (356, LOCK)], decide=830, apply=869),
-    4: dict(ends=[100, 356, 612, 867, 1123, 1379, 1635], moves=[], miss_limit=1,
-            states=[(100, VERIFY), (356, LOCK), (868, SEARCH), (1123, VERIFY), (1379, LOCK)]),
-    5: dict(ends=[100, 356, 612, 867, 1123, 1379, 1635], moves=[], miss_limit=15, n=16,
-            search_th=0xD0, states=[(100, VERIFY), (356, LOCK)]),
-    6: dict(ends=[100, 356, 612, 868, 1124, 1380, 1636, 1892], drop=863, moves=[(1125, -1)],
-            miss_limit=3, states=[(100, VERIFY), (356, LOCK)], unconfirmed=[868]),
+    3: dict(ends=shift_ends(-1), moves=[(2149, -1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)], decide=1854, apply=1893),
+    4: dict(ends=shift_ends(-1), moves=[], miss_limit=1,
+            states=[(100, VERIFY), (356, LOCK), (1892, SEARCH), (2147, VERIFY), (2403, LOCK)]),
+    5: dict(ends=shift_ends(-1), moves=[], miss_limit=15, n=16, search_th=0xD0,
+            states=[(100, VERIFY), (356, LOCK)]),
+    6: dict(ends=shift_ends(0), drop=1887, moves=[(2149, -1)], miss_limit=3, verify_th=0x40,
+            states=[(100, VERIFY), (356, LOCK)], unconfirmed=[1892]),
 }
-SHIFT_WITHHELD = {0: [868], 1: [868], 2: [868], 3: [868, 1124], 4: [], 5: [868, 1124, 1380, 1636],
-                  6: [1124]}
+SHIFT_WITHHELD = {0: [1892], 1: [1892], 2: [1892], 3: [1892, 2148], 4: [],
+                  5: [1892, 2148, 2404, 2660], 6: [2148]}
 
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
 # count it as (frame, J, k)), a negative position lying in the frame before.
@@ -170,6 +180,7 @@ class Model:
     def __init__(self, stream, ch, sess, th_search=TH_SEARCH):
         self.st, self.ch, self.sess = stream, ch, sess
         self.th_search, self.peak = th_search, 0
+        self.th_verify = TH_VERIFY
         self.n, self.frame, self.m = stream.n_uw, stream.frame, stream.mod
         self.state, self.end, self.miss, self.tracked = SEARCH, 0, 0, False
         self.hist = []
@@ -294,7 +305,7 @@ class Model:
                     self.pending.append((j + STEP, "mode", (CM_HOLD,)))
         elif j == self.end:
             c = self.p.sum()
-            found = abs(c) ** 2 >= TH_VERIFY * self.w * n / 256
+            found = abs(c) ** 2 >= self.th_verify * self.w * n / 256
             s = j + STEP
             last = tail_quarters(self.p, self.m) if self.state == LOCK else 0
             c_tail = self.p[last:].sum()
@@ -557,11 +568,13 @@ def shift_cases(out):
     cfg = []
     for ch, case in SHIFT_CASES.items():
         n, th = case.get("n", 32), case.get("search_th", TH_SEARCH)
+        th_verify = case.get("verify_th", TH_VERIFY)
         stream = Stream(n, 256, 16, 0.0005 * (ch + 1), 0.15 + 0.2 * ch, 0,
                         rng=np.random.default_rng(SHIFT_SEED + 1 + ch))
         stream.ends = case["ends"]
         stream.drop = case.get("drop")
         model = Model(stream, ch, 0, th_search=th)
+        model.th_verify = th_verify
         model.new_frame = 256
         model.miss_limit = case["miss_limit"]
         models[ch] = model
@@ -569,7 +582,7 @@ def shift_cases(out):
         for bank in (0, 1):
             cfg += [(ch, 1, mode, bank), (ch, 3, frame_word(n, 256), bank),
                     (ch, 4, 0xD4F208B8, bank), (ch, 5, 0x7A687E0E, bank),
-                    (ch, 10, (TH_VERIFY << 8) | th, bank)]
+                    (ch, 10, (th_verify << 8) | th, bank)]
 
     rows = []
     symnum = {ch: 0 for ch in SHIFT_CASES}
