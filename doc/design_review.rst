@@ -322,9 +322,11 @@ through by hand on the RTL, and both are fixed.
      - The hard decisions are used only for a unique word of 32 symbols or
        more. For a shorter word the payload after every missed unique word is
        withheld and the frame timing never moves.
-     - Unit test ``frame_sync``, framing shift channel 5 (``UW_LEN`` 16, the
-       word one symbol early: four misses, every frame after them withheld, no
-       move), and the assertion ``a_miss_release`` of the shift test checker.
+     - Unit test ``frame_sync``, framing shift channel 5 (``UW_LEN`` 16, a
+       word missed by a half-cycle carrier jump in its middle while its hard
+       decisions hit, then the word one symbol early: five misses, every frame
+       after them withheld, no move), and the assertion ``a_miss_release`` of
+       the shift test checker.
    * - S2
      - QPSK at 10 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256, a timing slip 20
        symbols into a unique word in LOCK. The word is still found, its last

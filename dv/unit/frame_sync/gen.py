@@ -64,11 +64,12 @@ HELD_CASES = {
 # apply symbol 1893, so the move waits for the next miss at 2148. Channel 4 has
 # MISS_LIMIT 1 and loses lock at the first miss instead. Channel 5 shifts early
 # with a unique word of 16 symbols, too short to trust the hard decisions, so
-# every missed frame is withheld and nothing moves. Channel 6 drops a symbol 26
-# symbols into the word. The word is still found, its last quarters look like
-# a phase jump, and the jump is not confirmed because those quarters no longer
-# correlate, so neither that frame nor the next is released and no slip is
-# counted. It runs at the reset VERIFY_TH, at which the word is still found.
+# every missed frame is withheld and nothing moves, even the one after a word
+# that a half-cycle carrier jump in its middle makes a miss while its hard
+# decisions still hit. Channel 6 drops a symbol 26 symbols into the word. The
+# word is still found, its last quarters look like a phase jump, and the jump
+# is not confirmed because those quarters no longer correlate, so neither that
+# frame nor the next is released and no slip is counted. It runs at the reset VERIFY_TH, at which the word is still found.
 SHIFT_SEED = 909
 SHIFT_SYMBOLS = 2800
 SHIFT_AT = 7
@@ -92,12 +93,12 @@ SHIFT_CASES = {
     4: dict(ends=shift_ends(-1), moves=[], miss_limit=1,
             states=[(100, VERIFY), (356, LOCK), (1892, SEARCH), (2147, VERIFY), (2403, LOCK)]),
     5: dict(ends=shift_ends(-1), moves=[], miss_limit=15, n=16, search_th=0xD0,
-            states=[(100, VERIFY), (356, LOCK)]),
+            slips=[(1629, 0.5)], states=[(100, VERIFY), (356, LOCK)]),
     6: dict(ends=shift_ends(0), drop=1887, moves=[(2149, -1)], miss_limit=3, verify_th=0x40,
             states=[(100, VERIFY), (356, LOCK)], unconfirmed=[1892]),
 }
 SHIFT_WITHHELD = {0: [1892], 1: [1892], 2: [1892], 3: [1892, 2148], 4: [],
-                  5: [1892, 2148, 2404, 2660], 6: [2148]}
+                  5: [1636, 1892, 2148, 2404, 2660], 6: [2148]}
 
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
 # count it as (frame, J, k)), a negative position lying in the frame before.
@@ -573,6 +574,7 @@ def shift_cases(out):
                         rng=np.random.default_rng(SHIFT_SEED + 1 + ch))
         stream.ends = case["ends"]
         stream.drop = case.get("drop")
+        stream.slips = case.get("slips", [])
         model = Model(stream, ch, 0, th_search=th)
         model.th_verify = th_verify
         model.new_frame = 256
