@@ -349,3 +349,32 @@ through by hand on the RTL, and both are fixed.
        ``a_unconfirmed_no_slip`` and ``a_unconfirmed_withheld``. The same
        channel with the symbol dropped 20 to 25 symbols into the word still
        counts a false slip in the unit test's model (see the known issues).
+   * - S3
+     - BPSK at 4.32 dB, 2.80 samples per symbol, ``UW_LEN`` 64 and
+       ``FRAME_LEN`` 512 in LOCK. The timing moves by two symbols within one
+       frame, the shift test at one symbol either side finds nothing, and the
+       lock is lost after three misses, which also costs the symbol error rate
+       point.
+     - Loss of lock, missed target
+     - The shift test covers the offsets -2 to +2 and decides at ``E + 2``. It
+       moves by the one offset whose hard metric passes the search threshold,
+       and moves nothing when none or several do. A net slip of more than two
+       symbols still ends the lock.
+     - Unit test ``frame_sync``, framing shift channel 7 (the word two symbols
+       early, moved by -2 at 1894), and the assertions ``a_move_one_offset``
+       and ``a_move_taken``.
+   * - S4
+     - A slip just before a unique word while a held commit waits for its
+       apply symbol. Any decided commit held the move back, so with ``A = E +
+       1`` the slip cost one more frame, and with ``A = E + FRAME_LEN + 1`` the
+       move was held back at both misses before ``A`` and the third miss lost
+       the lock.
+     - Loss of lock
+     - The move is decided at ``E + 2`` and held back only by an apply symbol
+       still ahead, so a commit applied at ``E + 1`` no longer delays it, and
+       with ``A = E + FRAME_LEN + 1`` the move comes at the second miss. The
+       remaining cost, one more frame or the lock at ``MISS_LIMIT`` 2, is
+       listed in the known issues.
+     - Unit test ``frame_sync``, framing shift channel 7 (commit applied at
+       1893, move at 1894) and channel 3 (apply symbol 2149, move held back at
+       1894 and made at 2150).

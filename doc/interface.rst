@@ -730,24 +730,29 @@ where the soft correlation misses it, and the payload that follows is shifted
 by one symbol. The hard-decision correlator of SEARCH runs in every state, so
 the frame sync tests a missed unique word with it. ``H_j`` is true when the
 metric ``Lambda`` of the ``N`` symbols that end at ``j`` reaches the search
-threshold. A unique word of 32 symbols or more, missed at ``E`` in a way that
+threshold, with the fields in force at symbol ``j``. A unique word of 32 symbols or more, missed at ``E`` in a way that
 leaves the channel in LOCK, is handled as follows:
 
 * When ``H_E`` is true, the alignment is confirmed and the payload that follows
   is released, as above.
 * When ``H_E`` is false, the payload that follows is not released. If exactly
-  one of ``H_(E-1)`` and ``H_(E+1)`` is true, the frame sync moves the frame
-  timing by that symbol at ``E + 1``. The next unique word is then expected to
-  end at ``E - 1 + FRAME_LEN`` or ``E + 1 + FRAME_LEN``, and the soft
-  correlation window moves with it. If both or neither are true, the frame
-  timing stays.
+  one of ``H_(E-2)``, ``H_(E-1)``, ``H_(E+1)`` and ``H_(E+2)`` is true, the
+  frame sync moves the frame timing by that offset ``d`` at ``E + 2``. The
+  next unique word is then expected to end ``d`` symbols away from the end
+  expected before the move, and the soft correlation window moves with it. If
+  none or more than one is true, the frame timing stays.
 
-The frame timing is not moved while a held commit of the channel waits for its
-apply symbol, that is, when the apply symbol ``A`` was decided at ``E + 1`` or
-earlier and ``A >= E + 1``. That apply symbol was placed from the old timing,
-and the miss is handled as one in which neither neighbour is true. Nothing is
-moved in VERIFY, at a found unique word or at a miss that returns the channel
-to SEARCH, so a move needs ``MISS_LIMIT`` of 2 or more. A move leaves the
+The frame timing is not moved while a held commit of the channel waits for an
+apply symbol ``A`` later than ``E + 2`` that was decided at ``E + 2`` or
+earlier, which is the case ``A = E + FRAME_LEN + 1``. That apply symbol was
+placed from the old timing, so the move waits for the next miss, at ``A - 1``,
+and the slip costs one more frame, or the lock when ``MISS_LIMIT`` is 2. A
+commit applied at ``E + 1`` does not hold the move back. Its apply sets the
+next expected end from ``E`` with the new ``FRAME_LEN`` (see Apply at the unique
+word), and the move at ``E + 2`` is added to that end. Nothing is moved in
+VERIFY, at a found unique word or at a miss that returns the channel to
+SEARCH, so a move needs ``MISS_LIMIT`` of 2 or more. A net timing slip of more
+than two symbols between two unique words is not moved and ends the lock. A move leaves the
 carrier and timing loops, the amplitude, the noise estimate and the rotation
 as they were. It counts only as the miss that it follows, in ``UW_MISSES``,
 and raises no event of its own. At the output it shows as one frame that is

@@ -142,10 +142,11 @@ Weaknesses
        miss caused by noise.
      - No counter or event was added for it. The withheld frame shows at the
        output.
-   * - The shift test uses the search threshold at one symbol either side of
-       the expected end, and only for unique words of 32 symbols or more. A
-       timing slip of two symbols or more, or any slip with a shorter word, is
-       not recovered and ends in a loss of lock, as before.
+   * - The shift test uses the search threshold at up to two symbols either
+       side of the expected end, and only for unique words of 32 symbols or
+       more. A net timing slip of more than two symbols between two unique
+       words, or any slip with a shorter word, is not recovered and ends in a
+       loss of lock, as before.
      - For BPSK the quadrature hard decisions are noise, which narrows the
        margin of the test at the wrong offsets. A pattern that correlates
        strongly one or two symbols off its position can move the frame timing
@@ -166,11 +167,12 @@ Weaknesses
      - The test compares the quarters after the jump with half the last
        amplitude, and a partly turned last quarter loses magnitude (a BPSK
        slip in its middle cancels it).
-   * - A move waits while a held commit waits for its apply symbol, so a slip
-       at that unique word costs one more frame, or a loss of lock at
-       ``MISS_LIMIT`` 2.
-     - The apply symbol was placed from the old frame timing. The ``frame_sync``
-       unit test covers the case.
+   * - A move waits while a held commit waits for an apply symbol a frame
+       ahead, so a slip at that unique word costs one more frame, or a loss of
+       lock at ``MISS_LIMIT`` 2.
+     - The apply symbol was placed from the old frame timing and was already
+       posted to the timing front. The ``frame_sync`` unit test covers the
+       case.
    * - No top-level test in this branch shows a move of the frame timing, and
        the top-level tests were not all rerun with the rule.
      - The scenario files have no event that shifts the transmitted framing.
