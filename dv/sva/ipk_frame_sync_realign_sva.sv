@@ -17,7 +17,7 @@ module ipk_frame_sync_realign_sva #(
     input logic        held,
     input logic        apply9,
     input logic        move_valid,
-    input logic        move_late,
+    input logic [ 2:0] move_shift,
     input logic [15:0] uw_end_old,
     input logic [15:0] uw_end_new,
     input logic        release_new,
@@ -37,15 +37,25 @@ module ipk_frame_sync_realign_sva #(
   localparam int IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int TEST_MIN_LEN = 32;
 
-  logic [NUM_CH-1:0] last_hit_q;
-  logic [NUM_CH-1:0] pending_q;
-  logic [NUM_CH-1:0] early_q;
+  logic [NUM_CH-1:0] hit1_q;
+  logic [NUM_CH-1:0] hit2_q;
+  logic [NUM_CH-1:0] next_q;
+  logic [NUM_CH-1:0] last_q;
+  logic [NUM_CH-1:0] early2_q;
+  logic [NUM_CH-1:0] early1_q;
+  logic [NUM_CH-1:0] late1_q;
   logic [NUM_CH-1:0] unconfirmed_q;
   logic [IDX_W-1:0] idx9;
   logic long_word;
+  logic arm;
+  logic one_hit;
+  logic [2:0] want_shift;
 
   assign idx9 = ch9[IDX_W-1:0];
   assign long_word = (uw_len >= TEST_MIN_LEN);
+  assign arm = lock_miss && !hit && long_word;
+  assign one_hit = (int'(early2_q[idx9]) + int'(early1_q[idx9]) + int'(late1_q[idx9]) + int'(hit)) == 1;
+  assign want_shift = early2_q[idx9] ? 3'b110 : early1_q[idx9] ? 3'b111 : late1_q[idx9] ? 3'b001 : 3'b010;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -54,43 +64,58 @@ module ipk_frame_sync_realign_sva #(
   // Follow each channel's symbols apart from the context RAM
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_hit_q <= '0;
-      pending_q  <= '0;
-      early_q    <= '0;
+      hit1_q   <= '0;
+      hit2_q   <= '0;
+      next_q   <= '0;
+      last_q   <= '0;
+      early2_q <= '0;
+      early1_q <= '0;
+      late1_q  <= '0;
     end else begin
       if (live9) begin
-        last_hit_q[idx9] <= hit;
-        pending_q[idx9]  <= lock_miss && !hit && long_word;
-        early_q[idx9]    <= last_hit_q[idx9];
+        hit1_q[idx9] <= hit;
+        hit2_q[idx9] <= hit1_q[idx9];
+        next_q[idx9] <= arm;
+        last_q[idx9] <= !arm && next_q[idx9];
+        if (arm) begin
+          early2_q[idx9] <= hit2_q[idx9];
+          early1_q[idx9] <= hit1_q[idx9];
+          late1_q[idx9]  <= 1'b0;
+        end else if (next_q[idx9]) begin
+          late1_q[idx9] <= hit;
+        end
       end
       if (restart_valid) begin
-        last_hit_q[restart_ch[IDX_W-1:0]] <= 1'b0;
-        pending_q[restart_ch[IDX_W-1:0]]  <= 1'b0;
-        early_q[restart_ch[IDX_W-1:0]]    <= 1'b0;
+        hit1_q[restart_ch[IDX_W-1:0]]   <= 1'b0;
+        hit2_q[restart_ch[IDX_W-1:0]]   <= 1'b0;
+        next_q[restart_ch[IDX_W-1:0]]   <= 1'b0;
+        last_q[restart_ch[IDX_W-1:0]]   <= 1'b0;
+        early2_q[restart_ch[IDX_W-1:0]] <= 1'b0;
+        early1_q[restart_ch[IDX_W-1:0]] <= 1'b0;
+        late1_q[restart_ch[IDX_W-1:0]]  <= 1'b0;
       end
     end
   end
 
-  // A move follows a miss with no hit at its end, on the channel's next symbol
+  // A move comes two symbols after a miss with no hit at its end
   a_move_after_miss :
-  assert property (move_valid |-> live9 && pending_q[idx9]);
+  assert property (move_valid |-> live9 && last_q[idx9]);
 
-  // Exactly one neighbour of the missed end hit, and the move goes to it
-  a_move_one_side :
-  assert property (move_valid |-> (early_q[idx9] != hit) && (move_late == hit));
+  // Exactly one offset of -2 to +2 hit, and the move goes to it
+  a_move_one_offset :
+  assert property (move_valid |-> one_hit && (move_shift == want_shift));
 
-  // Every symbol that follows such a miss in LOCK moves unless a commit is held
+  // Every such symbol in LOCK moves unless a commit is held
   a_move_taken :
-  assert property (live9 && pending_q[idx9] && state_old == FS_LOCK && !held &&
-                   (early_q[idx9] != hit) |-> move_valid);
+  assert property (live9 && last_q[idx9] && state_old == FS_LOCK && !held && one_hit |-> move_valid);
 
   // No move in another state, at an end or against a held commit
   a_move_in_lock :
   assert property (move_valid |-> state_old == FS_LOCK && !uw_end_now && !held && !apply9);
 
-  // The next end moves by exactly one symbol and the window is told
+  // The next end moves by the offset and the window is told
   a_move_end :
-  assert property (move_valid |-> uw_end_new == 16'(uw_end_old + (move_late ? 16'd1 : 16'hFFFF)) &&
+  assert property (move_valid |-> uw_end_new == 16'(uw_end_old + {{13{move_shift[2]}}, move_shift}) &&
                    note_post);
 
   // A miss releases its frame exactly when the hard decisions of a long
@@ -122,15 +147,17 @@ module ipk_frame_sync_realign_sva #(
   cover property (live15 && lock_found15 && !confirmed15);
 
   c_move_early :
-  cover property (move_valid && !move_late);
+  cover property (move_valid && move_shift[2]);
   c_move_late :
-  cover property (move_valid && move_late);
+  cover property (move_valid && !move_shift[2]);
+  c_move_two :
+  cover property (move_valid && (move_shift == 3'b110 || move_shift == 3'b010));
   c_miss_withheld :
   cover property (live9 && lock_miss && !hit);
   c_miss_released :
   cover property (live9 && lock_miss && hit);
   c_move_held :
-  cover property (live9 && pending_q[idx9] && held && (early_q[idx9] != hit));
+  cover property (live9 && last_q[idx9] && held && one_hit);
   c_miss_short :
   cover property (live9 && lock_miss && hit && !long_word);
 
@@ -153,7 +180,7 @@ bind ipk_frame_sync ipk_frame_sync_realign_sva #(
     .held         (slot9_held),
     .apply9       (slot9_apply),
     .move_valid   (move_valid),
-    .move_late    (move_late),
+    .move_shift   (move_shift),
     .uw_end_old   (uw_end_old),
     .uw_end_new   (uw_end_new),
     .release_new  (u_lock.track_wr_data[0]),

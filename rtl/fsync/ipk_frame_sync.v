@@ -215,7 +215,7 @@ module ipk_frame_sync #(
   wire        [   SYMNUM_W-1:0] frame_offset;
   wire                          miss_confirmed;
   wire                          move_valid;
-  wire                          move_late;
+  wire        [            2:0] move_shift;
   wire                          payload;
   reg         [            1:0] state10_reg;
   reg         [       EV_W-1:0] event_reg        [10:DEPTH-1];
@@ -497,7 +497,7 @@ module ipk_frame_sync #(
       .found          (found_d9_reg),
       .miss_release   (miss_confirmed),
       .move_valid     (move_valid),
-      .move_late      (move_late),
+      .move_shift     (move_shift),
       .state_old      (state_old),
       .uw_end_old     (uw_end_old),
       .state_new      (state_new),
@@ -532,7 +532,7 @@ module ipk_frame_sync #(
       .uw_len        (uw_len9),
       .miss_confirmed(miss_confirmed),
       .move_valid    (move_valid),
-      .move_late     (move_late)
+      .move_shift    (move_shift)
   );
 
   // Hold commits and choose their apply points

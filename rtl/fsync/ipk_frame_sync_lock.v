@@ -21,7 +21,7 @@ module ipk_frame_sync_lock #(
     input  wire        found,
     input  wire        miss_release,
     input  wire        move_valid,
-    input  wire        move_late,
+    input  wire [ 2:0] move_shift,
     output wire [ 1:0] state_old,
     output wire [15:0] uw_end_old,
     output reg  [ 1:0] state_new,
@@ -141,9 +141,9 @@ module ipk_frame_sync_lock #(
       end
     endcase
 
-    // Move the next end by the symbol that the shift test found
+    // Move the next end by the offset that the shift test found
     if (move_valid) begin
-      uw_end_new = move_late ? uw_end_old + 16'd1 : uw_end_old - 16'd1;
+      uw_end_new = uw_end_old + {{13{move_shift[2]}}, move_shift};
     end
 
     // The frame after an apply point has the new length
