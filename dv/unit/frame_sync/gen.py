@@ -61,7 +61,9 @@ HELD_CASES = {
 # the frame sync misses it and moves early. Channel 1 adds a symbol and moves
 # late. Channel 2 sends no unique word there, so that frame is withheld and
 # nothing moves. Channel 3 shifts early while a held commit waits for its
-# apply symbol 1893, so the move waits for the next miss at 2148. Channel 4 has
+# apply symbol 2149, a frame later, so the move waits for the next miss at
+# 2148. Channel 7 shifts two symbols early with a held commit applied at 1893,
+# which no longer holds the move back at 1894. Channel 4 has
 # MISS_LIMIT 1 and loses lock at the first miss instead. Channel 5 shifts early
 # with a unique word of 16 symbols, too short to trust the hard decisions, so
 # every missed frame is withheld and nothing moves, even the one after a word
@@ -82,23 +84,25 @@ def shift_ends(delta, missing=False):
 
 
 SHIFT_CASES = {
-    0: dict(ends=shift_ends(-1), moves=[(1893, -1)], miss_limit=3,
+    0: dict(ends=shift_ends(-1), moves=[(1894, -1)], miss_limit=3,
             states=[(100, VERIFY), (356, LOCK)]),
-    1: dict(ends=shift_ends(1), moves=[(1893, 1)], miss_limit=3,
+    1: dict(ends=shift_ends(1), moves=[(1894, 1)], miss_limit=3,
             states=[(100, VERIFY), (356, LOCK)]),
     2: dict(ends=shift_ends(0, missing=True), moves=[], miss_limit=3,
             states=[(100, VERIFY), (356, LOCK)]),
-    3: dict(ends=shift_ends(-1), moves=[(2149, -1)], miss_limit=3,
-            states=[(100, VERIFY), (356, LOCK)], decide=1854, apply=1893),
+    3: dict(ends=shift_ends(-1), moves=[(2150, -1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)], decide=1880, apply=2149),
     4: dict(ends=shift_ends(-1), moves=[], miss_limit=1,
             states=[(100, VERIFY), (356, LOCK), (1892, SEARCH), (2147, VERIFY), (2403, LOCK)]),
     5: dict(ends=shift_ends(-1), moves=[], miss_limit=15, n=16, search_th=0xD0,
             slips=[(1629, 0.5)], states=[(100, VERIFY), (356, LOCK)]),
-    6: dict(ends=shift_ends(0), drop=1887, moves=[(2149, -1)], miss_limit=3, verify_th=0x40,
+    6: dict(ends=shift_ends(0), drop=1887, moves=[(2150, -1)], miss_limit=3, verify_th=0x40,
             states=[(100, VERIFY), (356, LOCK)], unconfirmed=[1892]),
+    7: dict(ends=shift_ends(-2), moves=[(1894, -2)], miss_limit=2,
+            states=[(100, VERIFY), (356, LOCK)], decide=1854, apply=1893),
 }
 SHIFT_WITHHELD = {0: [1892], 1: [1892], 2: [1892], 3: [1892, 2148], 4: [],
-                  5: [1636, 1892, 2148, 2404, 2660], 6: [2148]}
+                  5: [1636, 1892, 2148, 2404, 2660], 6: [2148], 7: [1892]}
 
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
 # count it as (frame, J, k)), a negative position lying in the frame before.
@@ -282,15 +286,17 @@ class Model:
                 self.w += yi * yi + yq * yq
         old_state = self.state
 
-        # Move the frame timing when one neighbour of a missed end hits
+        # Move the frame timing when exactly one offset of -2 to +2 from a
+        # missed end hits, deciding two symbols after the end
         if self.shift_test is not None:
-            early = self.shift_test
-            self.shift_test = None
-            late = self.hard_hit()
-            if self.state == LOCK and not held and early != late:
-                shift = 1 if late else -1
-                self.end += shift
-                self.moves.append((j, shift))
+            self.shift_test.append(self.hard_hit())
+            if len(self.shift_test) == 4:
+                hits = self.shift_test
+                self.shift_test = None
+                if self.state == LOCK and not held and sum(hits) == 1:
+                    shift = (-2, -1, 1, 2)[hits.index(True)]
+                    self.end += shift
+                    self.moves.append((j, shift))
         if self.state == SEARCH:
             if len(self.hist) >= n:
                 h = self.hist[-n:]
@@ -380,7 +386,7 @@ class Model:
                         if not centre:
                             self.withheld.append(j)
                             if n >= 32:
-                                self.shift_test = self.hard_hit(1)
+                                self.shift_test = [self.hard_hit(2), self.hard_hit(1)]
         if self.state != old_state:
             self.post(j, "state", value=self.state)
         e, rel, slip, rot = self.desc
@@ -647,8 +653,9 @@ def shift_cases(out):
         if model.withheld != SHIFT_WITHHELD[ch]:
             sys.exit("frame_sync gen: shift ch %d withholds after %s, planned %s" % (
                 ch, model.withheld, SHIFT_WITHHELD[ch]))
-    if apply_at.get(3) != SHIFT_CASES[3]["apply"]:
-        sys.exit("frame_sync gen: shift ch 3 applies at %s" % apply_at.get(3))
+    for ch in (3, 7):
+        if apply_at.get(ch) != SHIFT_CASES[ch]["apply"]:
+            sys.exit("frame_sync gen: shift ch %d applies at %s" % (ch, apply_at.get(ch)))
 
 
 def main():

@@ -515,8 +515,8 @@ module tb_frame_sync;
     if (checked[HELD][K_REL] < 1000 || checked[HELD][K_STATE] != 11 ||
         checked[HELD][K_POST] != 3 || checked[HELD][K_APPLIED] != 3)
       $fatal(1, "frame_sync: too few held commit events checked");
-    if (checked[SHIFT][K_REL] < 3000 || checked[SHIFT][K_STATE] != 17 ||
-        checked[SHIFT][K_POST] != 1 || checked[SHIFT][K_APPLIED] != 1)
+    if (checked[SHIFT][K_REL] < 3000 || checked[SHIFT][K_STATE] != 19 ||
+        checked[SHIFT][K_POST] != 2 || checked[SHIFT][K_APPLIED] != 2)
       $fatal(1, "frame_sync: too few framing shift events checked");
     $display("PASS frame_sync");
     $finish;
