@@ -161,6 +161,13 @@ Weaknesses
        reset ``VERIFY_TH`` and the symbol dropped at 1881 to 1886. The
        amplitude test catches the drop at 1887 and 1888. No rule that also
        catches those cases was found in the time available.
+   * - ``ipk_frame_sync.v`` holds 753 lines, past the house limit of about
+       600 lines of logic, and the shift test and jump confirmation add paths
+       from the context reads of the state and estimate rows to their writes
+       that have not been timed.
+     - The new logic sits in ``ipk_frame_sync_realign`` and
+       ``ipk_frame_sync_confirm``, but their wiring grows the top module.
+       ``make synth`` has not been run since.
    * - A true cycle slip part-way through the last quarter of the unique word
        can fail the amplitude test of a jump. Its frame is then withheld and
        the slip is counted and flagged one frame late.
