@@ -340,8 +340,9 @@ through by hand on the RTL, and both are fixed.
        step and counts no slip, the estimates stay, and the payload that
        follows is withheld. The next unique word is then missed and tested
        for a shift. A slip whose shifted quarters still keep half the
-       amplitude is not caught, and its frame is released shifted (see the
-       known issues).
+       amplitude is not caught, nor is a slip in the second half of a 64-symbol
+       word, which is found with no jump at all. The frame after such a word is
+       released shifted (see the known issues).
      - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped 26
        symbols into the word that ends at 1892: found with a jump that does not
        count, no step and no slip, that frame and the next withheld, the
@@ -378,3 +379,13 @@ through by hand on the RTL, and both are fixed.
      - Unit test ``frame_sync``, framing shift channel 7 (commit applied at
        1893, move at 1894) and channel 3 (apply symbol 2149, move held back at
        1894 and made at 2150).
+   * - S5
+     - A move raises no event and counts only in ``UW_MISSES``, so firmware
+       cannot tell a timing slip, after which a frame is missing at the
+       output, from a miss caused by noise, after which the frame may be
+       delivered.
+     - Minor
+     - Not fixed. A counter of moves or withheld frames needs a new register
+       in the control unit, the register header and the register tests, which
+       this change left alone. It is listed in the known issues.
+     - None
