@@ -134,7 +134,9 @@ Weaknesses
        payload shifted by one symbol from the slip on, and nothing at the
        output marks it. So is the frame after a unique word that the slip
        enters late enough for the word to be found with no jump, or with a
-       jump whose quarters keep half the amplitude.
+       jump whose quarters keep half the amplitude. With a 64-symbol word this
+       holds for a slip anywhere in the second half of the word, and every
+       payload symbol of that frame is then wrong.
      - The slip shows only at the next unique word, when that frame has left.
        Withholding it would need a buffer of one frame per channel.
    * - A move of the frame timing is counted only as the miss that it
