@@ -724,14 +724,15 @@ with the frame start flag on its first symbol, except for the payload that
 follows the unique word that moved the channel into LOCK. A frame whose unique
 word was missed is still released while the channel stays in LOCK.
 
-The timing loop can slip by one whole symbol in LOCK, mostly at low Es/N0.
-Every later unique word then ends one symbol before or after its expected end,
-where the soft correlation misses it, and the payload that follows is shifted
-by one symbol. The hard-decision correlator of SEARCH runs in every state, so
-the frame sync tests a missed unique word with it. ``H_j`` is true when the
-metric ``Lambda`` of the ``N`` symbols that end at ``j`` reaches the search
-threshold, with the fields in force at symbol ``j``. A unique word of 32 symbols or more, missed at ``E`` in a way that
-leaves the channel in LOCK, is handled as follows:
+The timing loop can slip by a whole symbol in LOCK, mostly at low Es/N0.
+Every later unique word then ends a symbol or two before or after its expected
+end, where the soft correlation misses it, and the payload that follows is
+shifted. The hard-decision correlator of SEARCH runs in every state, so the
+frame sync tests a missed unique word with it. ``H_j`` is true when the metric
+``Lambda`` of the ``N`` symbols that end at ``j`` reaches the search
+threshold, with the fields in force at symbol ``j``. A unique word of 32
+symbols or more, missed at ``E`` in a way that leaves the channel in LOCK, is
+handled as follows:
 
 * When ``H_E`` is true, the alignment is confirmed and the payload that follows
   is released, as above.
@@ -752,11 +753,11 @@ next expected end from ``E`` with the new ``FRAME_LEN`` (see Apply at the unique
 word), and the move at ``E + 2`` is added to that end. Nothing is moved in
 VERIFY, at a found unique word or at a miss that returns the channel to
 SEARCH, so a move needs ``MISS_LIMIT`` of 2 or more. A net timing slip of more
-than two symbols between two unique words is not moved and ends the lock. A move leaves the
-carrier and timing loops, the amplitude, the noise estimate and the rotation
-as they were. It counts only as the miss that it follows, in ``UW_MISSES``,
-and raises no event of its own. At the output it shows as one frame that is
-not delivered.
+than two symbols between two unique words is not moved and ends the lock. A
+move leaves the carrier and timing loops, the amplitude, the noise estimate
+and the rotation as they were. It counts only as the miss that it follows, in
+``UW_MISSES``, and raises no event of its own. At the output it shows as one
+frame that is not delivered.
 
 The rule withholds a frame only where the soft and the hard correlation both
 miss an expected unique word, which at the SER 1e-2 points of the symbol error
