@@ -534,3 +534,82 @@ caused by the handover. Rows R22 to R25 come from it as well and are fixed.
        and withholds its frame.
      - Unit test ``frame_sync``, a hold after the second refinement word
        followed by a missed unique word.
+   * - S1
+     - ``UW_LEN`` 16 with the reset pattern and ``SEARCH_TH``, after a
+       one-symbol timing slip in LOCK. The hard metric passes the search
+       threshold in about 6% of the windows that end one symbol after the
+       word (BPSK at 4.32 dB) and in about a quarter of the windows that hold
+       data only. ``H_E`` then confirms a shifted frame and releases it, and a
+       wiped unique word moves the frame timing in up to a third of its
+       misses.
+     - Data corruption and lost frames
+     - The hard decisions are used only for a unique word of 32 symbols or
+       more. For a shorter word the payload after every missed unique word is
+       withheld and the frame timing never moves.
+     - Unit test ``frame_sync``, framing shift channel 5 (``UW_LEN`` 16, a
+       word missed by a half-cycle carrier jump in its middle while its hard
+       decisions hit, then the word one symbol early: five misses, every frame
+       after them withheld, no move), and the assertion ``a_miss_release`` of
+       the shift test checker.
+   * - S2
+     - QPSK at 10 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256, a timing slip 20
+       symbols into a unique word in LOCK. The word is still found, its last
+       quarters look like a phase jump, and ``C_J`` rounds to ``k = 2``: a
+       false SLIP event, a 180-degree step, and the payload released shifted
+       with the slip flag. The next word is missed and the timing moves, and
+       the word after it counts a second false slip.
+     - Data corruption and a wrong ``SLIPS`` count
+     - A jump in LOCK counts only when ``|C_J| / N_J`` is at least half the
+       amplitude of the last found unique word. Otherwise the word posts no
+       step and counts no slip, the estimates stay, and the payload that
+       follows is withheld. The next unique word is then missed and tested
+       for a shift. A slip whose shifted quarters still keep half the
+       amplitude is not caught, nor is a slip in the second half of a 64-symbol
+       word, which is found with no jump at all. The frame after such a word is
+       released shifted (see the known issues).
+     - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped 26
+       symbols into the word that ends at 1892: found with a jump that does not
+       count, no step and no slip, that frame and the next withheld, the
+       timing moved at 2149, the later frames released), and the assertions
+       ``a_unconfirmed_no_slip`` and ``a_unconfirmed_withheld``. The same
+       channel with the symbol dropped 20 to 25 symbols into the word still
+       counts a false slip in the unit test's model (see the known issues).
+   * - S3
+     - BPSK at 4.32 dB, 2.80 samples per symbol, ``UW_LEN`` 64 and
+       ``FRAME_LEN`` 512 in LOCK. The timing moves by two symbols within one
+       frame, the shift test at one symbol either side finds nothing, and the
+       lock is lost after three misses, which also costs the symbol error rate
+       point.
+     - Loss of lock, missed target
+     - The shift test covers the offsets -2 to +2 and decides at ``E + 2``. It
+       moves by the one offset whose hard metric passes the search threshold,
+       and moves nothing when none or several do. A net slip of more than two
+       symbols still ends the lock.
+     - Unit test ``frame_sync``, framing shift channel 7 (the word two symbols
+       early, moved by -2 at 1894), and the assertions ``a_move_one_offset``
+       and ``a_move_taken``.
+   * - S4
+     - A slip just before a unique word while a held commit waits for its
+       apply symbol. Any decided commit held the move back, so with ``A = E +
+       1`` the slip cost one more frame, and with ``A = E + FRAME_LEN + 1`` the
+       move was held back at both misses before ``A`` and the third miss lost
+       the lock.
+     - Loss of lock
+     - The move is decided at ``E + 2`` and held back only by an apply symbol
+       still ahead, so a commit applied at ``E + 1`` no longer delays it, and
+       with ``A = E + FRAME_LEN + 1`` the move comes at the second miss. The
+       remaining cost, one more frame or the lock at ``MISS_LIMIT`` 2, is
+       listed in the known issues.
+     - Unit test ``frame_sync``, framing shift channel 7 (commit applied at
+       1893, move at 1894) and channel 3 (apply symbol 2149, move held back at
+       1894 and made at 2150).
+   * - S5
+     - A move raises no event and counts only in ``UW_MISSES``, so firmware
+       cannot tell a timing slip, after which a frame is missing at the
+       output, from a miss caused by noise, after which the frame may be
+       delivered.
+     - Minor
+     - Not fixed. A counter of moves or withheld frames needs a new register
+       in the control unit, the register header and the register tests, which
+       this change left alone. It is listed in the known issues.
+     - None

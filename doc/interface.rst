@@ -866,6 +866,84 @@ missed in a hold stage (see Carrier handover). A frame whose unique word was
 missed in the pull-in or track stage is released while the channel stays in
 LOCK.
 
+The timing loop can slip by a whole symbol in LOCK, mostly at low Es/N0.
+Every later unique word then ends a symbol or two before or after its expected
+end, where the soft correlation misses it, and the payload that follows is
+shifted. The hard-decision correlator of SEARCH runs in every state, so the
+frame sync tests a missed unique word with it. ``H_j`` is true when the metric
+``Lambda`` of the ``N`` symbols that end at ``j`` reaches the search
+threshold, with the fields in force at symbol ``j``. A unique word of 32
+symbols or more, missed at ``E`` in a way that leaves the channel in LOCK, is
+handled as follows:
+
+* When ``H_E`` is true, the alignment is confirmed and the payload that follows
+  is released, as above.
+* When ``H_E`` is false, the payload that follows is not released. If exactly
+  one of ``H_(E-2)``, ``H_(E-1)``, ``H_(E+1)`` and ``H_(E+2)`` is true, the
+  frame sync moves the frame timing by that offset ``d`` at ``E + 2``. The
+  next unique word is then expected to end ``d`` symbols away from the end
+  expected before the move, and the soft correlation window moves with it. If
+  none or more than one is true, the frame timing stays.
+
+The frame timing is not moved while a held commit of the channel waits for an
+apply symbol ``A`` later than ``E + 2`` that was decided at ``E + 2`` or
+earlier, which is the case ``A = E + FRAME_LEN + 1``. That apply symbol was
+placed from the old timing, so the move waits for the next miss, at ``A - 1``,
+and the slip costs one more frame, or the lock when ``MISS_LIMIT`` is 2. A
+commit applied at ``E + 1`` does not hold the move back. Its apply sets the
+next expected end from ``E`` with the new ``FRAME_LEN`` (see Apply at the unique
+word), and the move at ``E + 2`` is added to that end. Nothing is moved in
+VERIFY, at a found unique word or at a miss that returns the channel to
+SEARCH, so a move needs ``MISS_LIMIT`` of 2 or more. A net timing slip of more
+than two symbols between two unique words is not moved and ends the lock. A
+move leaves the carrier and timing loops, the amplitude, the noise estimate
+and the rotation as they were. It counts only as the miss that it follows, in
+``UW_MISSES``, and raises no event of its own. At the output it shows as one
+frame that is not delivered.
+
+The rule withholds a frame only where the soft and the hard correlation both
+miss an expected unique word, which at the SER 1e-2 points of the symbol error
+rate target happens almost only after a slip. In the reference model run of
+``ser_sps28.txt`` at seed 1 (``python3 -m dv.model.gen``), the QPSK and 8PSK
+channels at 8.22 and 13.55 dB miss none of the more than 500 unique words that
+each meets in LOCK, and the BPSK channel at 4.32 dB misses only the unique
+words after its two timing slips. A slip then costs one frame when the first
+missed unique word is found beside its expected end, and one more frame for
+each further miss.
+
+A timing slip inside a unique word can leave the word found with its last
+quarters one symbol off. Those quarters no longer correlate and look like a
+phase jump, and ``C_J`` would give a false cycle slip. A jump in LOCK (``J >
+0``) therefore counts only when ``A_J = |C_J| / N_J`` is at least half the
+amplitude ``A`` of the last found unique word. A found unique word whose jump
+does not count clears the miss count, sets the next expected end to ``E +
+FRAME_LEN`` and counts for the carrier handover as a found unique word with no
+slip. The frame sync posts no step for it, counts no slip, keeps ``A``,
+``sigma2`` and the rotation of the last found unique word, and withholds the
+payload that follows. The next unique word is then missed and tested as above. A true slip
+part-way through the last quarter can fail the test as well, and it is then
+counted at the next unique word.
+
+Every frame released after a found unique word carries the rotation that the
+word shows. A timing slip in the payload, or in a unique word that is still
+found and whose jump counts or that shows no jump, is seen only at the next
+unique word, when the frame that follows the slip has been released. That
+frame's payload is shifted by one symbol from the slip on, and the rule cannot
+withhold it.
+
+The hard decisions are trusted only on a unique word of 32 symbols or more.
+For a shorter word the payload after every missed unique word is withheld and
+the frame timing never moves, so a slip there ends in a loss of lock as before.
+At ``UW_LEN`` 16 the reset pattern passes the search threshold for several
+percent of the windows one symbol after its own position and for a large share
+of windows that hold data only, so ``H_E`` would release shifted frames and a
+wiped unique word would move the timing. From 32 symbols on, the test still
+relies on a pattern whose hard metric one or two symbols away from its own
+position stays well below the search threshold, whatever the data next to it.
+With a pattern that correlates strongly at those offsets, a miss that no slip
+caused can move the frame timing, and the next unique word then moves it back
+at the cost of one more miss and one more frame.
+
 Carrier handover
 ----------------
 

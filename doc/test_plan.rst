@@ -96,7 +96,14 @@ RAM. Both runs must pass, print the same results and write the same files.
        that moves ``FRAME_LEN`` beyond the limits in Track keeps two slips in
        a row from restarting it. Each case
        must take its planned handover steps in the vector generator, and the
-       handover checker asserts the stage rules
+       handover checker asserts the stage rules.
+       A fifth instance takes framing shifts of one and two symbols in LOCK
+       (moved early and late with the frame after the miss withheld, a missing
+       unique word withheld with no move, a move held back by a commit a frame
+       ahead and made at the next miss, a move after a commit applied at
+       ``E + 1``, a loss of lock at ``MISS_LIMIT`` 1, a 16-symbol unique word
+       whose misses are all withheld with no move, and a symbol dropped inside
+       a unique word that is still found, whose jump does not count).
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``

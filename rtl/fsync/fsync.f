@@ -5,6 +5,8 @@ rtl/fsync/ipk_frame_sync_eval.v
 rtl/fsync/ipk_frame_sync_config.v
 rtl/fsync/ipk_frame_sync_window.v
 rtl/fsync/ipk_frame_sync_lock.v
+rtl/fsync/ipk_frame_sync_realign.v
+rtl/fsync/ipk_frame_sync_confirm.v
 rtl/fsync/ipk_frame_sync_apply.v
 rtl/fsync/ipk_frame_sync_frame_rom.v
 rtl/fsync/ipk_frame_sync_refine.v

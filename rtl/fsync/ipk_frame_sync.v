@@ -135,19 +135,19 @@ module ipk_frame_sync #(
   // number to cycle 4, the epoch to cycle 10 and the channel to cycle 14. The
   // late ring returns the number in cycle 9 and the side ring returns the
   // symbol, number, channel and epoch in cycle 15.
-  reg                           valid_reg        [ 1:DEPTH-1];
-  reg         [       CH_W-1:0] ch_reg           [ 1:DEPTH-2];
-  reg                           epoch_reg        [      1:10];
-  reg         [   SYMNUM_W-1:0] symnum_reg       [       1:4];
+  reg                           valid_reg           [ 1:DEPTH-1];
+  reg         [       CH_W-1:0] ch_reg              [ 1:DEPTH-2];
+  reg                           epoch_reg           [      1:10];
+  reg         [   SYMNUM_W-1:0] symnum_reg          [       1:4];
   wire        [   SYMNUM_W-1:0] symnum9;
-  reg                           acq_reg          [       1:4];
+  reg                           acq_reg             [       1:4];
   wire                          acq9;
-  reg                           hold_reg         [       1:4];
+  reg                           hold_reg            [       1:4];
   reg                           saturated4_reg;
   wire                          hold9;
   wire                          saturated9;
-  reg signed  [      SYM_W-1:0] sym_i_reg        [       1:3];
-  reg signed  [      SYM_W-1:0] sym_q_reg        [       1:3];
+  reg signed  [      SYM_W-1:0] sym_i_reg           [       1:3];
+  reg signed  [      SYM_W-1:0] sym_q_reg           [       1:3];
   reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
   wire        [SIDE_ADDR_W-1:0] side_rd_addr;
   wire        [     SIDE_W-1:0] side_wr_data;
@@ -160,6 +160,7 @@ module ipk_frame_sync #(
   wire                          slot2_bank;
   wire                          slot3_apply;
   wire                          slot9_apply;
+  wire                          slot9_held;
 
   // Configuration row and its carried fields
   wire        [     UW_MAX-1:0] pattern3;
@@ -175,11 +176,11 @@ module ipk_frame_sync #(
   wire        [LATE_RING_W-1:0] late_wr_data;
   wire        [LATE_RING_W-1:0] late_rd_data;
   wire        [     LATE_W-1:0] late9;
-  reg         [      REL_W-1:0] rel_reg          [10:DEPTH-1];
+  reg         [      REL_W-1:0] rel_reg             [10:DEPTH-1];
   wire        [            6:0] uw_len9;
   wire        [    FRAME_W-1:0] frame_len9;
-  reg         [            6:0] uw_len_reg       [10:15];
-  reg         [    FRAME_W-1:0] frame_len_reg    [10:15];
+  reg         [            6:0] uw_len_reg          [     10:15];
+  reg         [    FRAME_W-1:0] frame_len_reg       [     10:15];
 
   // Accumulation window
   wire        [     UW_MAX-1:0] hist_i_new;
@@ -206,6 +207,10 @@ module ipk_frame_sync #(
   wire signed [           15:0] lock_phase;
   wire                          lock_post;
   wire                          slip;
+  wire                          jumped;
+  wire                          lock_confirmed;
+  wire                          lock_ok15;
+  wire                          withhold15;
   wire        [           15:0] amp;
   wire        [           15:0] noise;
   reg                           locked5_reg;
@@ -224,11 +229,14 @@ module ipk_frame_sync #(
   wire                          ev_verify_miss;
   wire                          ev_hit;
   wire        [   SYMNUM_W-1:0] frame_offset;
+  wire                          miss_confirmed;
+  wire                          move_valid;
+  wire        [            2:0] move_shift;
   wire                          payload;
   wire                          mark_window9;
   wire                          mark_late9;
   reg         [            1:0] state10_reg;
-  reg         [       EV_W-1:0] event_reg        [10:DEPTH-1];
+  reg         [       EV_W-1:0] event_reg           [10:DEPTH-1];
   wire        [       EV_W-1:0] ev15;
   reg         [   2*NUM_CH-1:0] state_vec_reg;
   wire                          live9;
@@ -454,7 +462,7 @@ module ipk_frame_sync #(
       .restart_ch   (restart_ch)
   );
 
-  assign note_post = live9 && ev_hit;
+  assign note_post = live9 && (ev_hit || move_valid);
   assign note_post_data = {uw_end_new, symnum9[NOTE_TAG_W-1:0]};
 
   // Search the hard decisions and evaluate the soft correlation. The search
@@ -495,6 +503,7 @@ module ipk_frame_sync #(
       .lock_phase      (lock_phase),
       .lock_post       (lock_post),
       .slip            (slip),
+      .jumped          (jumped),
       .amp             (amp),
       .noise           (noise)
   );
@@ -533,6 +542,9 @@ module ipk_frame_sync #(
       .miss_limit     (late9[LATE_MISS+:4]),
       .hit            (hit_reg),
       .found          (found_d9_reg),
+      .miss_release   (miss_confirmed),
+      .move_valid     (move_valid),
+      .move_shift     (move_shift),
       .state_old      (state_old),
       .uw_end_old     (uw_end_old),
       .state_new      (state_new),
@@ -546,6 +558,28 @@ module ipk_frame_sync #(
       .ev_hit         (ev_hit),
       .frame_offset   (frame_offset),
       .payload        (payload)
+  );
+
+  // Test the neighbours of a unique word missed in LOCK
+  ipk_frame_sync_realign #(
+      .NUM_CH(NUM_CH)
+  ) u_realign (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .restart_valid (restart_valid),
+      .restart_ch    (restart_ch),
+      .slot8_valid   (valid_reg[8]),
+      .slot8_ch      (ch_reg[8]),
+      .slot9_live    (live9),
+      .slot9_ch      (ch_reg[9]),
+      .locked        (state_old == FS_LOCK),
+      .hit           (hit_reg),
+      .lock_miss     (ev_lock_miss),
+      .commit_held   (slot9_held),
+      .uw_len        (uw_len9),
+      .miss_confirmed(miss_confirmed),
+      .move_valid    (move_valid),
+      .move_shift    (move_shift)
   );
 
   // Hold commits and choose their apply points
@@ -576,6 +610,7 @@ module ipk_frame_sync #(
       .slot2_bank   (slot2_bank),
       .slot3_apply  (slot3_apply),
       .slot9_apply  (slot9_apply),
+      .slot9_held   (slot9_held),
       .apost_valid  (apost_valid),
       .apost_ch     (apost_ch),
       .apost_symnum (apost_symnum),
@@ -644,7 +679,28 @@ module ipk_frame_sync #(
   assign fs_state_vec = state_vec_reg;
 
   assign ev15 = event_reg[15];
-  assign amp_update = ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND];
+  assign amp_update = ev15[EV_VERIFY_FOUND] || lock_ok15;
+
+  // Confirm a jump in LOCK before its step, slip and payload are used
+  ipk_frame_sync_confirm #(
+      .NUM_CH(NUM_CH)
+  ) u_confirm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart_valid(restart_valid),
+      .restart_ch   (restart_ch),
+      .slot15_live  (live15),
+      .slot15_ch    (ch15),
+      .lock_found   (ev15[EV_LOCK_FOUND]),
+      .other_end    (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_MISS] || ev15[EV_LOSS]),
+      .jumped       (jumped),
+      .amp          (amp),
+      .amp_last     (row_amp),
+      .confirmed    (lock_confirmed),
+      .withhold     (withhold15)
+  );
+
+  assign lock_ok15 = ev15[EV_LOCK_FOUND] && lock_confirmed;
 
   // Take 1 / (2 L8) for the slot in cycle 15
   ipk_frame_sync_bound u_bound (
@@ -675,8 +731,8 @@ module ipk_frame_sync #(
       .lock_miss    (ev15[EV_LOCK_MISS]),
       .loss         (ev15[EV_LOSS]),
       .apply        (ev15[EV_APPLY]),
-      .slip         (slip),
-      .lock_post    (lock_post),
+      .slip         (slip && lock_confirmed),
+      .lock_post    (lock_post && lock_confirmed),
       .mark_window  (ev15[EV_MARK_WINDOW]),
       .mark_late    (ev15[EV_MARK_LATE]),
       .quarter_freq (verify_freq),
@@ -803,7 +859,8 @@ module ipk_frame_sync #(
     if (!rst_n) begin
       m_fs_valid <= 1'b0;
     end else begin
-      m_fs_valid <= live15 && rel_reg[15][REL_PAYLOAD] && !withhold_vec[ch15[IDX_W-1:0]];
+      m_fs_valid <= live15 && rel_reg[15][REL_PAYLOAD] && !withhold_vec[ch15[IDX_W-1:0]] &&
+                    !withhold15;
     end
   end
 

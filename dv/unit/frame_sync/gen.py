@@ -67,6 +67,55 @@ HELD_CASES = {
             handover=["verify", "first", "refine"], slips=[1242, 1754], symbols=2300),
 }
 
+# One-symbol shifts of the framing in LOCK, each on its own channel of a fourth
+# instance, all placed at the unique word that ends at 1892, late enough for
+# the carrier loops to track. Channel 0 drops a symbol before that word, so
+# the frame sync misses it and moves early. Channel 1 adds a symbol and moves
+# late. Channel 2 sends no unique word there, so that frame is withheld and
+# nothing moves. Channel 3 shifts early while a held commit waits for its
+# apply symbol 2149, a frame later, so the move waits for the next miss at
+# 2148. Channel 7 shifts two symbols early with a held commit applied at 1893,
+# which no longer holds the move back at 1894. Channel 4 has
+# MISS_LIMIT 1 and loses lock at the first miss instead. Channel 5 shifts early
+# with a unique word of 16 symbols, too short to trust the hard decisions, so
+# every missed frame is withheld and nothing moves, even the one after a word
+# that a half-cycle carrier jump in its middle makes a miss while its hard
+# decisions still hit. Channel 6 drops a symbol 26 symbols into the word. The
+# word is still found, its last quarters look like a phase jump, and the jump
+# is not confirmed because those quarters no longer correlate, so neither that
+# frame nor the next is released and no slip is counted. It runs at the reset VERIFY_TH, at which the word is still found.
+SHIFT_SEED = 909
+SHIFT_SYMBOLS = 2800
+SHIFT_AT = 7
+
+
+def shift_ends(delta, missing=False):
+    """Unique word ends of frames of 256 symbols, moved by delta from the shift on."""
+    ends = [100 + 256 * k + (delta if k >= SHIFT_AT else 0) for k in range(11)]
+    return [e for k, e in enumerate(ends) if not (missing and k == SHIFT_AT)]
+
+
+SHIFT_CASES = {
+    0: dict(ends=shift_ends(-1), moves=[(1894, -1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)]),
+    1: dict(ends=shift_ends(1), moves=[(1894, 1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)]),
+    2: dict(ends=shift_ends(0, missing=True), moves=[], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)]),
+    3: dict(ends=shift_ends(-1), moves=[(2150, -1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)], decide=1880, apply=2149),
+    4: dict(ends=shift_ends(-1), moves=[], miss_limit=1,
+            states=[(100, VERIFY), (356, LOCK), (1892, SEARCH), (2147, VERIFY), (2403, LOCK)]),
+    5: dict(ends=shift_ends(-1), moves=[], miss_limit=15, n=16, search_th=0xD0,
+            slips=[(1629, 0.5)], states=[(100, VERIFY), (356, LOCK)]),
+    6: dict(ends=shift_ends(0), drop=1887, moves=[(2150, -1)], miss_limit=3, verify_th=0x40,
+            states=[(100, VERIFY), (356, LOCK)], unconfirmed=[1892]),
+    7: dict(ends=shift_ends(-2), moves=[(1894, -2)], miss_limit=2,
+            states=[(100, VERIFY), (356, LOCK)], decide=1854, apply=1893),
+}
+SHIFT_WITHHELD = {0: [1892], 1: [1892], 2: [1892], 3: [1892, 2148], 4: [],
+                  5: [1636, 1892, 2148, 2404, 2660], 6: [2148], 7: [1892]}
+
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
 # count it as (frame, J, k)), a negative position lying in the frame before.
 # Counted slips lie at least four unique words apart, so that none of them
@@ -132,6 +181,7 @@ class Stream:
         self.missing = set()     # frame indices sent without their unique word
         self.change = None       # (first symbol, frame length) of a new frame format
         self.ends = None         # unique word ends that replace the framing
+        self.drop = None         # first symbol after one that is not sent
         self.holds = []          # (first, last) symbols that carry the level hold
         self.gains = []          # (first, last, gain) of a level step at the output
         self.ramps = []          # (first symbol, cycles per symbol) that the phase loop misses
@@ -148,6 +198,8 @@ class Stream:
         return self.phase + self.freq * j + extra, extra
 
     def symbol(self, j):
+        if self.drop is not None and j >= self.drop:
+            j += 1
         if self.ends is not None:
             pos = next((j - e + self.n_uw - 1 for e in self.ends if e - self.n_uw < j <= e), None)
             if pos is not None:
@@ -179,6 +231,7 @@ class Model:
     def __init__(self, stream, ch, sess, th_search=TH_SEARCH):
         self.st, self.ch, self.sess = stream, ch, sess
         self.th_search, self.peak = th_search, 0
+        self.th_verify = TH_VERIFY
         self.n, self.frame, self.m = stream.n_uw, stream.frame, stream.mod
         self.state, self.end, self.miss, self.tracked = SEARCH, 0, 0, False
         self.hist = []
@@ -193,11 +246,29 @@ class Model:
         self.tails = []
         self.apply, self.armed, self.new_frame = None, False, None
         self.miss_limit = MISS_LIMIT
+        self.shift_test = None
+        self.moves = []
+        self.withheld = []
+        self.unconfirmed = []
         # Carrier handover
         self.stage, self.refined, self.flag, self.window = None, False, False, False
         self.late_armed, self.slips_before, self.centre, self.first = False, [], 0, None
         self.drifts = []
         self.handover = []
+
+    def hard_hit(self, back=0):
+        """Search hit of the n hard decisions that end back symbols ago."""
+        n, q = self.n, self.n // 4
+        if len(self.hist) < n + back:
+            return False
+        h = self.hist[len(self.hist) - n - back:len(self.hist) - back]
+        u = self.st.uw
+        lam2 = 0
+        for m in range(4):
+            pm = sum(u[i] * h[i] for i in range(m * q, (m + 1) * q))
+            a, b = abs(pm.real), abs(pm.imag)
+            lam2 += int(2 * max(a, b) + min(a, b))
+        return lam2 * 256 >= 3 * n * self.th_search
 
     def front(self, j):
         true, extra = self.st.true_phase(j)
@@ -266,6 +337,8 @@ class Model:
 
     def step(self, j, yi, yq, acquired=True, hold=False):
         n, q = self.n, self.n // 4
+        # A held commit decided by now keeps the frame timing where it is
+        commit_held = self.apply is not None and self.armed
         if self.apply is not None and j == self.apply:
             # The frame from the apply symbol on has the committed length, and
             # a refinement in progress starts again
@@ -293,6 +366,18 @@ class Model:
         if self.late_armed and hold and 1 <= j - self.desc[0] <= LATE_SPAN:
             self.flag = True
         old_state = self.state
+
+        # Move the frame timing when exactly one offset of -2 to +2 from a
+        # missed end hits, deciding two symbols after the end
+        if self.shift_test is not None:
+            self.shift_test.append(self.hard_hit())
+            if len(self.shift_test) == 4:
+                hits = self.shift_test
+                self.shift_test = None
+                if self.state == LOCK and not commit_held and sum(hits) == 1:
+                    shift = (-2, -1, 1, 2)[hits.index(True)]
+                    self.end += shift
+                    self.moves.append((j, shift))
         if self.state == SEARCH:
             if len(self.hist) >= n:
                 h = self.hist[-n:]
@@ -309,16 +394,23 @@ class Model:
                     self.pending.append((j + STEP, "mode", (CM_HOLD,)))
         elif j == self.end:
             c = self.p.sum()
-            found = abs(c) ** 2 >= TH_VERIFY * self.w * n / 256
+            found = abs(c) ** 2 >= self.th_verify * self.w * n / 256
             s = j + STEP
             word_level, self.window, self.late_armed = self.window, False, False
             whole = self.stage in HOLD_STAGES or (self.stage == PULLIN and self.refined and self.flag)
             last = tail_quarters(self.p, self.m) if self.state == LOCK and not whole else 0
             c_tail = self.p[last:].sum()
+            # A jump in LOCK counts only while the quarters after it keep half
+            # of the last amplitude
+            confirmed = True
             if found:
                 a = abs(c_tail) / ((4 - last) * q)
                 sig2 = max(self.w / n - a * a, a * a / 1024)
-                self.est = (a, sig2)
+                confirmed = self.state != LOCK or last == 0 or 2 * a >= self.est[0]
+                if confirmed:
+                    self.est = (a, sig2)
+                else:
+                    self.unconfirmed.append(j)
             if self.state == VERIFY:
                 if found:
                     self.restart_word(j, c, word_level, False)
@@ -338,7 +430,7 @@ class Model:
                     if not self.tracked:
                         self.post(j, "tgear", sym=s, acq=0)
                         self.tracked = True
-                    self.lock_found(j, c, c_tail, last, word_level)
+                    self.lock_found(j, c, c_tail, last, word_level, confirmed)
                 else:
                     self.miss += 1
                     if self.miss >= self.miss_limit:
@@ -350,6 +442,9 @@ class Model:
                         self.desc = (j, False, False, 0)
                         self.armed = False
                     else:
+                        # Release only a frame whose hard decisions still hit here,
+                        # and trust them only on words of 32 symbols or more
+                        centre = self.hard_hit() and n >= 32
                         self.end = j + self.frame
                         held = self.stage in HOLD_STAGES
                         if held:
@@ -361,7 +456,11 @@ class Model:
                             self.pending.append((s, "mode", (CM_HOLD,)))
                             self.stage = WAIT
                             self.handover.append((j, "flagmiss"))
-                        self.desc = (j, not held, False, 0)
+                        self.desc = (j, centre and not held, False, 0)
+                        if not centre:
+                            self.withheld.append(j)
+                            if n >= 32:
+                                self.shift_test = [self.hard_hit(2), self.hard_hit(1)]
         if self.state != old_state:
             self.post(j, "state", value=self.state)
         e, rel, slip, rot = self.desc
@@ -372,7 +471,7 @@ class Model:
                       rot=rot if off < STEP else 0.0, amp=a * 16, noise=sig2 / 64)
 
 
-def lock_found(self, j, c, c_tail, last, word_level):
+def lock_found(self, j, c, c_tail, last, word_level, confirmed=True):
     """Act on a unique word found in LOCK by the stage of the carrier handover."""
     n, s = self.n, j + STEP
     if self.stage == HOLD1:
@@ -404,11 +503,13 @@ def lock_found(self, j, c, c_tail, last, word_level):
         self.handover.append((j, "refine", int(turns), dfr))
         self.desc = (j, False, False, 0)
         return
-    ph = np.angle(c_tail) / (2 * np.pi)
+    # A jump that is not confirmed posts no step and counts no slip
+    ph = np.angle(c_tail) / (2 * np.pi) if confirmed else 0.0
     k = int(np.round(ph * self.m)) % self.m
-    self.tails.append((j, last, k))
+    if confirmed:
+        self.tails.append((j, last, k))
     rot = 0.0
-    if self.m == 8 or k != 0:
+    if confirmed and (self.m == 8 or k != 0):
         rot = ph if self.m == 8 else wrap(k / self.m)
         self.post(j, "cstep", sym=s, phase=rot, freq=0.0, clear=0)
         self.pending.append((s, "step", (rot, 0.0, False)))
@@ -429,7 +530,7 @@ def lock_found(self, j, c, c_tail, last, word_level):
         self.stage, released = WAIT, False
         self.handover.append((j, "wait"))
     self.slips_before.append(k != 0)
-    self.desc = (j, released, k != 0, rot)
+    self.desc = (j, released and confirmed, k != 0, rot)
 
 
 Model.lock_found = lock_found
@@ -716,6 +817,96 @@ def handover_cases(out):
     return len(rows)
 
 
+def shift_cases(out):
+    """Write the slots and events of the framing shift instance."""
+    shift_rng = np.random.default_rng(SHIFT_SEED)
+    models = {}
+    cfg = []
+    for ch, case in SHIFT_CASES.items():
+        n, th = case.get("n", 32), case.get("search_th", TH_SEARCH)
+        th_verify = case.get("verify_th", TH_VERIFY)
+        stream = Stream(n, 256, 16, 0.0005 * (ch + 1), 0.15 + 0.2 * ch, 0,
+                        rng=np.random.default_rng(SHIFT_SEED + 1 + ch))
+        stream.ends = case["ends"]
+        stream.drop = case.get("drop")
+        stream.slips = case.get("slips", [])
+        model = Model(stream, ch, 0, th_search=th)
+        model.th_verify = th_verify
+        model.new_frame = 256
+        model.miss_limit = case["miss_limit"]
+        models[ch] = model
+        mode = (case["miss_limit"] << 12) | 0x301
+        for bank in (0, 1):
+            cfg += [(ch, 1, mode, bank), (ch, 3, frame_word(n, 256), bank),
+                    (ch, 4, 0xD4F208B8, bank), (ch, 5, 0x7A687E0E, bank),
+                    (ch, 10, (th_verify << 8) | th, bank)]
+
+    rows = []
+    symnum = {ch: 0 for ch in SHIFT_CASES}
+    notice_at, apply_at = {}, {}
+    last_ch = None
+    cyc = 0
+    while min(symnum.values()) < SHIFT_SYMBOLS or len(rows) < START:
+        row = blank_row()
+        if cyc < len(cfg):
+            c = cfg[cyc]
+            row.update(cv=1, cch=c[0], cw=c[1], cd=c[2], cb=c[3])
+        noticed = [ch for ch, at in notice_at.items() if cyc == at]
+        for ch in noticed:
+            row.update(nv=1, nch=ch)
+        ch = int(shift_rng.integers(0, len(SHIFT_CASES) + 1)) if cyc >= START else None
+        if ch not in SHIFT_CASES or ch == last_ch or symnum[ch] >= SHIFT_SYMBOLS:
+            ch = None
+        if ch is not None:
+            row.update(valid=1, ch=ch)
+            if shift_rng.random() < 0.12:
+                row.update(i=int(shift_rng.integers(-900, 900)), q=int(shift_rng.integers(-900, 900)),
+                           sym=symnum[ch] & 0xFFFF)
+            else:
+                model, j, case = models[ch], symnum[ch], SHIFT_CASES[ch]
+                if ch in notice_at and cyc > notice_at[ch] and ch not in apply_at:
+                    apply_at[ch] = model.decide(j)
+                    if j != case["decide"]:
+                        sys.exit("frame_sync gen: shift ch %d decided at %d" % (ch, j))
+                yi, yq = model.front(j)
+                acquired = j >= ACQ_FROM
+                model.step(j, yi, yq, acquired)
+                row.update(ontime=1 + 2 * int(acquired), i=yi, q=yq, sym=j & 0xFFFF)
+                if ch in apply_at:
+                    row.update(bank=int(j >= apply_at[ch]), apply=int(j == apply_at[ch]))
+                if "decide" in case and j == case["decide"] - 1:
+                    notice_at[ch] = cyc + 1
+                symnum[ch] += 1
+        last_ch = ch
+        rows.append(row)
+        cyc += 1
+    rows += [blank_row() for _ in range(60)]
+
+    write_slots(f"{out}/shift_slots.txt", rows)
+    counts, _ = write_expect(f"{out}/shift_expect.txt", models.values(), lambda model, j, kind: True)
+    print("frame_sync gen: framing shift instance, cycles %d, expected %s" % (len(rows), counts))
+
+    # Require each case to take exactly its planned path
+    for ch, case in SHIFT_CASES.items():
+        model = models[ch]
+        states = [(j, kw["value"]) for j, kind, kw in model.events if kind == "state"]
+        starts = [j - 1 for j, kind, kw in model.events if kind == "rel" and kw["sof"]]
+        slips = [t for t in model.tails if t[2] != 0]
+        print("  shift ch %d states %s, moves %s, frame starts %s, withheld after %s, "
+              "unconfirmed %s, slips %s" % (ch, states, model.moves, starts, model.withheld,
+                                            model.unconfirmed, slips))
+        if model.unconfirmed != case.get("unconfirmed", []) or slips:
+            sys.exit("frame_sync gen: shift ch %d confirms the wrong jumps" % ch)
+        if states != case["states"] or model.moves != case["moves"]:
+            sys.exit("frame_sync gen: shift ch %d does not follow its planned path" % ch)
+        if model.withheld != SHIFT_WITHHELD[ch]:
+            sys.exit("frame_sync gen: shift ch %d withholds after %s, planned %s" % (
+                ch, model.withheld, SHIFT_WITHHELD[ch]))
+    for ch in (3, 7):
+        if apply_at.get(ch) != SHIFT_CASES[ch]["apply"]:
+            sys.exit("frame_sync gen: shift ch %d applies at %s" % (ch, apply_at.get(ch)))
+
+
 def main():
     chans = {
         0: dict(n=64, frame=256, esn0=12, freq=0.004, phase=0.31, start=37),
@@ -925,6 +1116,7 @@ def main():
 
     held_cases(OUT)
     handover_cases(OUT)
+    shift_cases(OUT)
 
 
 if __name__ == "__main__":

@@ -19,7 +19,8 @@ module tb_frame_sync;
   localparam int ALONE = 1;
   localparam int HELD = 2;
   localparam int HANDOVER = 3;
-  localparam int INSTANCES = 4;
+  localparam int SHIFT = 4;
+  localparam int INSTANCES = 5;
 
   typedef struct packed {
     logic [31:0] sess;
@@ -30,9 +31,9 @@ module tb_frame_sync;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  // Four instances: all channels interleaved, channel 0 alone, the held
-  // commits that meet a search hit near their apply symbol, and the carrier
-  // handover cases
+  // Five instances: all channels interleaved, channel 0 alone, the held
+  // commits that meet a search hit near their apply symbol, the carrier
+  // handover cases, and framing shifts of one symbol in LOCK
   logic [NUM_CH-1:0] epoch_vec[INSTANCES];
   logic cfg_valid[INSTANCES];
   logic [5:0] cfg_ch[INSTANCES];
@@ -292,34 +293,34 @@ module tb_frame_sync;
   task automatic trace(int d);
     if (fs_valid[d] && fs_ch[d] == 0)
       trace_q[d][K_REL].push_back({
-                           32'(K_REL),
-                           32'(fs_i[d]),
-                           32'(fs_q[d]),
-                           32'({fs_sof[d], fs_slip[d]}),
-                           32'(fs_rot[d]),
-                           32'(fs_amp[d]),
-                           32'(fs_noise[d])
-                           });
+                                  32'(K_REL),
+                                  32'(fs_i[d]),
+                                  32'(fs_q[d]),
+                                  32'({fs_sof[d], fs_slip[d]}),
+                                  32'(fs_rot[d]),
+                                  32'(fs_amp[d]),
+                                  32'(fs_noise[d])
+                                  });
     if (cstep_valid[d] && cstep_ch[d] == 0)
       trace_q[d][K_STEP].push_back({
-                           32'(K_STEP),
-                           32'(cstep_symnum[d]),
-                           32'(cstep_phase[d]),
-                           32'(cstep_freq[d]),
-                           32'(cstep_clear[d]),
-                           32'd0,
-                           32'd0
-                           });
+                                   32'(K_STEP),
+                                   32'(cstep_symnum[d]),
+                                   32'(cstep_phase[d]),
+                                   32'(cstep_freq[d]),
+                                   32'(cstep_clear[d]),
+                                   32'd0,
+                                   32'd0
+                                   });
     if (cmode_valid[d] && cmode_ch[d] == 0)
       trace_q[d][K_MODE].push_back({
-                           32'(K_MODE),
-                           32'(cmode_symnum[d]),
-                           32'(cmode_mode[d]),
-                           32'(cmode_clear[d]),
-                           32'd0,
-                           32'd0,
-                           32'd0
-                           });
+                                   32'(K_MODE),
+                                   32'(cmode_symnum[d]),
+                                   32'(cmode_mode[d]),
+                                   32'(cmode_clear[d]),
+                                   32'd0,
+                                   32'd0,
+                                   32'd0
+                                   });
     if (tgear_valid[d] && tgear_ch[d] == 0)
       trace_q[d][K_GEAR].push_back(
           {32'(K_GEAR), 32'(tgear_symnum[d]), 32'(tgear_acq[d]), 32'd0, 32'd0, 32'd0, 32'd0});
@@ -417,18 +418,22 @@ module tb_frame_sync;
     bit done_alone;
     bit done_held;
     bit done_handover;
+    int fd_shift;
+    bit done_shift;
     int pending;
 
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     load_expect(MAIN, "expect.txt");
     load_expect(HELD, "held_expect.txt");
     load_expect(HANDOVER, "handover_expect.txt");
+    load_expect(SHIFT, "shift_expect.txt");
 
     fd_slots = $fopen({out_dir, "/slots.txt"}, "r");
     fd_alone = $fopen({out_dir, "/alone.txt"}, "r");
-    fd_held  = $fopen({out_dir, "/held_slots.txt"}, "r");
+    fd_held = $fopen({out_dir, "/held_slots.txt"}, "r");
     fd_handover = $fopen({out_dir, "/handover_slots.txt"}, "r");
-    if (fd_slots == 0 || fd_alone == 0 || fd_held == 0 || fd_handover == 0)
+    fd_shift = $fopen({out_dir, "/shift_slots.txt"}, "r");
+    if (fd_slots == 0 || fd_alone == 0 || fd_held == 0 || fd_handover == 0 || fd_shift == 0)
       $fatal(1, "cannot open slot files");
 
     for (int d = 0; d < INSTANCES; d++) begin
@@ -449,8 +454,9 @@ module tb_frame_sync;
     done_alone = 1'b0;
     done_held = 1'b0;
     done_handover = 1'b0;
+    done_shift = 1'b0;
     cycle = 0;
-    while (!done_main || !done_alone || !done_held || !done_handover) begin
+    while (!done_main || !done_alone || !done_held || !done_handover || !done_shift) begin
       if (!done_main) drive(MAIN, fd_slots, done_main);
       else drive(MAIN, 0, done_main);
       if (!done_alone) drive(ALONE, fd_alone, done_alone);
@@ -459,11 +465,14 @@ module tb_frame_sync;
       else drive(HELD, 0, done_held);
       if (!done_handover) drive(HANDOVER, fd_handover, done_handover);
       else drive(HANDOVER, 0, done_handover);
+      if (!done_shift) drive(SHIFT, fd_shift, done_shift);
+      else drive(SHIFT, 0, done_shift);
       @(posedge clk);
 
       check_outputs(MAIN);
       check_outputs(HELD);
       check_outputs(HANDOVER);
+      check_outputs(SHIFT);
       if (apost_valid[ALONE] || applied_valid[ALONE]) fail("channel 0 alone posted an apply point");
       trace(MAIN);
       trace(ALONE);
@@ -532,6 +541,9 @@ module tb_frame_sync;
     $display("frame_sync: held commits, checked rel %0d state %0d apply posts %0d applied %0d",
              checked[HELD][K_REL], checked[HELD][K_STATE], checked[HELD][K_POST],
              checked[HELD][K_APPLIED]);
+    $display("frame_sync: framing shifts, checked rel %0d state %0d apply posts %0d applied %0d",
+             checked[SHIFT][K_REL], checked[SHIFT][K_STATE], checked[SHIFT][K_POST],
+             checked[SHIFT][K_APPLIED]);
     if (errors != 0) $fatal(1, "frame_sync: %0d errors", errors);
     if (checked[MAIN][K_REL] < 1000 || checked[MAIN][K_STEP] < 10 || checked[MAIN][K_MODE] < 15 ||
         checked[MAIN][K_STATE] < 10 || checked[MAIN][K_POST] != 3 || checked[MAIN][K_APPLIED] != 3)
@@ -544,10 +556,14 @@ module tb_frame_sync;
              checked[HANDOVER][K_GEAR], checked[HANDOVER][K_STATE]);
     for (int c = 0; c < NUM_CH; c++) begin
       $display("frame_sync: handover channel %0d released %0d symbols", c, handover_released[c]);
-      if (handover_released[c] == 0) $fatal(1, "frame_sync: handover channel %0d released nothing", c);
+      if (handover_released[c] == 0)
+        $fatal(1, "frame_sync: handover channel %0d released nothing", c);
     end
     if (checked[HANDOVER][K_STEP] < 25 || checked[HANDOVER][K_MODE] < 25)
       $fatal(1, "frame_sync: too few handover events checked");
+    if (checked[SHIFT][K_REL] < 3000 || checked[SHIFT][K_STATE] != 19 ||
+        checked[SHIFT][K_POST] != 2 || checked[SHIFT][K_APPLIED] != 2)
+      $fatal(1, "frame_sync: too few framing shift events checked");
     $display("PASS frame_sync");
     $finish;
   end
