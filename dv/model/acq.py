@@ -9,7 +9,7 @@ from multiprocessing import Pool
 import numpy as np
 
 from . import loops, registers, scenario, schedule, wavegen
-from .receiver import run_session
+from .receiver import MF_DELAY, PHASE_TRACK, POST_DELAY, run_session
 
 LOCK_LIMIT = 3000
 HIT_FRACTION = 0.95
@@ -17,6 +17,8 @@ MAX_JOBS = 2
 FRAMES_AFTER_LOCK = 20
 SLIPPING_PER_100 = 1
 SLOT_PERIOD = 2
+STAGE_NAMES = ("search hit", "after VERIFY", "phase tracking")
+PERCENTILES = (50, 90, 99)
 
 
 def trial_cfo(index, trials, cfo_max):
@@ -70,7 +72,38 @@ def run_trial(job):
     hits = sum(1 for event in result.events if event[0] == "hit")
     lost = any(event[0] == "unlock" for event in result.events)
     slips = sum(1 for event in result.events if event[0] == "slip")
-    return index, seed, cfo, result.lock_symbol, hits, lost, slips
+    return index, seed, cfo, result.lock_symbol, hits, lost, slips, frequency_errors(result, cfo)
+
+
+def frequency_errors(result, cfo):
+    """Carrier frequency error in cycles per symbol, f_off at the front plus the
+    back's integrator less the true offset, at the search hit that led to the first
+    lock, just after the VERIFY step and where phase tracking starts after it."""
+    if result.lock_symbol is None:
+        return None
+    trace = result.trace
+    offset, integrator, mode = trace["front_offset"], trace["carrier_int"], trace["mode"]
+
+    def error_at(symbol):
+        q = symbol + MF_DELAY
+        if symbol < 0 or q >= len(integrator):
+            return None
+        return offset[symbol] + integrator[q] - cfo
+
+    # the last hit before the first lock
+    lock = result.lock_symbol
+    hit = max(event[1] for event in result.events if event[0] == "hit" and event[1] < lock)
+    verify = error_at(lock + POST_DELAY)
+
+    # the first symbol in phase tracking after the lock, before any loss of lock
+    ends = [event[1] for event in result.events if event[0] == "unlock" and event[1] > lock]
+    stop = min(ends) if ends else len(mode) - MF_DELAY
+    tracking = None
+    for q in range(lock + MF_DELAY, min(stop + MF_DELAY, len(mode))):
+        if mode[q] == PHASE_TRACK:
+            tracking = error_at(q - MF_DELAY)
+            break
+    return error_at(hit), verify, tracking
 
 
 def locked(row, limit):
@@ -134,7 +167,7 @@ def run(args, log=print):
 
 
 def describe(row):
-    _index, seed, cfo, lock, hits, lost, slips = row
+    _index, seed, cfo, lock, hits, lost, slips, _errors = row
     return (f"seed {seed:>6} cfo {cfo:+.4f} lock {'-' if lock is None else lock:>5} "
             f"search hits {hits:>2} slips {slips:>2}{' lost lock' if lost else ''}")
 
@@ -158,7 +191,21 @@ def summarize(results, limit, log=print):
         log(f"acq: miss {describe(row)}")
     for row in slipping:
         log(f"acq: slip {describe(row)}")
+    frequency_budget(results, log)
     return len(good), misses, slipping, losing
+
+
+def frequency_budget(results, log=print):
+    """Spread of the magnitude of the carrier frequency error at each step, over the
+    trials that reached it."""
+    log("acq: carrier frequency error, cycles per symbol, over the trials that reach the step")
+    for stage, name in enumerate(STAGE_NAMES):
+        values = [abs(row[7][stage]) for row in results if row[7] is not None and row[7][stage] is not None]
+        if not values:
+            log(f"acq:   {name:<15} no trial")
+            continue
+        spread = " ".join(f"p{level} {np.percentile(values, level):.5f}" for level in PERCENTILES)
+        log(f"acq:   {name:<15} {len(values):>4} trials  {spread}  largest {max(values):.5f}")
 
 
 def main(argv=None):

@@ -263,6 +263,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     err_c = np.zeros(nmax)
     acquired_trace = np.zeros(nmax, dtype=np.int8)
     held_trace = np.zeros(nmax, dtype=np.int8)
+    mode_trace = np.zeros(nmax, dtype=np.int8)
     err_t = np.full(nmax, np.nan)
     mid_trace = np.full(nmax, np.nan, dtype=complex)
     carrier_trace = np.zeros(nmax)
@@ -507,6 +508,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         carrier_trace[q] = carrier_int
         acquired_trace[q] = acquired
         held_trace[q] = carrier_held + 2 * timing_held
+        mode_trace[q] = carrier_mode
         prev_on = yg
 
         y_on[q] = yg
@@ -648,6 +650,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         "err_c": err_c[:used],
         "acquired": acquired_trace[:used],
         "held": held_trace[:used],
+        "mode": mode_trace[:used],
         "err_t": err_t[:used],
         "mid": mid_trace[:used],
         "carrier_int": carrier_trace[:used],
