@@ -17,6 +17,7 @@ MAX_JOBS = 2
 FRAMES_AFTER_LOCK = 20
 SLIPPING_PER_100 = 1
 SLOT_PERIOD = 2
+MODULATIONS = {"bpsk": 0, "qpsk": 1, "8psk": 2}
 STAGE_NAMES = ("search hit", "after VERIFY", "phase tracking")
 PERCENTILES = (50, 90, 99)
 
@@ -28,13 +29,13 @@ def trial_cfo(index, trials, cfo_max):
 
 
 def trial_config(settings):
-    ch = scenario.Channel(number=0, mod=1, sps=settings.sps, uw=settings.uw, frame=settings.frame)
+    ch = scenario.Channel(number=0, mod=MODULATIONS[settings.mod], sps=settings.sps, uw=settings.uw, frame=settings.frame)
     words = registers.channel_words(ch, 0)
 
     # replace the acquisition fields under study
     acq = words["ACQ"]
     if settings.fll_loop is not None:
-        field = registers.encode_gain(settings.fll_loop / loops.FLL_SLOPE[4])
+        field = registers.encode_gain(settings.fll_loop / loops.FLL_SLOPE[2 ** (MODULATIONS[settings.mod] + 1)])
         acq = (acq & ~0xFFFF) | field
     if settings.t_boost is not None:
         acq = (acq & ~(7 << 16)) | (settings.t_boost << 16)
@@ -62,7 +63,7 @@ def run_trial(job):
     symbols = settings.limit + max(settings.frames_after, cfg.miss_limit + 1) * settings.frame
     cycles = int(SLOT_PERIOD * settings.sps * (1 + 1e-6 * abs(settings.sto)) * symbols) + 4096
     text = (f"seed {seed}\ncycles {cycles}\n"
-            f"ch 0 mod=qpsk sps={settings.sps} rolloff=0.20 cfo={cfo:+.6f} sto={settings.sto}ppm "
+            f"ch 0 mod={settings.mod} sps={settings.sps} rolloff=0.20 cfo={cfo:+.6f} sto={settings.sto}ppm "
             f"esn0={settings.esn0} level={settings.level} uw={settings.uw} frame={settings.frame} "
             f"slots=1/{SLOT_PERIOD}\n")
     scen = scenario.parse(text)
@@ -115,6 +116,9 @@ def parse_args(argv):
     parser = argparse.ArgumentParser(description="Unique-word acquisition trials in the model")
     parser.add_argument("--trials", type=int, default=100)
     parser.add_argument("--seed", type=int, default=1, help="seed of the first trial, then one up per trial")
+    parser.add_argument("--sets", type=int, default=1,
+                        help="sets of TRIALS trials, each spanning the offsets, from seeds SEED, SEED + TRIALS, ...")
+    parser.add_argument("--mod", choices=sorted(MODULATIONS), default="qpsk")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--esn0", type=float, default=6.0)
     parser.add_argument("--cfo-max", type=float, default=0.05, help="largest offset, fraction of the symbol rate")
@@ -132,8 +136,8 @@ def parse_args(argv):
     parser.add_argument("--search-th", type=int)
     parser.add_argument("--verify-th", type=int)
     args = parser.parse_args(argv)
-    if args.trials < 1:
-        parser.error("--trials must be at least 1")
+    if args.trials < 1 or args.sets < 1:
+        parser.error("--trials and --sets must be at least 1")
     if not 1 <= args.jobs <= MAX_JOBS:
         parser.error(f"--jobs must be 1 to {MAX_JOBS}")
     return args
@@ -141,13 +145,13 @@ def parse_args(argv):
 
 def run(args, log=print):
     words, cfg = trial_config(args)
-    log(f"acq: {args.trials} trials from seed {args.seed}, QPSK, Es/N0 {args.esn0} dB, "
+    log(f"acq: {args.sets} x {args.trials} trials from seed {args.seed}, {args.mod.upper()}, Es/N0 {args.esn0} dB, "
         f"cfo -{args.cfo_max} to +{args.cfo_max}, sps {args.sps}, sto {args.sto} ppm, level {args.level} dBFS")
     log(f"acq: FRAME 0x{words['FRAME']:08x} ACQ 0x{words['ACQ']:08x} THRESH 0x{words['THRESH']:08x} "
         f"(FLL loop gain {cfg.fll_gain * loops.FLL_SLOPE[4]:.3e}, T_BOOST {cfg.t_boost}, "
         f"C_BOOST {cfg.c_boost}), lock by symbol {args.limit}")
-    jobs = [(index, args.seed + index, trial_cfo(index, args.trials, args.cfo_max), args)
-            for index in range(args.trials)]
+    jobs = [(index, args.seed + index, trial_cfo(index % args.trials, args.trials, args.cfo_max), args)
+            for index in range(args.sets * args.trials)]
     began = time.time()
     results = []
 
@@ -157,12 +161,12 @@ def run(args, log=print):
             iterator = pool.imap_unordered(run_trial, jobs)
             for row in iterator:
                 results.append(row)
-                report(row, args.limit, len(results), args.trials, began, log)
+                report(row, args.limit, len(results), len(jobs), began, log)
     else:
         for job in jobs:
             row = run_trial(job)
             results.append(row)
-            report(row, args.limit, len(results), args.trials, began, log)
+            report(row, args.limit, len(results), len(jobs), began, log)
     return sorted(results)
 
 
@@ -191,7 +195,6 @@ def summarize(results, limit, log=print):
         log(f"acq: miss {describe(row)}")
     for row in slipping:
         log(f"acq: slip {describe(row)}")
-    frequency_budget(results, log)
     return len(good), misses, slipping, losing
 
 
@@ -211,21 +214,29 @@ def frequency_budget(results, log=print):
 def main(argv=None):
     args = parse_args(argv)
     results = run(args)
-    good, _misses, slipping, losing = summarize(results, args.limit)
-    needed = math.ceil(HIT_FRACTION * len(results))
-    slip_bound = SLIPPING_PER_100 * len(results) // 100
     failed = False
-    if good < needed:
-        print(f"FAIL: {good} of {len(results)} locked, {needed} needed")
-        failed = True
-    if len(slipping) > slip_bound:
-        print(f"FAIL: {len(slipping)} trials slip after lock, at most {slip_bound} allowed")
-        failed = True
-    if losing:
-        print(f"FAIL: {len(losing)} trials lose lock after a lock in time")
-        failed = True
+
+    # judge every set of trials on its own
+    for first in range(0, len(results), args.trials):
+        rows = results[first:first + args.trials]
+        if args.sets > 1:
+            print(f"acq: set from seed {rows[0][1]}")
+        good, _misses, slipping, losing = summarize(rows, args.limit)
+        needed = math.ceil(HIT_FRACTION * len(rows))
+        slip_bound = SLIPPING_PER_100 * len(rows) // 100
+        if good < needed:
+            print(f"FAIL: {good} of {len(rows)} locked, {needed} needed")
+            failed = True
+        if len(slipping) > slip_bound:
+            print(f"FAIL: {len(slipping)} trials slip after lock, at most {slip_bound} allowed")
+            failed = True
+        if losing:
+            print(f"FAIL: {len(losing)} trials lose lock after a lock in time")
+            failed = True
+    frequency_budget(results)
     if not failed:
-        print(f"PASS: {good} of {len(results)} locked, {needed} needed, {len(slipping)} slipping, none losing lock")
+        print(f"PASS: every set has {math.ceil(HIT_FRACTION * args.trials)} of {args.trials} locked, "
+              f"at most {SLIPPING_PER_100 * args.trials // 100} slipping, none losing lock")
     return 1 if failed else 0
 
 
