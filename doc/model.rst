@@ -413,10 +413,23 @@ with a unique word of 32, and the other fields to their reset values::
    python3 -m dv.model.acq --trials 100 --seed 1 --jobs 2 --level=-45
 
 ``--level`` is the input level in dBFS (default -20), ``--fll-loop`` the FLL
-loop gain per symbol (``FLL_GAIN`` times the QPSK slope), and ``--frame``,
-``--uw``, ``--t-boost``, ``--c-boost``, ``--search-th`` and ``--verify-th``
-override the other fields. A run of 100 trials takes about a minute with two
-processes.
+loop gain per symbol (``FLL_GAIN`` times the slope of the modulation), and
+``--frame``, ``--uw``, ``--t-boost``, ``--c-boost``, ``--search-th`` and
+``--verify-th`` override the other fields. ``--mod`` runs BPSK or 8PSK instead
+of QPSK, with its reset loop gains. ``--sets K`` runs ``K`` sets of
+``--trials`` trials from seeds ``S``, ``S + T``, and so on, each spanning the
+offsets, and judges every set on its own. A run of 100 trials takes about a
+minute with two processes.
+
+After the sets, ``acq`` prints the magnitude of the carrier frequency error,
+as median, 90th and 99th percentile and largest over all trials, at three
+points of the acquisition that gave the first lock of each trial: the last
+search hit before it, the phase step of its VERIFY unique word (``S = E +
+24``) and the first symbol in phase tracking mode after it. The error is
+``f_off`` at the carrier front plus the integrator ``I`` of the carrier back,
+both at that symbol, less the offset of the trial, in cycles per symbol. A
+trial that loses lock before phase tracking is left out of the last row, and
+every row gives its count of trials.
 
 .. list-table:: Trials locked of 100 with the reset values, by first seed and input level
    :header-rows: 1
