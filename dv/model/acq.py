@@ -18,7 +18,7 @@ FRAMES_AFTER_LOCK = 20
 SLIPPING_PER_100 = 1
 SLOT_PERIOD = 2
 MODULATIONS = {"bpsk": 0, "qpsk": 1, "8psk": 2}
-STAGE_NAMES = ("search hit", "after VERIFY", "phase tracking")
+POINT_NAMES = ("search hit", "after VERIFY", "after refinement", "phase tracking")
 PERCENTILES = (50, 90, 99)
 
 
@@ -73,13 +73,15 @@ def run_trial(job):
     hits = sum(1 for event in result.events if event[0] == "hit")
     lost = any(event[0] == "unlock" for event in result.events)
     slips = sum(1 for event in result.events if event[0] == "slip")
-    return index, seed, cfo, result.lock_symbol, hits, lost, slips, frequency_errors(result, cfo)
+    restarts = sum(1 for event in result.events if event[0] == "restart_word")
+    return index, seed, cfo, result.lock_symbol, hits, lost, slips, frequency_errors(result, cfo), restarts
 
 
 def frequency_errors(result, cfo):
     """Carrier frequency error in cycles per symbol, f_off at the front plus the
     back's integrator less the true offset, at the search hit that led to the first
-    lock, just after the VERIFY step and where phase tracking starts after it."""
+    lock, just after the VERIFY step, just after the first refinement step and where
+    phase tracking starts, each before any loss of that lock."""
     if result.lock_symbol is None:
         return None
     trace = result.trace
@@ -91,20 +93,22 @@ def frequency_errors(result, cfo):
             return None
         return offset[symbol] + integrator[q] - cfo
 
-    # the last hit before the first lock
+    # the last hit before the first lock, and the end of that lock
     lock = result.lock_symbol
     hit = max(event[1] for event in result.events if event[0] == "hit" and event[1] < lock)
-    verify = error_at(lock + POST_DELAY)
-
-    # the first symbol in phase tracking after the lock, before any loss of lock
     ends = [event[1] for event in result.events if event[0] == "unlock" and event[1] > lock]
     stop = min(ends) if ends else len(mode) - MF_DELAY
+    verify = error_at(lock + POST_DELAY)
+    refines = [event[1] for event in result.events if event[0] == "refine" and lock < event[1] < stop]
+    refine = error_at(refines[0] + POST_DELAY) if refines else None
+
+    # the first symbol in phase tracking
     tracking = None
     for q in range(lock + MF_DELAY, min(stop + MF_DELAY, len(mode))):
         if mode[q] == PHASE_TRACK:
             tracking = error_at(q - MF_DELAY)
             break
-    return error_at(hit), verify, tracking
+    return error_at(hit), verify, refine, tracking
 
 
 def locked(row, limit):
@@ -171,9 +175,9 @@ def run(args, log=print):
 
 
 def describe(row):
-    _index, seed, cfo, lock, hits, lost, slips, _errors = row
+    _index, seed, cfo, lock, hits, lost, slips, _errors, restarts = row
     return (f"seed {seed:>6} cfo {cfo:+.4f} lock {'-' if lock is None else lock:>5} "
-            f"search hits {hits:>2} slips {slips:>2}{' lost lock' if lost else ''}")
+            f"search hits {hits:>2} slips {slips:>2} restart words {restarts:>2}{' lost lock' if lost else ''}")
 
 
 def report(row, limit, done, total, began, log):
@@ -190,7 +194,8 @@ def summarize(results, limit, log=print):
             f"{int(np.percentile(good, 90))}, worst {max(good)}")
     slipping = [row for row in results if row[3] is not None and row[6] > 0]
     losing = [row for row in results if row[3] is not None and row[3] <= limit and row[5]]
-    log(f"acq: {len(slipping)} trials slip after lock, {len(losing)} lose lock after a lock in time")
+    log(f"acq: {len(slipping)} trials slip after lock, {len(losing)} lose lock after a lock in time, "
+        f"{sum(1 for row in results if row[8])} restart the refinement")
     for row in misses:
         log(f"acq: miss {describe(row)}")
     for row in slipping:
@@ -202,13 +207,13 @@ def frequency_budget(results, log=print):
     """Spread of the magnitude of the carrier frequency error at each step, over the
     trials that reached it."""
     log("acq: carrier frequency error, cycles per symbol, over the trials that reach the step")
-    for stage, name in enumerate(STAGE_NAMES):
-        values = [abs(row[7][stage]) for row in results if row[7] is not None and row[7][stage] is not None]
+    for point, name in enumerate(POINT_NAMES):
+        values = [abs(row[7][point]) for row in results if row[7] is not None and row[7][point] is not None]
         if not values:
-            log(f"acq:   {name:<15} no trial")
+            log(f"acq:   {name:<16} no trial")
             continue
         spread = " ".join(f"p{level} {np.percentile(values, level):.5f}" for level in PERCENTILES)
-        log(f"acq:   {name:<15} {len(values):>4} trials  {spread}  largest {max(values):.5f}")
+        log(f"acq:   {name:<16} {len(values):>4} trials  {spread}  largest {max(values):.5f}")
 
 
 def main(argv=None):

@@ -7,6 +7,8 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy.signal import lfilter
 
+from . import handover
+from .handover import HOLD_1, HOLD_2, HOLD_STAGES, PULL_IN, TRACK, WAIT
 from .wavegen import GRAY
 
 A_REF = 512.0
@@ -264,6 +266,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     acquired_trace = np.zeros(nmax, dtype=np.int8)
     held_trace = np.zeros(nmax, dtype=np.int8)
     mode_trace = np.zeros(nmax, dtype=np.int8)
+    stage_trace = np.full(nmax, -1, dtype=np.int8)
     err_t = np.full(nmax, np.nan)
     mid_trace = np.full(nmax, np.nan, dtype=complex)
     carrier_trace = np.zeros(nmax)
@@ -303,8 +306,14 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     fs_state = SEARCH
     expected = None
     misses = 0
-    first_lock_frame = False
     in_lock_found = False
+    refined = False
+    stage = None
+    level_flag = False
+    level_watch = None
+    word_one = None
+    refine_first = None
+    last_slip = None
     amplitude = None
     sigma2 = None
     rot_until = None
@@ -449,6 +458,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 carrier_mode = PHASE_ACQ
             elif action == "track":
                 carrier_mode = PHASE_TRACK
+            elif action == "timing_track":
                 timing_track = True
             elif action == "restart":
                 carrier_mode = FREQUENCY
@@ -530,6 +540,11 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
 
         # frame sync
         nuw = cfg.uw_len
+
+        # level hold after a refinement window sets the level flag
+        if level_watch is not None and j <= level_watch and level_off:
+            level_flag = True
+
         if fs_state == SEARCH:
             if q + 1 >= nuw:
                 quarters = (hard[q - nuw + 1:q + 1] * uw).reshape(4, nuw // 4).sum(axis=1)
@@ -548,9 +563,13 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
             post_symbol = j + POST_DELAY
             release = False
 
+            # The refined handover takes the whole correlation in its hold stages and
+            # while the level flag asks for a restart word
+            whole = fs_state == VERIFY or stage in HOLD_STAGES or (refined and stage == PULL_IN and level_flag)
+
             # locate a phase jump between quarters, in LOCK only
             jump = 0
-            if fs_state == LOCK:
+            if not whole:
                 shift = JUMP_SHIFT[order]
                 for m in range(1, 4):
                     turn = pm[m] * np.conj(pm[m - 1])
@@ -562,26 +581,85 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 amplitude = abs(partial) / (nuw * (4 - jump) // 4)
                 sigma2 = max(energy / nuw - amplitude ** 2, amplitude ** 2 / 1024)
 
+            # the words whose windows the level flag watches
+            def watch_window(clear):
+                nonlocal level_flag, level_watch
+                if clear:
+                    level_flag = False
+                if np.any(held_trace[q - nuw + 1:q + 1] & 1):
+                    level_flag = True
+                level_watch = j + handover.LEVEL_WATCH
+
+            # a restart word starts the refinement again from a VERIFY-like step
+            def restart_word():
+                nonlocal stage, word_one, last_slip
+                df = handover.quarter_estimate(pm, nuw)
+                ph = cmath.phase(total) / (2 * math.pi) + df * (nuw - 1) / 2
+                posts[post_symbol] = (ph + df * POST_DELAY, df, False)
+                back_events.setdefault(post_symbol, []).append("hold")
+                watch_window(True)
+                word_one = (j, nuw)
+                last_slip = None
+                stage = HOLD_1
+                result.events.append(("restart_word", j, beat, df, ph))
+
+            if found and fs_state == LOCK and not in_lock_found:
+                back_events.setdefault(post_symbol, []).append("timing_track")
+                in_lock_found = True
+
             if fs_state == VERIFY:
                 if found:
-                    df = cmath.phase(np.sum(pm[1:] * np.conj(pm[:-1]))) / (2 * math.pi * nuw / 4)
+                    df = handover.quarter_estimate(pm, nuw)
                     ph = cmath.phase(total) / (2 * math.pi) + df * (nuw - 1) / 2
                     posts[post_symbol] = (ph + df * POST_DELAY, df, False)
-                    back_events.setdefault(post_symbol, []).append("phase_acq")
                     fs_state = LOCK
                     misses = 0
                     in_lock_found = False
+                    last_slip = None
+                    refined = handover.refined(order, nuw, cfg.frame_len)
+                    if refined:
+                        back_events.setdefault(post_symbol, []).append("hold")
+                        stage = HOLD_1
+                        word_one = (j, nuw)
+                        watch_window(True)
+                    else:
+                        back_events.setdefault(post_symbol, []).append("phase_acq")
+                        stage = PULL_IN
+                        level_flag = False
+                        level_watch = None
                     if result.lock_symbol is None:
                         result.lock_symbol = j
                         result.lock_beat = beat
-                    result.events.append(("lock", j, beat, df, ph))
+                    result.events.append(("lock", j, beat, df, ph, refined))
                 else:
                     fs_state = SEARCH
                     back_events.setdefault(post_symbol, []).append("frequency")
                     result.events.append(("verify_miss", j, beat))
-            else:
-                if found:
-                    misses = 0
+            elif found:
+                misses = 0
+                if stage == HOLD_1:
+                    # first refinement word, kept for the second
+                    df2 = handover.quarter_estimate(pm, nuw)
+                    ph2 = cmath.phase(total) / (2 * math.pi)
+                    distance = j - word_one[0] + (word_one[1] - nuw) // 2
+                    refine_first = (df2, ph2, distance)
+                    watch_window(False)
+                    stage = HOLD_2
+                elif stage == HOLD_2:
+                    watch_window(False)
+                    if level_flag:
+                        restart_word()
+                    else:
+                        df3 = handover.quarter_estimate(pm, nuw)
+                        ph3 = cmath.phase(total) / (2 * math.pi)
+                        phase, frequency, turns = handover.refinement(refine_first, df3, ph3, nuw, POST_DELAY)
+                        posts[post_symbol] = (phase, frequency, False)
+                        back_events.setdefault(post_symbol, []).append("phase_acq")
+                        stage = PULL_IN
+                        result.events.append(("refine", j, beat, frequency, turns, refine_first, df3, ph3))
+                elif stage == WAIT or (stage == PULL_IN and refined and level_flag):
+                    restart_word()
+                else:
                     ph = cmath.phase(partial) / (2 * math.pi)
                     slip = round(ph * order)
                     step = ph if order == 8 else slip / order
@@ -590,22 +668,40 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         rot_until = post_symbol - 1
                         rot = cmath.exp(-2j * math.pi * step)
                     if slip % order:
-                        slip_pending = True
                         result.events.append(("slip", j, beat, slip))
-                    if not in_lock_found:
-                        back_events.setdefault(post_symbol, []).append("track")
-                        in_lock_found = True
-                    release = True
-                else:
-                    misses += 1
-                    result.events.append(("miss", j, beat))
-                    if misses >= cfg.miss_limit:
-                        fs_state = SEARCH
-                        posts[post_symbol] = (0.0, 0.0, True)
-                        back_events.setdefault(post_symbol, []).append("restart")
-                        result.events.append(("unlock", j, beat))
+                    slipped = slip % order != 0
+
+                    # Two slips in a row in Track wait for a restart word, and the
+                    # frame after the second is not released, so its slip flag is lost
+                    if refined and stage == TRACK and slipped and last_slip:
+                        back_events.setdefault(post_symbol, []).append("hold")
+                        stage = WAIT
+                        last_slip = None
+                        result.events.append(("wait", j, beat))
                     else:
+                        if slipped:
+                            slip_pending = True
+                        if stage == PULL_IN:
+                            back_events.setdefault(post_symbol, []).append("track")
+                            stage = TRACK
+                        last_slip = slipped
                         release = True
+            else:
+                misses += 1
+                result.events.append(("miss", j, beat))
+                if misses >= cfg.miss_limit:
+                    fs_state = SEARCH
+                    stage = None
+                    level_watch = None
+                    posts[post_symbol] = (0.0, 0.0, True)
+                    back_events.setdefault(post_symbol, []).append("restart")
+                    result.events.append(("unlock", j, beat))
+                elif stage in HOLD_STAGES:
+                    if stage != WAIT:
+                        result.events.append(("wait", j, beat))
+                    stage = WAIT
+                else:
+                    release = True
 
             # the frame after a unique word that ends just before the apply symbol follows the new fields
             if pending is not None and pending["apply"] == j + 1:
@@ -626,6 +722,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
 
         if sigma2 is not None:
             noise_trace[q] = sigma2
+        if fs_state == LOCK:
+            stage_trace[q] = stage
 
         # demapper
         if release_start is not None and release_start <= j <= release_end:
@@ -651,6 +749,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         "acquired": acquired_trace[:used],
         "held": held_trace[:used],
         "mode": mode_trace[:used],
+        "stage": stage_trace[:used],
         "err_t": err_t[:used],
         "mid": mid_trace[:used],
         "carrier_int": carrier_trace[:used],
