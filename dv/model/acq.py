@@ -8,7 +8,7 @@ from multiprocessing import Pool
 
 import numpy as np
 
-from . import loops, registers, scenario, schedule, wavegen
+from . import frames, loops, registers, scenario, schedule, wavegen
 from .receiver import MF_DELAY, PHASE_TRACK, POST_DELAY, run_session
 
 LOCK_LIMIT = 3000
@@ -68,13 +68,32 @@ def run_trial(job):
             f"slots=1/{SLOT_PERIOD}\n")
     scen = scenario.parse(text)
     beats = schedule.beat_cycles(schedule.build(scen), 0)
-    i, q, _truth = wavegen.generate(scen, 0, beats, seed)
+    i, q, truth = wavegen.generate(scen, 0, beats, seed)
     result = run_session(i.astype(float) + 1j * q.astype(float), beats, cfg)
     hits = sum(1 for event in result.events if event[0] == "hit")
     lost = any(event[0] == "unlock" for event in result.events)
     slips = sum(1 for event in result.events if event[0] == "slip")
     restarts = sum(1 for event in result.events if event[0] == "restart_word")
-    return index, seed, cfo, result.lock_symbol, hits, lost, slips, frequency_errors(result, cfo), restarts
+    return (index, seed, cfo, result.lock_symbol, hits, lost, slips, frequency_errors(result, cfo), restarts,
+            unaligned_frames(result.outputs, truth))
+
+
+def unaligned_frames(outputs, truth):
+    """Released frames that match no transmitted frame, and all released frames."""
+    if not outputs:
+        return 0, 0
+    sof = [row[6] for row in outputs]
+    llrs = np.array([row[2:5] for row in outputs])
+    spans, _before = frames.split_frames(sof)
+    bad = 0
+    previous = -1
+    for start, stop in spans:
+        frame, _score = frames.align(truth, llrs[start:stop], outputs[start][5], outputs[start][8], previous)
+        if frame < 0:
+            bad += 1
+        else:
+            previous = frame
+    return bad, len(spans)
 
 
 def frequency_errors(result, cfo):
@@ -175,9 +194,10 @@ def run(args, log=print):
 
 
 def describe(row):
-    _index, seed, cfo, lock, hits, lost, slips, _errors, restarts = row
+    _index, seed, cfo, lock, hits, lost, slips, _errors, restarts, (bad, released) = row
     return (f"seed {seed:>6} cfo {cfo:+.4f} lock {'-' if lock is None else lock:>5} "
-            f"search hits {hits:>2} slips {slips:>2} restart words {restarts:>2}{' lost lock' if lost else ''}")
+            f"search hits {hits:>2} slips {slips:>2} restart words {restarts:>2} "
+            f"unaligned frames {bad:>2} of {released:>2}{' lost lock' if lost else ''}")
 
 
 def report(row, limit, done, total, began, log):
@@ -196,6 +216,11 @@ def summarize(results, limit, log=print):
     losing = [row for row in results if row[3] is not None and row[3] <= limit and row[5]]
     log(f"acq: {len(slipping)} trials slip after lock, {len(losing)} lose lock after a lock in time, "
         f"{sum(1 for row in results if row[8])} restart the refinement")
+    unaligned = [row for row in results if row[9][0]]
+    log(f"acq: {len(unaligned)} trials release frames that match no transmitted frame, "
+        f"{sum(row[9][0] for row in unaligned)} frames of {sum(row[9][1] for row in results)}")
+    for row in unaligned:
+        log(f"acq: unaligned {describe(row)}")
     for row in misses:
         log(f"acq: miss {describe(row)}")
     for row in slipping:
