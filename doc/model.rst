@@ -178,6 +178,15 @@ with the same delays in samples and symbols.
 * In LOCK the frame sync looks for a phase jump between the quarters of the
   unique word and takes the amplitude and the residual phase from the quarters
   after the last jump, as the specification states under Frame sync.
+* The carrier handover is in ``handover.py`` (limits, turn count) and the
+  frame sync loop (stages). The choice between the refined and the direct
+  handover is taken from the fields in force at the VERIFY unique word. Two
+  slips in a row in Track are two found unique words in a row with a nonzero
+  ``k``, whatever misses lie between them, and a restart word starts the count
+  again. The slip flag of the word that moves the channel to Wait is dropped
+  with its frame. The level flag watches the windows of the VERIFY word, of
+  every restart word and of both found refinement words, and the 96 on-time
+  outputs after each.
 * Released symbols are demapped with the max-log formula and quantized as
   the specification states, rounding halves away from zero.
 
@@ -421,15 +430,20 @@ of QPSK, with its reset loop gains. ``--sets K`` runs ``K`` sets of
 offsets, and judges every set on its own. A run of 100 trials takes about a
 minute with two processes.
 
+Every trial line also gives the number of restart words of the carrier
+handover and the released frames that match no transmitted frame (fewer than
+75% of the symbols agree with every candidate, as in the top-level check).
+
 After the sets, ``acq`` prints the magnitude of the carrier frequency error,
-as median, 90th and 99th percentile and largest over all trials, at three
+as median, 90th and 99th percentile and largest over all trials, at four
 points of the acquisition that gave the first lock of each trial: the last
 search hit before it, the phase step of its VERIFY unique word (``S = E +
-24``) and the first symbol in phase tracking mode after it. The error is
+24``), the phase step of the first refinement and the first symbol in phase
+tracking mode, both before any loss of that lock. The error is
 ``f_off`` at the carrier front plus the integrator ``I`` of the carrier back,
 both at that symbol, less the offset of the trial, in cycles per symbol. A
-trial that loses lock before phase tracking is left out of the last row, and
-every row gives its count of trials.
+trial that does not reach a point is left out of its row, and every row
+gives its count of trials.
 
 .. list-table:: Trials locked of 100 with the reset values, by first seed and input level
    :header-rows: 1

@@ -736,8 +736,8 @@ Model checks
 ``python3 -m dv.model.stability`` computes the closed-loop poles and phase
 margins of both loops at the 16-symbol delay for BLT up to 0.01.
 ``python3 -m dv.model.acq --trials 100`` runs the acquisition trial set of
-target 3 at one input level (``--level``) and counts the locked trials that
-slip more than twice after lock. On the RTL, target 3 is run with ``python3
+target 3 at one input level (``--level``), runs every trial 20 frames past
+the lock deadline, and counts the trials that slip or lose lock after lock. On the RTL, target 3 is run with ``python3
 dv/run.py ber --build large --scen scen/acq50.txt`` and seeds 1 and 2, 50
 channels each, where ``ber`` prints the RTL's lock symbol per channel. Target 3 is checked at -45, -35,
 -20, -10 and -3 dBFS from seeds 1, 101 and 201. ``python3 -m dv.model.level``
@@ -747,6 +747,14 @@ AGC recovery after each level step of a scenario.
 with the symbol gain free and held at 0, and checks that the mid output ahead
 of on-time output 352 keeps the gain of block 10 while the mid output after it
 takes the gain of block 11. It is not in the continuous-integration list.
+``python3 dv/tests/model_handover.py`` checks the model's carrier handover on
+single QPSK sessions at 20 dB: the limit table, the eight leading bits of
+``D8`` and the turn count, the stages of a refined and of a direct handover
+and their first released frame, a first refinement word wiped by an Es/N0
+dip, 30 dB level steps inside the second refinement word, just after it and
+between the windows of a 720-symbol frame, and one and two quarter-cycle slips
+in Track. It takes about 30 seconds and is not in the continuous-integration
+list either.
 
 Netlist checks
 ==============
