@@ -187,6 +187,11 @@ with the same delays in samples and symbols.
   with its frame. The level flag watches the windows of the VERIFY word, of
   every restart word and of both found refinement words, and the 96 on-time
   outputs after each.
+* At a unique word missed in LOCK that keeps the channel in LOCK, the frame
+  sync takes the hard-decision metric of SEARCH at ``E`` and, at ``E + 1``, at
+  ``E - 1`` and ``E + 1``, and moves the next expected end by one symbol as the
+  specification states under Frame sync. A frame that the handover withholds
+  stays withheld when the hard metric confirms the miss.
 * Released symbols are demapped with the max-log formula and quantized as
   the specification states, rounding halves away from zero.
 

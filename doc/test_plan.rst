@@ -754,7 +754,12 @@ and their first released frame, a first refinement word wiped by an Es/N0
 dip, 30 dB level steps inside the second refinement word, just after it and
 between the windows of a 720-symbol frame, and one and two quarter-cycle slips
 in Track. It takes about 30 seconds and is not in the continuous-integration
-list either.
+list either. ``python3 dv/tests/model_frame_shift.py`` drops or repeats one
+symbol of input samples of a QPSK session in Track and checks the miss, the
+move of the frame timing by one symbol, the withheld frame and the frames
+after it, a unique word wiped by an Es/N0 dip (withheld, no move) and the loss
+of lock instead of a move at ``MISS_LIMIT`` 1. It takes a few seconds and is
+outside the list as well.
 
 Netlist checks
 ==============

@@ -314,6 +314,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     word_one = None
     refine_first = None
     last_slip = None
+    shift_check = None
+    applied_at = None
     amplitude = None
     sigma2 = None
     rot_until = None
@@ -466,6 +468,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 timing_track = False
             elif action == "config":
                 new_cfg = pending["cfg"]
+                applied_at = j
                 result.commits_applied.append((pending["access"], j, beat))
 
                 # a committed SPS starts a new session at the switch beat, AGC fields switch there
@@ -545,15 +548,31 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         if level_watch is not None and j <= level_watch and level_off:
             level_flag = True
 
+        # hard-decision metric of the unique word ending at on-time output index end
+        def hard_hit(end):
+            if end + 1 < nuw:
+                return False
+            quarters = (hard[end - nuw + 1:end + 1] * uw).reshape(4, nuw // 4).sum(axis=1)
+            return sum(magnitude_approx(complex(p)) for p in quarters) >= search_threshold
+
+        # Move the frame timing by one symbol after a miss that the hard metric
+        # finds beside the expected end, unless a held commit waits for its apply symbol
+        if shift_check == j and fs_state == LOCK:
+            early = hard_hit(q - 2)
+            late = hard_hit(q)
+            held = (pending is not None and pending["apply"] is not None) or applied_at == j
+            if early != late and not held:
+                move = -1 if early else 1
+                expected += move
+                result.events.append(("move", j, beat, move))
+        shift_check = None
+
         if fs_state == SEARCH:
-            if q + 1 >= nuw:
-                quarters = (hard[q - nuw + 1:q + 1] * uw).reshape(4, nuw // 4).sum(axis=1)
-                metric = sum(magnitude_approx(complex(p)) for p in quarters)
-                if metric >= search_threshold and acquired:
-                    fs_state = VERIFY
-                    expected = j + cfg.frame_len
-                    back_events.setdefault(j + POST_DELAY, []).append("hold")
-                    result.events.append(("hit", j, beat))
+            if hard_hit(q) and acquired:
+                fs_state = VERIFY
+                expected = j + cfg.frame_len
+                back_events.setdefault(j + POST_DELAY, []).append("hold")
+                result.events.append(("hit", j, beat))
         elif j == expected:
             window = y_on[q - nuw + 1:q + 1]
             pm = (window * uw).reshape(4, nuw // 4).sum(axis=1)
@@ -696,12 +715,18 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                     posts[post_symbol] = (0.0, 0.0, True)
                     back_events.setdefault(post_symbol, []).append("restart")
                     result.events.append(("unlock", j, beat))
-                elif stage in HOLD_STAGES:
-                    if stage != WAIT:
-                        result.events.append(("wait", j, beat))
-                    stage = WAIT
                 else:
-                    release = True
+                    # a miss that the hard metric confirms keeps its frame, else the
+                    # neighbours are tested at the next symbol
+                    confirmed = hard_hit(q)
+                    if not confirmed:
+                        shift_check = j + 1
+                    if stage in HOLD_STAGES:
+                        if stage != WAIT:
+                            result.events.append(("wait", j, beat))
+                        stage = WAIT
+                    else:
+                        release = confirmed
 
             # the frame after a unique word that ends just before the apply symbol follows the new fields
             if pending is not None and pending["apply"] == j + 1:
