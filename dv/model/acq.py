@@ -194,9 +194,11 @@ def run(args, log=print):
 
 
 def describe(row):
-    _index, seed, cfo, lock, hits, lost, slips, _errors, restarts, (bad, released) = row
+    _index, seed, cfo, lock, hits, lost, slips, errors, restarts, (bad, released) = row
+    refined = "-" if errors is None or errors[2] is None else f"{errors[2]:+.5f}"
     return (f"seed {seed:>6} cfo {cfo:+.4f} lock {'-' if lock is None else lock:>5} "
-            f"search hits {hits:>2} slips {slips:>2} restart words {restarts:>2} "
+            f"search hits {hits:>2} error after refinement {refined:>8} "
+            f"slips {slips:>2} restart words {restarts:>2} "
             f"unaligned frames {bad:>2} of {released:>2}{' lost lock' if lost else ''}")
 
 
