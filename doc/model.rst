@@ -180,13 +180,15 @@ with the same delays in samples and symbols.
   after the last jump, as the specification states under Frame sync.
 * The carrier handover is in ``handover.py`` (limits, turn count) and the
   frame sync loop (stages). The choice between the refined and the direct
-  handover is taken from the fields in force at the VERIFY unique word. Two
-  slips in a row in Track are two found unique words in a row with a nonzero
-  ``k``, whatever misses lie between them, and a restart word starts the count
-  again. The slip flag of the word that moves the channel to Wait is dropped
-  with its frame. The level flag watches the windows of the VERIFY word, of
-  every restart word and of both found refinement words, and the 96 on-time
-  outputs after each.
+  handover is taken from the fields in force at the VERIFY unique word and at
+  every restart word. The Track rule looks back over the ``k`` of the last
+  three words found in Pull-in or Track since the VERIFY or restart word, and
+  misses do not enter it. The slip flag of the word that moves the channel to
+  Wait is dropped with its frame. The level flag watches the windows of the
+  VERIFY word, of every restart word and of both found refinement words for a
+  level hold or a saturated component, and the 96 on-time outputs after each
+  for a level hold. A commit applied in Hold 1 or Hold 2 moves the channel to
+  Wait at the apply symbol.
 * At a unique word missed in LOCK that keeps the channel in LOCK, the frame
   sync takes the hard-decision metric of SEARCH at ``E`` and, at ``E + 1``, at
   ``E - 1`` and ``E + 1``, and moves the next expected end by one symbol as the

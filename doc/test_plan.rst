@@ -752,8 +752,9 @@ single QPSK sessions at 20 dB: the limit table, the eight leading bits of
 ``D8`` and the turn count, the stages of a refined and of a direct handover
 and their first released frame, a first refinement word wiped by an Es/N0
 dip, 30 dB level steps inside the second refinement word, just after it and
-between the windows of a 720-symbol frame, and one and two quarter-cycle slips
-in Track. It takes about 30 seconds and is not in the continuous-integration
+between the windows of a 720-symbol frame, quarter-cycle slips in Track one,
+three and four found unique words apart, and a commit applied in Hold 2. It
+takes about a minute and is not in the continuous-integration
 list either. ``python3 dv/tests/model_frame_shift.py`` drops or repeats one
 symbol of input samples of a QPSK session in Track and checks the miss, the
 move of the frame timing by one symbol, the withheld frame and the frames

@@ -75,6 +75,10 @@ def large(y):
     return not (-LARGE_LIMIT <= y.real < LARGE_LIMIT and -LARGE_LIMIT <= y.imag < LARGE_LIMIT)
 
 
+def saturated(y):
+    return y.real in (-2048, 2047) or y.imag in (-2048, 2047)
+
+
 def quantize_log(value):
     return math.floor(value * 64 + 0.5) / 64
 
@@ -265,6 +269,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     err_c = np.zeros(nmax)
     acquired_trace = np.zeros(nmax, dtype=np.int8)
     held_trace = np.zeros(nmax, dtype=np.int8)
+    level_trace = np.zeros(nmax, dtype=bool)
     mode_trace = np.zeros(nmax, dtype=np.int8)
     stage_trace = np.full(nmax, -1, dtype=np.int8)
     err_t = np.full(nmax, np.nan)
@@ -313,7 +318,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     level_watch = None
     word_one = None
     refine_first = None
-    last_slip = None
+    slip_history = []
     shift_check = None
     applied_at = None
     amplitude = None
@@ -486,6 +491,11 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 search_threshold = cfg.search_th * 1.5 * cfg.uw_len / 256
                 k_fll = cfg.fll_gain
                 pending = None
+
+                # the three words of a refinement share their fields
+                if fs_state == LOCK and stage in (HOLD_1, HOLD_2):
+                    stage = WAIT
+                    result.events.append(("wait", j, beat))
             kp_t, ki_t, kp_c, ki_c = gains_now()
 
         # loop holds of this output
@@ -521,6 +531,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         carrier_trace[q] = carrier_int
         acquired_trace[q] = acquired
         held_trace[q] = carrier_held + 2 * timing_held
+        level_trace[q] = level_off or saturated(yg)
         mode_trace[q] = carrier_mode
         prev_on = yg
 
@@ -605,22 +616,29 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 nonlocal level_flag, level_watch
                 if clear:
                     level_flag = False
-                if np.any(held_trace[q - nuw + 1:q + 1] & 1):
+                if np.any(level_trace[q - nuw + 1:q + 1]):
                     level_flag = True
                 level_watch = j + handover.LEVEL_WATCH
 
-            # a restart word starts the refinement again from a VERIFY-like step
-            def restart_word():
-                nonlocal stage, word_one, last_slip
+            # the VERIFY word and a restart word choose the handover and step like VERIFY
+            def first_word(kind):
+                nonlocal stage, word_one, slip_history, refined, level_flag, level_watch
                 df = handover.quarter_estimate(pm, nuw)
                 ph = cmath.phase(total) / (2 * math.pi) + df * (nuw - 1) / 2
                 posts[post_symbol] = (ph + df * POST_DELAY, df, False)
-                back_events.setdefault(post_symbol, []).append("hold")
-                watch_window(True)
-                word_one = (j, nuw)
-                last_slip = None
-                stage = HOLD_1
-                result.events.append(("restart_word", j, beat, df, ph))
+                slip_history = []
+                refined = handover.refined(order, nuw, cfg.frame_len)
+                if refined:
+                    back_events.setdefault(post_symbol, []).append("hold")
+                    stage = HOLD_1
+                    word_one = (j, nuw)
+                    watch_window(True)
+                else:
+                    back_events.setdefault(post_symbol, []).append("phase_acq")
+                    stage = PULL_IN
+                    level_flag = False
+                    level_watch = None
+                result.events.append((kind, j, beat, df, ph, refined))
 
             if found and fs_state == LOCK and not in_lock_found:
                 back_events.setdefault(post_symbol, []).append("timing_track")
@@ -628,28 +646,13 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
 
             if fs_state == VERIFY:
                 if found:
-                    df = handover.quarter_estimate(pm, nuw)
-                    ph = cmath.phase(total) / (2 * math.pi) + df * (nuw - 1) / 2
-                    posts[post_symbol] = (ph + df * POST_DELAY, df, False)
                     fs_state = LOCK
                     misses = 0
                     in_lock_found = False
-                    last_slip = None
-                    refined = handover.refined(order, nuw, cfg.frame_len)
-                    if refined:
-                        back_events.setdefault(post_symbol, []).append("hold")
-                        stage = HOLD_1
-                        word_one = (j, nuw)
-                        watch_window(True)
-                    else:
-                        back_events.setdefault(post_symbol, []).append("phase_acq")
-                        stage = PULL_IN
-                        level_flag = False
-                        level_watch = None
+                    first_word("lock")
                     if result.lock_symbol is None:
                         result.lock_symbol = j
                         result.lock_beat = beat
-                    result.events.append(("lock", j, beat, df, ph, refined))
                 else:
                     fs_state = SEARCH
                     back_events.setdefault(post_symbol, []).append("frequency")
@@ -667,7 +670,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 elif stage == HOLD_2:
                     watch_window(False)
                     if level_flag:
-                        restart_word()
+                        stage = WAIT
+                        result.events.append(("wait", j, beat))
                     else:
                         df3 = handover.quarter_estimate(pm, nuw)
                         ph3 = cmath.phase(total) / (2 * math.pi)
@@ -677,7 +681,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         stage = PULL_IN
                         result.events.append(("refine", j, beat, frequency, turns, refine_first, df3, ph3))
                 elif stage == WAIT or (stage == PULL_IN and refined and level_flag):
-                    restart_word()
+                    first_word("restart_word")
                 else:
                     ph = cmath.phase(partial) / (2 * math.pi)
                     slip = round(ph * order)
@@ -690,12 +694,11 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         result.events.append(("slip", j, beat, slip))
                     slipped = slip % order != 0
 
-                    # Two slips in a row in Track wait for a restart word, and the
-                    # frame after the second is not released, so its slip flag is lost
-                    if refined and stage == TRACK and slipped and last_slip:
+                    # Two slips within four found words in Track wait for a restart word, and
+                    # the frame after the second is not released, so its slip flag is lost
+                    if refined and stage == TRACK and slipped and any(slip_history[-3:]):
                         back_events.setdefault(post_symbol, []).append("hold")
                         stage = WAIT
-                        last_slip = None
                         result.events.append(("wait", j, beat))
                     else:
                         if slipped:
@@ -703,7 +706,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         if stage == PULL_IN:
                             back_events.setdefault(post_symbol, []).append("track")
                             stage = TRACK
-                        last_slip = slipped
+                        slip_history.append(slipped)
                         release = True
             else:
                 misses += 1

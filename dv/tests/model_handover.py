@@ -4,6 +4,7 @@
 import math
 import os
 import sys
+from dataclasses import replace
 
 import numpy as np
 
@@ -24,8 +25,9 @@ LONG_FRAME = 720
 LONG_UW = 64
 
 
-def session(events="", frame=FRAME, uw=UW, mod="qpsk", esn0=20, level=-20, seed=5):
-    """One session of one channel from the scenario text, with its beat cycles."""
+def session(events="", frame=FRAME, uw=UW, mod="qpsk", esn0=20, level=-20, seed=5, commit=None):
+    """One session of one channel from the scenario text, with its beat cycles. A
+    commit is an access cycle and the channel fields that it changes."""
     text = (f"seed {seed}\ncycles {CYCLES}\n"
             f"ch 0 mod={mod} sps=4.0 rolloff=0.20 cfo={CFO:+.6f} sto=100ppm esn0={esn0} level={level} "
             f"uw={uw} frame={frame} slots=1/2\n" + events)
@@ -36,7 +38,11 @@ def session(events="", frame=FRAME, uw=UW, mod="qpsk", esn0=20, level=-20, seed=
     coef_sets = {index: [0] * 17 for index in range(4)}
     coef_sets[0] = registers.rrc_taps(ch.rolloff)
     cfg = registers.decode_words(registers.channel_words(ch, 0), coef_sets)
-    return run_session(i.astype(float) + 1j * q.astype(float), beats, cfg), beats
+    commits = []
+    if commit is not None:
+        changed = replace(ch, **commit[1])
+        commits.append((commit[0], registers.decode_words(registers.channel_words(changed, 0), coef_sets)))
+    return run_session(i.astype(float) + 1j * q.astype(float), beats, cfg, commits), beats
 
 
 def kinds(result, kind):
@@ -143,13 +149,17 @@ def check_level_flag(failures):
     lock = kinds(clean, "lock")[0][1]
     front = clean.trace["front_beat"]
 
-    # A step inside the second refinement word makes it a restart word through its
-    # large outputs, before any level hold
+    # A step inside the second refinement word flags it through its saturated
+    # outputs, before any level hold, and the channel waits for a restart word
     end = lock + 2 * FRAME
     inside = int(beats[int(front[end - UW // 2])])
     result, _beats = session(f"at {inside} ch 0 level=-5\n", level=-35)
+    waits = [event[1] for event in kinds(result, "wait")]
     restarts = [event[1] for event in kinds(result, "restart_word")]
-    check(failures, restarts[:1] == [end], f"step inside the second refinement word: restart word there ({restarts})")
+    refines = [event[1] for event in kinds(result, "refine")]
+    check(failures, waits[:1] == [end] and restarts[:1] == [end + FRAME] and end not in refines,
+          f"step inside the second refinement word: wait there, restart word at the next word "
+          f"(waits {waits}, restart words {restarts})")
 
     # a step just after it holds outputs in Pull-in, so the word found there restarts
     after = int(beats[int(front[end + 5])])
@@ -174,37 +184,64 @@ def check_level_flag(failures):
           f"step between the windows of FRAME_LEN {LONG_FRAME}: refinement, no restart word ({refines})")
 
 
-def check_two_slips(failures):
-    print("model_handover: quarter-cycle slips in Track", flush=True)
+def slip_session(words):
+    """A session with a quarter-cycle slip in the middle of the frame before each of
+    the given unique words, counted in frames after the VERIFY word."""
     clean, beats = session()
     lock = kinds(clean, "lock")[0][1]
     front = clean.trace["front_beat"]
-    first = lock + 5 * FRAME + FRAME // 2
+    lines = "".join(f"at {int(beats[int(front[lock + word * FRAME - FRAME // 2])])} ch 0 slip=90\n"
+                    for word in words)
+    return session(lines)[0], lock
+
+
+def check_two_slips(failures):
+    print("model_handover: quarter-cycle slips in Track", flush=True)
 
     # one slip is stepped and flagged
-    one = int(beats[int(front[first])])
-    result, _beats = session(f"at {one} ch 0 slip=90\n")
+    result, lock = slip_session([6])
     slips = kinds(result, "slip")
     flagged = [row[1] for row in result.outputs if row[7]]
     check(failures, len(slips) == 1 and not kinds(result, "wait") and len(flagged) == 1,
           f"one slip: counted, flagged, no wait ({len(slips)} slips, flags at {flagged})")
 
-    # a second slip one frame later moves the channel to Wait
-    two = int(beats[int(front[first + FRAME])])
-    result, _beats = session(f"at {one} ch 0 slip=90\nat {two} ch 0 slip=90\n")
-    slips = [event[1] for event in kinds(result, "slip")]
-    waits = [event[1] for event in kinds(result, "wait")]
-    restarts = [event[1] for event in kinds(result, "restart_word")]
-    check(failures, len(slips) == 2 and waits == slips[1:], f"second slip moves to Wait ({slips}, {waits})")
-    check(failures, restarts == [slips[1] + FRAME] if len(slips) == 2 else False,
-          f"restart word at the next word ({restarts})")
-    starts = [row[1] for row in result.outputs if row[6]]
-    flagged = [row[1] for row in result.outputs if row[7]]
-    if len(slips) == 2:
-        held = [start for start in starts if slips[1] < start <= slips[1] + 4 * FRAME + 1]
-        check(failures, held == [slips[1] + 4 * FRAME + 1],
+    # a second slip within four found words moves the channel to Wait
+    for second in (7, 9):
+        result, lock = slip_session([6, second])
+        slips = [event[1] for event in kinds(result, "slip")]
+        waits = [event[1] for event in kinds(result, "wait")]
+        restarts = [event[1] for event in kinds(result, "restart_word")]
+        check(failures, slips == [lock + 6 * FRAME, lock + second * FRAME] and waits == slips[1:],
+              f"slips at words 6 and {second}: the second moves to Wait ({slips}, {waits})")
+        check(failures, restarts == [slips[-1] + FRAME], f"restart word at the next word ({restarts})")
+        starts = [row[1] for row in result.outputs if row[6]]
+        flagged = [row[1] for row in result.outputs if row[7]]
+        held = [start for start in starts if slips[-1] < start <= slips[-1] + 4 * FRAME + 1]
+        check(failures, held == [slips[-1] + 4 * FRAME + 1],
               f"no frame released from the second slip to the word found in pull-in ({held})")
         check(failures, len(flagged) == 1, f"only the first slip is flagged ({flagged})")
+
+    # four found words apart the second slip is only counted
+    result, lock = slip_session([6, 10])
+    slips = [event[1] for event in kinds(result, "slip")]
+    check(failures, len(slips) == 2 and not kinds(result, "wait"),
+          f"slips at words 6 and 10: both counted, no wait ({slips})")
+
+
+def check_commit(failures):
+    print("model_handover: commit applied in Hold 2", flush=True)
+    clean, beats = session()
+    lock = kinds(clean, "lock")[0][1]
+    access = int(beats[int(clean.trace["front_beat"][lock + FRAME // 2])])
+    result, _beats = session(commit=(access, {"llr_shift": 2}))
+    applied = [symbol for _access, symbol, _beat in result.commits_applied]
+    waits = [event[1] for event in kinds(result, "wait")]
+    restarts = [event[1] for event in kinds(result, "restart_word")]
+    check(failures, applied == [lock + FRAME + 1] and waits == applied,
+          f"applied after the first refinement word, channel waits there ({applied}, {waits})")
+    check(failures, restarts == [lock + 2 * FRAME] and first_release(result) == lock + 5 * FRAME + 1,
+          f"restart word at the next word, first frame after the next pull-in ({restarts}, "
+          f"{first_release(result)})")
 
 
 def main():
@@ -215,6 +252,7 @@ def main():
     check_missed_refinement(failures)
     check_level_flag(failures)
     check_two_slips(failures)
+    check_commit(failures)
     if failures:
         print(f"model_handover: FAIL, {len(failures)} checks", flush=True)
         return 1
