@@ -181,9 +181,9 @@ with the same delays in samples and symbols.
 * The carrier handover is in ``handover.py`` (limits, turn count) and the
   frame sync loop (stages). The choice between the refined and the direct
   handover is taken from the fields in force at the VERIFY unique word and at
-  every restart word. The Track rule looks back over the ``k`` of the last
-  three words found in Pull-in or Track since the VERIFY or restart word, and
-  misses do not enter it. The slip flag of the word that moves the channel to
+  every restart word. The signs of a wrong turn in Track look back over the
+  ``k`` and the quarter estimates of the words found in Pull-in or Track since
+  the VERIFY or restart word, and misses do not enter them. The slip flag of the word that moves the channel to
   Wait is dropped with its frame. The level flag watches the windows of the
   VERIFY word, of every restart word and of both found refinement words for a
   level hold or a saturated component, and the 96 on-time outputs after each

@@ -753,7 +753,9 @@ single QPSK sessions at 20 dB: the limit table, the eight leading bits of
 and their first released frame, a first refinement word wiped by an Es/N0
 dip, 30 dB level steps inside the second refinement word, just after it and
 between the windows of a 720-symbol frame, quarter-cycle slips in Track one,
-three and four found unique words apart, and a commit applied in Hold 2. It
+three and four found unique words apart, both signs of a wrong turn on
+made-up histories, a carrier offset stepped by ``1 / FRAME_LEN`` in Track,
+and a commit applied in Hold 2. It
 takes about a minute and is not in the continuous-integration
 list either. ``python3 dv/tests/model_frame_shift.py`` drops or repeats one
 symbol of input samples of a QPSK session in Track and checks the miss, the

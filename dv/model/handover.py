@@ -27,6 +27,10 @@ REFINE_LIMITS = {
     64: (720, 1576),
 }
 
+# found words in Pull-in and Track that the signs of a wrong turn look back over
+SLIP_WORDS = 3
+ESTIMATE_WORDS = 2
+
 # on-time outputs after a unique-word window whose level hold still sets the level flag
 LEVEL_WATCH = 96
 LEADING_BITS = 8
@@ -60,3 +64,17 @@ def refinement(first, df3, ph3, uw3, post_delay):
     frequency = (ph2 + turns) / leading_bits(distance)
     phase = ph3 + frequency * ((uw3 - 1) / 2 + post_delay)
     return phase, frequency, turns
+
+
+def wrong_turn(history, slipped, estimate, frame_len):
+    """Whether a word found in Track shows a wrong turn, from the slips and quarter
+    estimates of the words found in Pull-in and Track since the last VERIFY or
+    restart word: a slip after another within the last three words, or a third
+    quarter estimate in a row beyond half a turn per frame with one sign."""
+    if slipped and any(earlier for earlier, _estimate in history[-SLIP_WORDS:]):
+        return True
+    bound = 1 / (2 * leading_bits(frame_len))
+    earlier = [value for _slipped, value in history[-ESTIMATE_WORDS:]]
+    if abs(estimate) <= bound or len(earlier) < ESTIMATE_WORDS:
+        return False
+    return all(abs(value) > bound and (value > 0) == (estimate > 0) for value in earlier)

@@ -318,7 +318,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     level_watch = None
     word_one = None
     refine_first = None
-    slip_history = []
+    history = []
     shift_check = None
     applied_at = None
     amplitude = None
@@ -622,14 +622,16 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
 
             # the VERIFY word and a restart word choose the handover and step like VERIFY
             def first_word(kind):
-                nonlocal stage, word_one, slip_history, refined, level_flag, level_watch
+                nonlocal stage, word_one, history, refined, level_flag, level_watch
                 df = handover.quarter_estimate(pm, nuw)
                 ph = cmath.phase(total) / (2 * math.pi) + df * (nuw - 1) / 2
                 posts[post_symbol] = (ph + df * POST_DELAY, df, False)
-                slip_history = []
+                history = []
                 refined = handover.refined(order, nuw, cfg.frame_len)
                 if refined:
-                    back_events.setdefault(post_symbol, []).append("hold")
+                    # the carrier has been held since the search hit before a VERIFY word
+                    if kind != "lock":
+                        back_events.setdefault(post_symbol, []).append("hold")
                     stage = HOLD_1
                     word_one = (j, nuw)
                     watch_window(True)
@@ -694,9 +696,10 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         result.events.append(("slip", j, beat, slip))
                     slipped = slip % order != 0
 
-                    # Two slips within four found words in Track wait for a restart word, and
-                    # the frame after the second is not released, so its slip flag is lost
-                    if refined and stage == TRACK and slipped and any(slip_history[-3:]):
+                    # A sign of a wrong turn in Track waits for a restart word, and the
+                    # frame after it is not released, so its slip flag is lost
+                    estimate = handover.quarter_estimate(pm, nuw)
+                    if refined and stage == TRACK and handover.wrong_turn(history, slipped, estimate, cfg.frame_len):
                         back_events.setdefault(post_symbol, []).append("hold")
                         stage = WAIT
                         result.events.append(("wait", j, beat))
@@ -706,7 +709,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         if stage == PULL_IN:
                             back_events.setdefault(post_symbol, []).append("track")
                             stage = TRACK
-                        slip_history.append(slipped)
+                        history.append((slipped, estimate))
                         release = True
             else:
                 misses += 1

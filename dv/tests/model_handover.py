@@ -90,6 +90,21 @@ def check_tables(failures):
     check(failures, turns == 1 and math.isclose(frequency, error),
           f"turn count 1 and dfr {frequency:.6f} for an error of {error:.6f}")
 
+    # signs of a wrong turn over the words found in Pull-in and Track
+    bound = 1 / (2 * FRAME)
+    over = 1.1 * bound
+    cases = [
+        ([(True, 0.0), (False, 0.0), (False, 0.0)], True, 0.0, True, "slip three words after a slip"),
+        ([(True, 0.0), (False, 0.0), (False, 0.0), (False, 0.0)], True, 0.0, False, "slip four words after a slip"),
+        ([(False, over), (False, over)], False, over, True, "third estimate beyond the bound, one sign"),
+        ([(False, -over), (False, over)], False, over, False, "third estimate beyond the bound, signs differ"),
+        ([(False, over)], False, over, False, "second estimate beyond the bound"),
+        ([(False, over), (False, 0.9 * bound)], False, over, False, "one estimate within the bound"),
+    ]
+    for history, slipped, estimate, expected, text in cases:
+        check(failures, handover.wrong_turn(history, slipped, estimate, FRAME) == expected,
+              f"{text}: {'wait' if expected else 'no wait'}")
+
 
 def check_normal(failures):
     print("model_handover: refined handover at FRAME_LEN 256, UW_LEN 32", flush=True)
@@ -228,6 +243,24 @@ def check_two_slips(failures):
           f"slips at words 6 and 10: both counted, no wait ({slips})")
 
 
+def check_frequency_step(failures):
+    print("model_handover: carrier offset stepped by 1 / FRAME_LEN in Track", flush=True)
+    clean, beats = session()
+    lock = kinds(clean, "lock")[0][1]
+    cycle = int(beats[int(clean.trace["front_beat"][lock + 6 * FRAME - FRAME // 2])])
+    result, _beats = session(f"at {cycle} ch 0 cfo={CFO + 1 / FRAME:+.6f}\n")
+    waits = [event[1] for event in kinds(result, "wait")]
+    refines = [event[1] for event in kinds(result, "refine") if event[1] > lock + 6 * FRAME]
+    check(failures, len(waits) == 1 and lock + 6 * FRAME <= waits[0] <= lock + 9 * FRAME,
+          f"wait within three words after the step ({waits})")
+    if refines:
+        step = kinds(result, "refine")[-1]
+        error = error_after(result, step[1] + POST_DELAY) - 1 / FRAME
+        check(failures, abs(error) < REFINED_ERROR, f"refined again, error {error:+.6f}")
+    else:
+        check(failures, False, "refined again after the wait")
+
+
 def check_commit(failures):
     print("model_handover: commit applied in Hold 2", flush=True)
     clean, beats = session()
@@ -252,6 +285,7 @@ def main():
     check_missed_refinement(failures)
     check_level_flag(failures)
     check_two_slips(failures)
+    check_frequency_step(failures)
     check_commit(failures)
     if failures:
         print(f"model_handover: FAIL, {len(failures)} checks", flush=True)
