@@ -189,11 +189,14 @@ with the same delays in samples and symbols.
   level hold or a saturated component, and the 96 on-time outputs after each
   for a level hold. A commit applied in Hold 1 or Hold 2 moves the channel to
   Wait at the apply symbol.
-* At a unique word missed in LOCK that keeps the channel in LOCK, the frame
-  sync takes the hard-decision metric of SEARCH at ``E`` and, at ``E + 1``, at
-  ``E - 1`` and ``E + 1``, and moves the next expected end by one symbol as the
-  specification states under Frame sync. A frame that the handover withholds
-  stays withheld when the hard metric confirms the miss.
+* At a unique word of 32 symbols or more missed in LOCK that keeps the
+  channel in LOCK, the frame sync takes the hard-decision metric of SEARCH at
+  ``E - 2`` to ``E`` when it meets ``E``, at ``E + 1`` and ``E + 2`` when it
+  meets those symbols, each with the fields then in force, and moves the next
+  expected end at ``E + 2`` as the specification states under Frame sync. A
+  frame that the handover withholds stays withheld when the hard metric
+  confirms the miss. A word with a jump that does not count is passed over by
+  the signs of a wrong turn.
 * Released symbols are demapped with the max-log formula and quantized as
   the specification states, rounding halves away from zero.
 

@@ -757,12 +757,15 @@ three and four found unique words apart, both signs of a wrong turn on
 made-up histories, a carrier offset stepped by ``1 / FRAME_LEN`` in Track,
 and a commit applied in Hold 2. It
 takes about a minute and is not in the continuous-integration
-list either. ``python3 dv/tests/model_frame_shift.py`` drops or repeats one
-symbol of input samples of a QPSK session in Track and checks the miss, the
-move of the frame timing by one symbol, the withheld frame and the frames
-after it, a unique word wiped by an Es/N0 dip (withheld, no move) and the loss
-of lock instead of a move at ``MISS_LIMIT`` 1. It takes a few seconds and is
-outside the list as well.
+list either. ``python3 dv/tests/model_frame_shift.py`` drops or repeats one or
+two symbols of input samples of a QPSK session in Track and checks the miss,
+the move of the frame timing, the withheld frame and the frames after it. It
+also checks a symbol dropped at ``UW_LEN`` 16 (no move, nothing released
+after a miss), a symbol dropped inside the third quarter of a found unique
+word (a jump that does not count, no slip, the frame withheld, the noise
+estimate kept), a unique word wiped by an Es/N0 dip (withheld, no move) and
+the loss of lock instead of a move at ``MISS_LIMIT`` 1. It takes about ten
+seconds and is outside the list as well.
 
 Netlist checks
 ==============

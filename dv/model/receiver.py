@@ -36,6 +36,8 @@ TIMING_INTEGRATOR_LIMIT = 1.0 / 16
 
 SEARCH, VERIFY, LOCK = 0, 1, 2
 # A turn between unique-word quarters above atan(2^-s) is a jump
+# Shortest unique word whose hard-decision metric tests a miss
+TRUSTED_UW = 32
 JUMP_SHIFT = {2: 0, 4: 1, 8: 2}
 FREQUENCY, HOLD, PHASE_ACQ, PHASE_TRACK = 0, 1, 2, 3
 
@@ -319,8 +321,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     word_one = None
     refine_first = None
     history = []
-    shift_check = None
-    applied_at = None
+    shift_test = None
     amplitude = None
     sigma2 = None
     rot_until = None
@@ -473,7 +474,6 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 timing_track = False
             elif action == "config":
                 new_cfg = pending["cfg"]
-                applied_at = j
                 result.commits_applied.append((pending["access"], j, beat))
 
                 # a committed SPS starts a new session at the switch beat, AGC fields switch there
@@ -566,17 +566,22 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
             quarters = (hard[end - nuw + 1:end + 1] * uw).reshape(4, nuw // 4).sum(axis=1)
             return sum(magnitude_approx(complex(p)) for p in quarters) >= search_threshold
 
-        # Move the frame timing by one symbol after a miss that the hard metric
-        # finds beside the expected end, unless a held commit waits for its apply symbol
-        if shift_check == j and fs_state == LOCK:
-            early = hard_hit(q - 2)
-            late = hard_hit(q)
-            held = (pending is not None and pending["apply"] is not None) or applied_at == j
-            if early != late and not held:
-                move = -1 if early else 1
-                expected += move
-                result.events.append(("move", j, beat, move))
-        shift_check = None
+        # Test the neighbours of a unique word missed at E in LOCK, each with the fields
+        # in force at its own end, and move the frame timing at E + 2 to the one that
+        # alone hits, unless a held commit waits for an apply symbol after E + 2
+        if shift_test is not None:
+            if fs_state != LOCK:
+                shift_test = None
+            elif j == shift_test["end"] + 1:
+                shift_test["hits"][1] = hard_hit(q)
+            elif j == shift_test["end"] + 2:
+                shift_test["hits"][2] = hard_hit(q)
+                offsets = [offset for offset, hit in shift_test["hits"].items() if hit]
+                held = pending is not None and pending["apply"] is not None and pending["apply"] > j
+                if len(offsets) == 1 and not held:
+                    expected += offsets[0]
+                    result.events.append(("move", j, beat, offsets[0]))
+                shift_test = None
 
         if fs_state == SEARCH:
             if hard_hit(q) and acquired:
@@ -607,8 +612,12 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         jump = m
             partial = pm[jump:].sum()
 
-            if found:
-                amplitude = abs(partial) / (nuw * (4 - jump) // 4)
+            # A jump whose later quarters keep less than half the amplitude of the last
+            # found word looks like a timing slip inside the word and is not counted
+            word_amplitude = abs(partial) / (nuw * (4 - jump) // 4)
+            false_jump = found and jump > 0 and amplitude is not None and word_amplitude < amplitude / 2
+            if found and not false_jump:
+                amplitude = word_amplitude
                 sigma2 = max(energy / nuw - amplitude ** 2, amplitude ** 2 / 1024)
 
             # the words whose windows the level flag watches
@@ -684,6 +693,12 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         result.events.append(("refine", j, beat, frequency, turns, refine_first, df3, ph3))
                 elif stage == WAIT or (stage == PULL_IN and refined and level_flag):
                     first_word("restart_word")
+                elif false_jump:
+                    # no step, no slip, the last word's estimates, and the frame withheld
+                    if stage == PULL_IN:
+                        back_events.setdefault(post_symbol, []).append("track")
+                        stage = TRACK
+                    result.events.append(("false_jump", j, beat, jump))
                 else:
                     ph = cmath.phase(partial) / (2 * math.pi)
                     slip = round(ph * order)
@@ -722,11 +737,12 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                     back_events.setdefault(post_symbol, []).append("restart")
                     result.events.append(("unlock", j, beat))
                 else:
-                    # a miss that the hard metric confirms keeps its frame, else the
-                    # neighbours are tested at the next symbol
-                    confirmed = hard_hit(q)
-                    if not confirmed:
-                        shift_check = j + 1
+                    # A miss of a word of 32 symbols or more that the hard metric confirms
+                    # keeps its frame, else its neighbours are tested. Shorter words are
+                    # never trusted.
+                    confirmed = nuw >= TRUSTED_UW and hard_hit(q)
+                    if nuw >= TRUSTED_UW and not confirmed:
+                        shift_test = {"end": j, "hits": {-2: hard_hit(q - 2), -1: hard_hit(q - 1)}}
                     if stage in HOLD_STAGES:
                         if stage != WAIT:
                             result.events.append(("wait", j, beat))
