@@ -183,7 +183,8 @@ with the same delays in samples and symbols.
   handover is taken from the fields in force at the VERIFY unique word and at
   every restart word. The signs of a wrong turn in Track look back over the
   ``k`` and the quarter estimates of the words found in Pull-in or Track since
-  the VERIFY or restart word, and misses do not enter them. The slip flag of the word that moves the channel to
+  the VERIFY or restart word, and misses do not enter them. They are taken
+  only while the fields in force at the word lie inside the limits. The slip flag of the word that moves the channel to
   Wait is dropped with its frame. The level flag watches the windows of the
   VERIFY word, of every restart word and of both found refinement words for a
   level hold or a saturated component, and the 96 on-time outputs after each

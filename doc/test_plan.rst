@@ -755,7 +755,8 @@ dip, 30 dB level steps inside the second refinement word, just after it and
 between the windows of a 720-symbol frame, quarter-cycle slips in Track one,
 three and four found unique words apart, both signs of a wrong turn on
 made-up histories, a carrier offset stepped by ``1 / FRAME_LEN`` in Track,
-and a commit applied in Hold 2. It
+the same step after a commit of a ``FRAME_LEN`` outside the limits, and a
+commit applied in Hold 2. It
 takes about a minute and is not in the continuous-integration
 list either. ``python3 dv/tests/model_frame_shift.py`` drops or repeats one or
 two symbols of input samples of a QPSK session in Track and checks the miss,

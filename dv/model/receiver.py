@@ -714,7 +714,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                     # A sign of a wrong turn in Track waits for a restart word, and the
                     # frame after it is not released, so its slip flag is lost
                     estimate = handover.quarter_estimate(pm, nuw)
-                    if refined and stage == TRACK and handover.wrong_turn(history, slipped, estimate, cfg.frame_len):
+                    signs = refined and stage == TRACK and handover.refined(order, nuw, cfg.frame_len)
+                    if signs and handover.wrong_turn(history, slipped, estimate, cfg.frame_len):
                         back_events.setdefault(post_symbol, []).append("hold")
                         stage = WAIT
                         result.events.append(("wait", j, beat))

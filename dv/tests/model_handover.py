@@ -261,6 +261,20 @@ def check_frequency_step(failures):
         check(failures, False, "refined again after the wait")
 
 
+def check_outside_limits(failures):
+    print("model_handover: the same step after a commit of FRAME_LEN 512 in Track", flush=True)
+    clean, beats = session()
+    lock = kinds(clean, "lock")[0][1]
+    front = clean.trace["front_beat"]
+    access = int(beats[int(front[lock + 5 * FRAME - FRAME // 2])])
+    cycle = int(beats[int(front[lock + 6 * FRAME + FRAME // 2])])
+    result, _beats = session(f"at {cycle} ch 0 cfo={CFO + 1 / FRAME:+.6f}\n", commit=(access, {"frame": 2 * FRAME}))
+    applied = [symbol for _access, symbol, _beat in result.commits_applied]
+    waits = [event[1] for event in kinds(result, "wait")]
+    check(failures, applied == [lock + 5 * FRAME + 1] and not waits,
+          f"no sign of a wrong turn taken outside the limits (applied {applied}, waits {waits})")
+
+
 def check_commit(failures):
     print("model_handover: commit applied in Hold 2", flush=True)
     clean, beats = session()
@@ -286,6 +300,7 @@ def main():
     check_level_flag(failures)
     check_two_slips(failures)
     check_frequency_step(failures)
+    check_outside_limits(failures)
     check_commit(failures)
     if failures:
         print(f"model_handover: FAIL, {len(failures)} checks", flush=True)
