@@ -456,7 +456,13 @@ both at that symbol, less the offset of the trial, in cycles per symbol. A
 trial that does not reach a point is left out of its row, and every row
 gives its count of trials.
 
-.. list-table:: Trials locked of 100 with the reset values, by first seed and input level
+Each cell of the table gives, for 100 trials with the reset values, the
+trials locked by symbol 3,000 that hold lock, the trials that slip after lock
+and the trials that lose lock after a lock in time, each from ``python3 -m
+dv.model.acq --trials 100 --seed S --jobs 2 --level=L`` with the carrier
+handover and the shift test of the specification.
+
+.. list-table:: Locked, slipping and losing trials of 100, by first seed and input level
    :header-rows: 1
 
    * - First seed
@@ -466,44 +472,80 @@ gives its count of trials.
      - -10 dBFS
      - -3 dBFS
    * - 1
-     - 98
-     - 96
-     - 98
-     - 96
-     - 98
+     - 97, 2, 2
+     - 99, 1, 1
+     - 96, 2, 2
+     - 99, 1, 1
+     - 98, 2, 1
    * - 101
-     - 99
-     - 99
-     - 100
-     - 100
-     - 98
+     - 98, 0, 0
+     - 99, 0, 0
+     - 100, 0, 0
+     - 100, 0, 0
+     - 99, 0, 0
    * - 201
-     - 96
-     - 98
-     - 98
-     - 98
-     - 98
+     - 96, 0, 2
+     - 98, 0, 1
+     - 98, 0, 2
+     - 98, 0, 1
+     - 98, 2, 0
 
-Every cell meets the target of 95. The median lock symbol is 803 to 1,059
-and the worst lock within the limit 2,851. Of the 30 misses, 16 reach LOCK
-in time and lose it again within ``MISS_LIMIT`` frames (11 of them at symbol
-802 or 803, after the first VERIFY), and 14 lock between symbols 3,106 and
-3,619. Seeds 7, 48, 67, 89 and 93 from the first set, 198 from the second and
-231, 233 and 297 from the third miss at two or more levels.
+Every set meets the lock target of 95, and only the sets from seed 101 meet
+the bound of one slipping trial and none losing lock. The slipping trials are
+wrong turns of the refinement (seeds 7, 11, 36, 54 and 231), each moved to
+Wait after one or two slips and refined again, and one slip of a channel with
+the right turn (seed 227 at -3 dBFS). In these sets such a trial releases up
+to two frames that match no transmitted frame. Seeds 48, 61, 70, 203, 226 and
+297 lose lock. Seed 48, the only one traced, loses it through the timing
+loop: its rate term stays at 2,000 to 8,000 ppm for about 1,500 symbols after
+the switch to the tracking gains, the frame position drifts by eight symbols,
+and the shift test follows it twice before the third miss ends the lock.
+Seeds 48 and 70 also lose lock at -20 dBFS in the model without the handover.
 
-A trial that holds lock can still turn its phase by a quarter cycle in
-frame after frame. ``acq`` counts the locked trials that find more than two
-cycle slips after lock: 42 of 98 from seed 1 and 31 of 98 from seed 201 at
--20 dBFS. The frequency step that VERIFY posts comes from quarters of 8
-symbols, and at 6 dB it can leave 0.001 to 0.003 cycles per symbol, which the
-phase loop at its tracking bandwidth does not pull in. A frequency step of
-``ph * 2^-ceil(log2(FRAME_LEN))`` posted at every unique word found in LOCK
-brought the count down to 9 to 15 of the locked trials in the six sets where
-it was counted (seed 101 at -3 dBFS and seed 201 at all five levels), and
-changed no lock figure of the 15 sets by more than one trial, but the model then
-lost lock after the step up of ``input_step_30db``. The step was therefore not
-kept. Taking half of it (``ph * 2^-(ceil(log2(FRAME_LEN)) + 1)``) left 13
-slipping trials from seed 1 and lost lock in the same place.
+Over the three sets at -20 dBFS (``--trials 100 --sets 3 --seed 1``) the
+magnitude of the frequency error is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Trials
+     - Median
+     - 90th percentile
+     - 99th percentile
+     - Largest
+   * - Search hit
+     - 300
+     - 0.00889
+     - 0.01758
+     - 0.02442
+     - 0.03409
+   * - After the VERIFY step
+     - 300
+     - 0.00076
+     - 0.00211
+     - 0.00347
+     - 0.00396
+   * - After the refinement
+     - 297
+     - 0.00004
+     - 0.00012
+     - 0.00039
+     - 0.00400
+   * - Phase tracking
+     - 296
+     - 0.00006
+     - 0.00014
+     - 0.00046
+     - 0.00430
+
+The largest errors after the refinement are its three wrong turns (seeds 11,
+54 and 143), which leave about ``1 / FRAME_LEN``. With BPSK at 4.3 dB
+(``--mod bpsk --esn0 4.3``) 6 of 99 refinements take the wrong turn, and 98
+trials lock, 2 slip and 2 lose lock. ``FRAME_LEN`` 512 and ``UW_LEN`` 16 lie
+outside the refinement limits, so their trials use the direct handover: 84 lock
+and 32 slip at ``--frame 512``, and only 1 locks at ``--uw 16``, as before the
+handover was specified.
 
 Target 3 on the RTL is run as two scenarios of 50 channels each, offsets
 spread evenly over +-5 %, which ``ber`` prints with the RTL's lock symbol::
