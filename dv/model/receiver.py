@@ -7,6 +7,8 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy.signal import lfilter
 
+from . import handover
+from .handover import HOLD_1, HOLD_2, HOLD_STAGES, PULL_IN, TRACK, WAIT
 from .wavegen import GRAY
 
 A_REF = 512.0
@@ -34,6 +36,8 @@ TIMING_INTEGRATOR_LIMIT = 1.0 / 16
 
 SEARCH, VERIFY, LOCK = 0, 1, 2
 # A turn between unique-word quarters above atan(2^-s) is a jump
+# Shortest unique word whose hard-decision metric tests a miss
+TRUSTED_UW = 32
 JUMP_SHIFT = {2: 0, 4: 1, 8: 2}
 FREQUENCY, HOLD, PHASE_ACQ, PHASE_TRACK = 0, 1, 2, 3
 
@@ -71,6 +75,10 @@ def round12(x):
 
 def large(y):
     return not (-LARGE_LIMIT <= y.real < LARGE_LIMIT and -LARGE_LIMIT <= y.imag < LARGE_LIMIT)
+
+
+def saturated(y):
+    return y.real in (-2048, 2047) or y.imag in (-2048, 2047)
 
 
 def quantize_log(value):
@@ -263,6 +271,9 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     err_c = np.zeros(nmax)
     acquired_trace = np.zeros(nmax, dtype=np.int8)
     held_trace = np.zeros(nmax, dtype=np.int8)
+    level_trace = np.zeros(nmax, dtype=bool)
+    mode_trace = np.zeros(nmax, dtype=np.int8)
+    stage_trace = np.full(nmax, -1, dtype=np.int8)
     err_t = np.full(nmax, np.nan)
     mid_trace = np.full(nmax, np.nan, dtype=complex)
     carrier_trace = np.zeros(nmax)
@@ -302,8 +313,15 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
     fs_state = SEARCH
     expected = None
     misses = 0
-    first_lock_frame = False
     in_lock_found = False
+    refined = False
+    stage = None
+    level_flag = False
+    level_watch = None
+    word_one = None
+    refine_first = None
+    history = []
+    shift_test = None
     amplitude = None
     sigma2 = None
     rot_until = None
@@ -448,6 +466,7 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 carrier_mode = PHASE_ACQ
             elif action == "track":
                 carrier_mode = PHASE_TRACK
+            elif action == "timing_track":
                 timing_track = True
             elif action == "restart":
                 carrier_mode = FREQUENCY
@@ -472,6 +491,11 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                 search_threshold = cfg.search_th * 1.5 * cfg.uw_len / 256
                 k_fll = cfg.fll_gain
                 pending = None
+
+                # the three words of a refinement share their fields
+                if fs_state == LOCK and stage in (HOLD_1, HOLD_2):
+                    stage = WAIT
+                    result.events.append(("wait", j, beat))
             kp_t, ki_t, kp_c, ki_c = gains_now()
 
         # loop holds of this output
@@ -507,6 +531,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         carrier_trace[q] = carrier_int
         acquired_trace[q] = acquired
         held_trace[q] = carrier_held + 2 * timing_held
+        level_trace[q] = level_off or saturated(yg)
+        mode_trace[q] = carrier_mode
         prev_on = yg
 
         y_on[q] = yg
@@ -528,15 +554,41 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
 
         # frame sync
         nuw = cfg.uw_len
+
+        # level hold after a refinement window sets the level flag
+        if level_watch is not None and j <= level_watch and level_off:
+            level_flag = True
+
+        # hard-decision metric of the unique word ending at on-time output index end
+        def hard_hit(end):
+            if end + 1 < nuw:
+                return False
+            quarters = (hard[end - nuw + 1:end + 1] * uw).reshape(4, nuw // 4).sum(axis=1)
+            return sum(magnitude_approx(complex(p)) for p in quarters) >= search_threshold
+
+        # Test the neighbours of a unique word missed at E in LOCK, each with the fields
+        # in force at its own end, and move the frame timing at E + 2 to the one that
+        # alone hits, unless a held commit waits for an apply symbol after E + 2
+        if shift_test is not None:
+            if fs_state != LOCK:
+                shift_test = None
+            elif j == shift_test["end"] + 1:
+                shift_test["hits"][1] = hard_hit(q)
+            elif j == shift_test["end"] + 2:
+                shift_test["hits"][2] = hard_hit(q)
+                offsets = [offset for offset, hit in shift_test["hits"].items() if hit]
+                held = pending is not None and pending["apply"] is not None and pending["apply"] > j
+                if len(offsets) == 1 and not held:
+                    expected += offsets[0]
+                    result.events.append(("move", j, beat, offsets[0]))
+                shift_test = None
+
         if fs_state == SEARCH:
-            if q + 1 >= nuw:
-                quarters = (hard[q - nuw + 1:q + 1] * uw).reshape(4, nuw // 4).sum(axis=1)
-                metric = sum(magnitude_approx(complex(p)) for p in quarters)
-                if metric >= search_threshold and acquired:
-                    fs_state = VERIFY
-                    expected = j + cfg.frame_len
-                    back_events.setdefault(j + POST_DELAY, []).append("hold")
-                    result.events.append(("hit", j, beat))
+            if hard_hit(q) and acquired:
+                fs_state = VERIFY
+                expected = j + cfg.frame_len
+                back_events.setdefault(j + POST_DELAY, []).append("hold")
+                result.events.append(("hit", j, beat))
         elif j == expected:
             window = y_on[q - nuw + 1:q + 1]
             pm = (window * uw).reshape(4, nuw // 4).sum(axis=1)
@@ -546,9 +598,13 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
             post_symbol = j + POST_DELAY
             release = False
 
+            # The refined handover takes the whole correlation in its hold stages and
+            # while the level flag asks for a restart word
+            whole = fs_state == VERIFY or stage in HOLD_STAGES or (refined and stage == PULL_IN and level_flag)
+
             # locate a phase jump between quarters, in LOCK only
             jump = 0
-            if fs_state == LOCK:
+            if not whole:
                 shift = JUMP_SHIFT[order]
                 for m in range(1, 4):
                     turn = pm[m] * np.conj(pm[m - 1])
@@ -556,30 +612,94 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         jump = m
             partial = pm[jump:].sum()
 
-            if found:
-                amplitude = abs(partial) / (nuw * (4 - jump) // 4)
+            # A jump whose later quarters keep less than half the amplitude of the last
+            # found word looks like a timing slip inside the word and is not counted
+            word_amplitude = abs(partial) / (nuw * (4 - jump) // 4)
+            false_jump = found and jump > 0 and amplitude is not None and word_amplitude < amplitude / 2
+            if found and not false_jump:
+                amplitude = word_amplitude
                 sigma2 = max(energy / nuw - amplitude ** 2, amplitude ** 2 / 1024)
+
+            # the words whose windows the level flag watches
+            def watch_window(clear):
+                nonlocal level_flag, level_watch
+                if clear:
+                    level_flag = False
+                if np.any(level_trace[q - nuw + 1:q + 1]):
+                    level_flag = True
+                level_watch = j + handover.LEVEL_WATCH
+
+            # the VERIFY word and a restart word choose the handover and step like VERIFY
+            def first_word(kind):
+                nonlocal stage, word_one, history, refined, level_flag, level_watch
+                df = handover.quarter_estimate(pm, nuw)
+                ph = cmath.phase(total) / (2 * math.pi) + df * (nuw - 1) / 2
+                posts[post_symbol] = (ph + df * POST_DELAY, df, False)
+                history = []
+                refined = handover.refined(order, nuw, cfg.frame_len)
+                if refined:
+                    # the carrier has been held since the search hit before a VERIFY word
+                    if kind != "lock":
+                        back_events.setdefault(post_symbol, []).append("hold")
+                    stage = HOLD_1
+                    word_one = (j, nuw)
+                    watch_window(True)
+                else:
+                    back_events.setdefault(post_symbol, []).append("phase_acq")
+                    stage = PULL_IN
+                    level_flag = False
+                    level_watch = None
+                result.events.append((kind, j, beat, df, ph, refined))
+
+            if found and fs_state == LOCK and not in_lock_found:
+                back_events.setdefault(post_symbol, []).append("timing_track")
+                in_lock_found = True
 
             if fs_state == VERIFY:
                 if found:
-                    df = cmath.phase(np.sum(pm[1:] * np.conj(pm[:-1]))) / (2 * math.pi * nuw / 4)
-                    ph = cmath.phase(total) / (2 * math.pi) + df * (nuw - 1) / 2
-                    posts[post_symbol] = (ph + df * POST_DELAY, df, False)
-                    back_events.setdefault(post_symbol, []).append("phase_acq")
                     fs_state = LOCK
                     misses = 0
                     in_lock_found = False
+                    first_word("lock")
                     if result.lock_symbol is None:
                         result.lock_symbol = j
                         result.lock_beat = beat
-                    result.events.append(("lock", j, beat, df, ph))
                 else:
                     fs_state = SEARCH
                     back_events.setdefault(post_symbol, []).append("frequency")
                     result.events.append(("verify_miss", j, beat))
-            else:
-                if found:
-                    misses = 0
+            elif found:
+                misses = 0
+                if stage == HOLD_1:
+                    # first refinement word, kept for the second
+                    df2 = handover.quarter_estimate(pm, nuw)
+                    ph2 = cmath.phase(total) / (2 * math.pi)
+                    distance = j - word_one[0] + (word_one[1] - nuw) // 2
+                    refine_first = (df2, ph2, distance)
+                    watch_window(False)
+                    stage = HOLD_2
+                elif stage == HOLD_2:
+                    watch_window(False)
+                    if level_flag:
+                        stage = WAIT
+                        result.events.append(("wait", j, beat))
+                    else:
+                        df3 = handover.quarter_estimate(pm, nuw)
+                        ph3 = cmath.phase(total) / (2 * math.pi)
+                        phase, frequency, turns = handover.refinement(refine_first, df3, ph3, nuw, POST_DELAY)
+                        posts[post_symbol] = (phase, frequency, False)
+                        back_events.setdefault(post_symbol, []).append("phase_acq")
+                        stage = PULL_IN
+                        result.events.append(("refine", j, beat, frequency, turns, refine_first, df3, ph3))
+                elif stage == WAIT or (stage == PULL_IN and refined and level_flag):
+                    first_word("restart_word")
+                elif false_jump:
+                    # no step, no slip, the last word's estimates, and the frame withheld
+                    if stage == PULL_IN:
+                        back_events.setdefault(post_symbol, []).append("track")
+                        stage = TRACK
+                    result.events.append(("false_jump", j, beat, jump))
+                else:
                     ph = cmath.phase(partial) / (2 * math.pi)
                     slip = round(ph * order)
                     step = ph if order == 8 else slip / order
@@ -588,22 +708,48 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         rot_until = post_symbol - 1
                         rot = cmath.exp(-2j * math.pi * step)
                     if slip % order:
-                        slip_pending = True
                         result.events.append(("slip", j, beat, slip))
-                    if not in_lock_found:
-                        back_events.setdefault(post_symbol, []).append("track")
-                        in_lock_found = True
-                    release = True
-                else:
-                    misses += 1
-                    result.events.append(("miss", j, beat))
-                    if misses >= cfg.miss_limit:
-                        fs_state = SEARCH
-                        posts[post_symbol] = (0.0, 0.0, True)
-                        back_events.setdefault(post_symbol, []).append("restart")
-                        result.events.append(("unlock", j, beat))
+                    slipped = slip % order != 0
+
+                    # A sign of a wrong turn in Track waits for a restart word, and the
+                    # frame after it is not released, so its slip flag is lost
+                    estimate = handover.quarter_estimate(pm, nuw)
+                    signs = refined and stage == TRACK and handover.refined(order, nuw, cfg.frame_len)
+                    if signs and handover.wrong_turn(history, slipped, estimate, cfg.frame_len):
+                        back_events.setdefault(post_symbol, []).append("hold")
+                        stage = WAIT
+                        result.events.append(("wait", j, beat))
                     else:
+                        if slipped:
+                            slip_pending = True
+                        if stage == PULL_IN:
+                            back_events.setdefault(post_symbol, []).append("track")
+                            stage = TRACK
+                        history.append((slipped, estimate))
                         release = True
+            else:
+                misses += 1
+                result.events.append(("miss", j, beat))
+                if misses >= cfg.miss_limit:
+                    fs_state = SEARCH
+                    stage = None
+                    level_watch = None
+                    posts[post_symbol] = (0.0, 0.0, True)
+                    back_events.setdefault(post_symbol, []).append("restart")
+                    result.events.append(("unlock", j, beat))
+                else:
+                    # A miss of a word of 32 symbols or more that the hard metric confirms
+                    # keeps its frame, else its neighbours are tested. Shorter words are
+                    # never trusted.
+                    confirmed = nuw >= TRUSTED_UW and hard_hit(q)
+                    if nuw >= TRUSTED_UW and not confirmed:
+                        shift_test = {"end": j, "hits": {-2: hard_hit(q - 2), -1: hard_hit(q - 1)}}
+                    if stage in HOLD_STAGES:
+                        if stage != WAIT:
+                            result.events.append(("wait", j, beat))
+                        stage = WAIT
+                    else:
+                        release = confirmed
 
             # the frame after a unique word that ends just before the apply symbol follows the new fields
             if pending is not None and pending["apply"] == j + 1:
@@ -624,6 +770,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
 
         if sigma2 is not None:
             noise_trace[q] = sigma2
+        if fs_state == LOCK:
+            stage_trace[q] = stage
 
         # demapper
         if release_start is not None and release_start <= j <= release_end:
@@ -648,6 +796,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
         "err_c": err_c[:used],
         "acquired": acquired_trace[:used],
         "held": held_trace[:used],
+        "mode": mode_trace[:used],
+        "stage": stage_trace[:used],
         "err_t": err_t[:used],
         "mid": mid_trace[:used],
         "carrier_int": carrier_trace[:used],
