@@ -96,6 +96,13 @@ def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, f
     return info, reasons
 
 
+def shifted_text(match):
+    if match is None:
+        return ""
+    frame, shift, score = match
+    return f", but matches frame {frame} shifted by {shift:+d} symbols ({score:.2f})"
+
+
 def flushed_frames_of(model_by_frame, sessions, m_session):
     """Last frame of each session that a restart or commit ended."""
     flushed = set()
@@ -263,8 +270,10 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
     for item in rframes:
         frame = item["frame"]
         if frame < 0:
+            shifted = frames.shifted_match(truth, llrs[item["start"]:item["stop"]], mods[item["start"]],
+                                           item["beat"])
             reasons.append(f"frame at output symbol {item['start']} matches no transmitted frame "
-                           f"(best {item['score']:.2f})")
+                           f"(best {item['score']:.2f})" + shifted_text(shifted))
             continue
         if frame <= previous:
             reasons.append(f"frame {frame} after frame {previous}: order broken or duplicated")

@@ -65,3 +65,28 @@ def symbol_errors(truth, frame, llrs, mod):
     length = min(len(tx), len(rx))
     errors = int(np.sum(np.any(tx[:length] != rx[:length], axis=1)))
     return errors + (len(rx) - length), len(rx)
+
+
+def shifted_match(truth, llrs, mod, first_beat, shifts=(-2, -1, 1, 2)):
+    """Transmitted frame and symbol shift that an unaligned frame matches, as
+    (frame, shift, score), or None."""
+    order = MOD_ORDER[int(mod)]
+    rx = llr_bits(llrs, order)
+    symbol = int(np.searchsorted(truth.centres, first_beat))
+    estimate = int(np.searchsorted(truth.frame_start, symbol, side="right")) - 1
+    table = np.array(GRAY[order])
+    best = None
+    for frame in range(max(estimate - SEARCH_BACK, 0), min(estimate + SEARCH_AHEAD, len(truth.frame_start) - 1) + 1):
+        if MOD_ORDER[int(truth.frame_mod[frame])] != order:
+            continue
+        first = int(truth.frame_start[frame] + truth.frame_uw[frame])
+        for shift in shifts:
+            low = first + shift
+            high = min(low + len(rx), len(truth.symbols))
+            if low < 0 or high <= low:
+                continue
+            tx = table[truth.symbols[low:high]]
+            score = float(np.mean(np.all(tx == rx[:high - low], axis=1)))
+            if score >= MATCH_FRACTION and (best is None or score > best[2]):
+                best = (frame, shift, score)
+    return best

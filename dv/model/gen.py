@@ -396,7 +396,8 @@ def main(argv=None):
     if args.checks:
         run = {"scen": scen, "build": args.build, "program": program, "sessions": all_sessions,
                "beats": channel_beats, "truths": truths, "port_counts": port_counts,
-               "last_line": max(int(line.split()[0]) for line in lines), "reset_at": args.reset_at}
+               "last_line": max(int(line.split()[0]) for line in lines), "reset_at": args.reset_at,
+               "seed": seed}
         extra = []
         for name in args.checks:
             try:

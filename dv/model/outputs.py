@@ -80,7 +80,7 @@ def rtl_frames(truth, beats, llrs, mods, sofs, cycles):
         frame, score = frames.align(truth, llrs[start:stop], mods[start], max(beat, 0), previous)
         if frame >= 0:
             previous = frame
-        result.append({"start": start, "stop": stop, "frame": frame, "score": score})
+        result.append({"start": start, "stop": stop, "frame": frame, "score": score, "beat": max(beat, 0)})
     return result, lead
 
 

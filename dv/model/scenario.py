@@ -7,9 +7,9 @@ MODS = {"bpsk": 0, "qpsk": 1, "8psk": 2}
 MOD_ORDER = {0: 2, 1: 4, 2: 8, 3: 4}
 MOD_NAMES = {0: "bpsk", 1: "qpsk", 2: "8psk", 3: "qpsk"}
 
-TX_FIELDS = ("cfo", "sto", "esn0", "level", "phase", "slip")
+TX_FIELDS = ("cfo", "sto", "esn0", "level", "phase", "slip", "shift")
 # Keys that act once at their event and are not carried to later settings
-EVENT_ONLY = ("slip", "burst")
+EVENT_ONLY = ("slip", "burst", "shift")
 FRAME_FIELDS = ("mod", "sps", "rolloff", "uw", "frame")
 
 # Default timing loop bandwidths. Below roll-off 0.20 the Gardner detector's
@@ -111,6 +111,11 @@ def _parse_value(key, text, lineno):
         return (a, b)
     if key in ("uw", "frame", "llr_shift", "miss"):
         return _number(text, key, lineno, integer=True)
+    if key == "shift":
+        value = _number(text, key, lineno, integer=True)
+        if value not in (-1, 1):
+            raise ScenarioError(f"line {lineno}: shift must be +1 or -1 symbol, not {value}")
+        return value
     if key in ("wave", "burst"):
         value = _number(text, key, lineno, integer=True)
         if key == "wave" and not 0 <= value < 64:
@@ -205,8 +210,9 @@ def parse(text, num_ch=64, max_sps=32, path=""):
                 for key in ("slots", "wave"):
                     if key in fields:
                         raise ScenarioError(f"line {lineno}: {key} cannot change in an event")
-                if "burst" in fields and len(fields) > 1:
-                    raise ScenarioError(f"line {lineno}: burst takes no other field")
+                for key in ("burst", "shift"):
+                    if key in fields and len(fields) > 1:
+                        raise ScenarioError(f"line {lineno}: {key} takes no other field")
                 event = Event(cycle, number, "fields", fields, line=lineno)
             scen.events.append(event)
 

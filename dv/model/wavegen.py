@@ -98,9 +98,14 @@ def generate(scen, channel, cycles, seed):
     sps_act = np.array([p.sps * (1 + p.sto * 1e-6) for p in params])
     initial_phase = base.phase if base.phase is not None else rng.uniform(0, 360)
 
+    # frame ends moved by one symbol, each at the end of the frame in which its event falls
+    shifts = [(beat, event.fields["shift"]) for beat, _, event in changes[1:] if "shift" in event.fields]
+
     # symbol centres, with the symbol clock following sto changes
     timing_phase = rng.uniform(0, 1)
     centres = []
+    symbol_frame = []
+    inserted = []
     frames = []
     t = timing_phase * sps_act[0]
     symbol = 0
@@ -119,19 +124,30 @@ def generate(scen, channel, cycles, seed):
         frames.append(symbol)
         frame_params.append(p)
         frame_rates.append(rate)
-        for _ in range(p.frame):
+
+        # A shift of -1 sends the frame without its last symbol, so the next unique
+        # word comes a symbol early. A shift of +1 sends one extra symbol after it.
+        shift = 0
+        while shifts and shifts[0][0] < t + p.frame * rate:
+            shift += shifts.pop(0)[1]
+        shift = max(-1, min(1, shift))
+        sent = p.frame + min(shift, 0) + max(shift, 0)
+        if shift > 0:
+            inserted.append(symbol + p.frame)
+        for _ in range(sent):
             centres.append(t)
+            symbol_frame.append(len(frames) - 1)
             seg_now = beat_ch[min(max(int(t), 0), nbeats - 1)]
             t += rate * (1 + params[seg_now].sto * 1e-6)
-        symbol += p.frame
+        symbol += sent
     centres = np.array(centres)
 
-    # frame contents
+    # frame contents, one symbol longer for a shortened last frame and cut after
     nsym = len(centres)
-    indices = np.zeros(nsym, dtype=np.int64)
-    orders = np.zeros(nsym, dtype=np.int64)
-    rolloff = np.zeros(nsym)
-    width = np.zeros(nsym)
+    indices = np.zeros(nsym + 1, dtype=np.int64)
+    orders = np.zeros(nsym + 1, dtype=np.int64)
+    rolloff = np.zeros(nsym + 1)
+    width = np.zeros(nsym + 1)
     for start, p, rate in zip(frames, frame_params, frame_rates):
         order = MOD_ORDER[p.mod]
         uw_bits = np.array([(UW_DEFAULT >> i) & 1 for i in range(p.uw)])
@@ -141,6 +157,15 @@ def generate(scen, channel, cycles, seed):
         orders[start:start + p.frame] = order
         rolloff[start:start + p.frame] = p.rolloff
         width[start:start + p.frame] = rate * (1 + p.sto * 1e-6)
+
+    # fill each inserted symbol like the payload before it, from a stream of its own
+    inserted_rng = channel_rng(seed, source, 3)
+    for symbol in inserted:
+        orders[symbol] = orders[symbol - 1]
+        rolloff[symbol] = rolloff[symbol - 1]
+        width[symbol] = width[symbol - 1]
+        indices[symbol] = inserted_rng.integers(0, orders[symbol])
+    indices, orders, rolloff, width = indices[:nsym], orders[:nsym], rolloff[:nsym], width[:nsym]
     values = points(orders, indices)
 
     # pulse shaping at the exact sample instants
@@ -154,8 +179,7 @@ def generate(scen, channel, cycles, seed):
         signal[valid] += values[kv] * rrc_pulse((n[valid] - centres[kv]) / width[kv], rolloff[kv])
 
     # samples per symbol of each beat, following the transmitted symbol rate
-    frame_of_symbol = np.repeat(np.arange(len(frames)), [p.frame for p in frame_params])
-    symbol_rate = np.array(frame_rates)[frame_of_symbol]
+    symbol_rate = np.array(frame_rates)[np.array(symbol_frame)]
     beat_sps = sps_act[beat_ch] * (symbol_rate[np.clip(nearest, 0, nsym - 1)] / per_beat("sps"))
 
     # carrier offset and phase

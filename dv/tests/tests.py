@@ -623,6 +623,19 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="timing_slip",
+        scen="scen/timing_slip.txt",
+        build="small",
+        seed=3,
+        tready="always",
+        # Frame starts move by one symbol in LOCK on every channel. The output stops
+        # from the loss of lock to the next lock.
+        quiet=60000,
+        gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.shift_checks"],
+        check_args=["--delivery", "--frame-bound"],
+        ci=True,
+    ),
+    dict(
         name="uw_slip_bp",
         scen="scen/uw_slip.txt",
         build="small",
