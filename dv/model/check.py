@@ -39,8 +39,18 @@ def slip_frames(truth):
     return {int(np.searchsorted(ends, symbol)) for symbol, _ in truth.jumps}
 
 
-def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, first_frame):
-    """Per-frame error bound and slip flags of one channel."""
+def payload_esn0(truth, frame):
+    """Lowest Es/N0 over the payload of a frame, so that a unique word wiped by a
+    dip does not loosen the bound of the payload behind it."""
+    first = int(truth.frame_start[frame] + truth.frame_uw[frame])
+    last = min(int(truth.frame_start[frame] + truth.frame_len[frame]), len(truth.centres))
+    beats = np.clip(truth.centres[first:last].astype(np.int64), 0, len(truth.esn0) - 1)
+    return float(np.min(truth.esn0[beats])) if len(beats) else frame_esn0(truth, frame)
+
+
+def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, first_frame, skip=()):
+    """Per-frame error bound and slip flags of one channel. Frames that overlap a
+    settling window of skip are left out of the bound."""
     reasons = []
     info = {}
     mine = rtl[rtl[:, 1] == number]
@@ -53,9 +63,11 @@ def check_frames(number, truth, beats, rtl, model, slips_checked, frame_bound, f
         frame = item["frame"]
         if frame < 0:
             continue
+        if any(cycles[item["start"]] <= end and cycles[item["stop"] - 1] >= first for first, end in skip):
+            continue
         e, n = frames.symbol_errors(truth, frame, llrs[item["start"]:item["stop"]], mods[item["start"]])
         order = MOD_ORDER[int(truth.frame_mod[frame])]
-        frame_errors.append((frame, e, n, error_bound(n, order, frame_esn0(truth, frame))))
+        frame_errors.append((frame, e, n, error_bound(n, order, payload_esn0(truth, frame))))
     if frame_errors:
         info["first_frame"] = frame_errors[0]
         info["worst_frame"] = max(frame_errors, key=lambda row: row[1] - row[3])
@@ -570,7 +582,7 @@ def main(argv=None):
                              "moves each channel into LOCK must end, in the model and in the RTL")
     parser.add_argument("--ser-skip", default="",
                         help="cycle windows FIRST-END[,FIRST-END] whose frames are left out of "
-                             "the symbol error bound")
+                             "the symbol error bound and of the frame bound")
     parser.add_argument("--allow-silent", default="",
                         help="channels (such as 1-63) that may release no frame in this run")
     parser.add_argument("--tready-cuts", action="store_true",
@@ -661,7 +673,7 @@ def main(argv=None):
         if info and (args.slips or args.frame_bound or args.first_frame):
             try:
                 more_info, more_reasons = check_frames(number, truth, beats, rtl, model, args.slips,
-                                                       args.frame_bound, args.first_frame)
+                                                       args.frame_bound, args.first_frame, ser_skip)
             except (KeyError, ValueError, IndexError) as error:
                 more_info, more_reasons = {}, [f"frame and slip check could not run: {error}"]
             info.update(more_info)

@@ -636,6 +636,48 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="handover_step_frame",
+        scen="scen/handover_step_frame.txt",
+        build="small",
+        seed=30,
+        tready="always",
+        # A 30 dB step in the frame after the unique word that moves each channel into
+        # LOCK. A loss of lock stops the output for several frames.
+        quiet=40000,
+        gen_args=["--port-counts", "--agc-read", "--checks", "dv.tests.counters",
+                  "--checks", "dv.tests.handover_checks"],
+        check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
+                    "--ser-skip", "13700-31000"],
+        ci=True,
+    ),
+    dict(
+        name="handover_step_word",
+        scen="scen/handover_step_word.txt",
+        build="small",
+        seed=30,
+        tready="always",
+        # A 30 dB step inside the unique word after the one that moves each channel into LOCK
+        quiet=40000,
+        gen_args=["--port-counts", "--agc-read", "--checks", "dv.tests.counters",
+                  "--checks", "dv.tests.handover_checks"],
+        check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
+                    "--ser-skip", "16400-33500"],
+        ci=True,
+    ),
+    dict(
+        name="handover_dip",
+        scen="scen/handover_dip.txt",
+        build="small",
+        seed=30,
+        tready="always",
+        # The unique word after the one that moves each channel into LOCK is wiped by
+        # an Es/N0 dip, and no settling window is allowed
+        quiet=40000,
+        gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.handover_checks"],
+        check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000"],
+        ci=True,
+    ),
+    dict(
         name="uw_slip_bp",
         scen="scen/uw_slip.txt",
         build="small",

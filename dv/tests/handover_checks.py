@@ -1,0 +1,78 @@
+# Placement of level steps and Es/N0 dips around the carrier handover
+
+import os
+
+import numpy as np
+
+# Where each test places the first event of every channel: inside the payload
+# after the unique word that moves the channel into LOCK, inside the next unique
+# word, or a dip that covers that whole word
+PLACES = {
+    "handover_step_frame": "frame",
+    "handover_step_word": "word",
+    "handover_dip": "dip",
+}
+# Symbols kept clear after the unique word that moves the channel into LOCK, and
+# before the next one, so that the level hold of a step in the frame cannot
+# reach either word
+FRAME_GUARD_AFTER = 16
+FRAME_GUARD_BEFORE = 96
+# Symbols a dip may reach beyond the word on either side
+DIP_SLACK = 2
+
+
+def symbol_at(truth, beats, cycle):
+    """First transmitted symbol whose centre lies at or after the channel's beat at cycle."""
+    beat = int(np.searchsorted(beats, cycle))
+    return int(np.searchsorted(truth.centres, beat))
+
+
+def lock_frame(truth, session):
+    """Transmitted frame whose unique word moved the channel into LOCK."""
+    lock = next((event for event in session.events if event[0] == "lock"), None)
+    if lock is None:
+        return None
+    beat = session.start + int(lock[2])
+    ends = truth.frame_start + truth.frame_uw - 1
+    return int(np.searchsorted(truth.centres[ends], beat, side="right")) - 1
+
+
+def check_channel(run, number, place):
+    scen, truth, beats = run["scen"], run["truths"][number], run["beats"][number]
+    events = [event for event in scen.events if event.channel == number
+              and ("level" in event.fields or "esn0" in event.fields)]
+    if not events:
+        raise ValueError(f"ch {number}: no level or esn0 event to place")
+    frame = lock_frame(truth, run["sessions"][number][0])
+    if frame is None:
+        raise ValueError(f"ch {number}: the model does not lock in the first session")
+    verify_end = int(truth.frame_start[frame] + truth.frame_uw[frame] - 1)
+    word_first = int(truth.frame_start[frame + 1])
+    word_last = word_first + int(truth.frame_uw[frame + 1]) - 1
+    first = symbol_at(truth, beats, events[0].cycle)
+    print(f"handover placement: ch {number} locks on the word ending at symbol {verify_end}, the next "
+          f"word spans symbols {word_first} to {word_last}, event at cycle {events[0].cycle} "
+          f"(symbol {first})", flush=True)
+
+    if place == "frame" and not verify_end + FRAME_GUARD_AFTER <= first <= word_first - FRAME_GUARD_BEFORE:
+        raise ValueError(f"ch {number}: step at symbol {first}, outside {verify_end + FRAME_GUARD_AFTER} "
+                         f"to {word_first - FRAME_GUARD_BEFORE}")
+    if place == "word" and not word_first < first <= word_last:
+        raise ValueError(f"ch {number}: step at symbol {first}, outside the word {word_first} to {word_last}")
+    if place == "dip":
+        if len(events) < 2 or "esn0" not in events[0].fields or "esn0" not in events[1].fields:
+            raise ValueError(f"ch {number}: a dip needs two esn0 events")
+        last = symbol_at(truth, beats, events[1].cycle) - 1
+        if not (word_first - DIP_SLACK <= first <= word_first and word_last <= last <= word_last + DIP_SLACK):
+            raise ValueError(f"ch {number}: dip over symbols {first} to {last}, expected the word "
+                             f"{word_first} to {word_last} within {DIP_SLACK} symbols")
+        print(f"handover placement: ch {number} dip over symbols {first} to {last}", flush=True)
+
+
+def checks(run):
+    name = os.path.splitext(os.path.basename(run["scen"].path))[0]
+    if name not in PLACES:
+        raise ValueError(f"no placement rule for scenario {name}")
+    for number in sorted(run["scen"].channels):
+        check_channel(run, number, PLACES[name])
+    return []
