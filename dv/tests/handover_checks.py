@@ -4,17 +4,17 @@ import os
 
 import numpy as np
 
-# Where each test places the first event of every channel: inside the payload
-# after the unique word that moves the channel into LOCK, inside the next unique
-# word, or a dip that covers that whole word
+# Where each test places the first event of each channel: a step in the payload
+# after the unique word that moves the channel into LOCK (frame 1) or after the
+# next word (frame 2), a step inside the first or second word after it (word 1,
+# word 2), or a dip over exactly one of those words
 PLACES = {
-    "handover_step_frame": "frame",
-    "handover_step_word": "word",
-    "handover_dip": "dip",
+    "handover_step_frame": [("frame", 1), ("frame", 1), ("frame", 2), ("frame", 2)],
+    "handover_step_word": [("word", 1), ("word", 1), ("word", 2), ("word", 2)],
+    "handover_dip": [("dip", 1), ("dip", 2), ("dip", 1), ("dip", 2)],
 }
-# Symbols kept clear after the unique word that moves the channel into LOCK, and
-# before the next one, so that the level hold of a step in the frame cannot
-# reach either word
+# Symbols kept clear after a word end and before the next word, so that the
+# level hold of a step in the payload cannot reach the next word
 FRAME_GUARD_AFTER = 16
 FRAME_GUARD_BEFORE = 96
 # Symbols a dip may reach beyond the word on either side
@@ -38,6 +38,7 @@ def lock_frame(truth, session):
 
 
 def check_channel(run, number, place):
+    kind, index = place
     scen, truth, beats = run["scen"], run["truths"][number], run["beats"][number]
     events = [event for event in scen.events if event.channel == number
               and ("level" in event.fields or "esn0" in event.fields)]
@@ -46,20 +47,20 @@ def check_channel(run, number, place):
     frame = lock_frame(truth, run["sessions"][number][0])
     if frame is None:
         raise ValueError(f"ch {number}: the model does not lock in the first session")
-    verify_end = int(truth.frame_start[frame] + truth.frame_uw[frame] - 1)
-    word_first = int(truth.frame_start[frame + 1])
-    word_last = word_first + int(truth.frame_uw[frame + 1]) - 1
+    before_end = int(truth.frame_start[frame + index - 1] + truth.frame_uw[frame + index - 1] - 1)
+    word_first = int(truth.frame_start[frame + index])
+    word_last = word_first + int(truth.frame_uw[frame + index]) - 1
     first = symbol_at(truth, beats, events[0].cycle)
-    print(f"handover placement: ch {number} locks on the word ending at symbol {verify_end}, the next "
-          f"word spans symbols {word_first} to {word_last}, event at cycle {events[0].cycle} "
-          f"(symbol {first})", flush=True)
+    print(f"handover placement: ch {number} locks on the word of frame {frame}, {kind} {index} "
+          f"expected after the word ending at symbol {before_end} or in the word of symbols "
+          f"{word_first} to {word_last}, event at cycle {events[0].cycle} (symbol {first})", flush=True)
 
-    if place == "frame" and not verify_end + FRAME_GUARD_AFTER <= first <= word_first - FRAME_GUARD_BEFORE:
-        raise ValueError(f"ch {number}: step at symbol {first}, outside {verify_end + FRAME_GUARD_AFTER} "
+    if kind == "frame" and not before_end + FRAME_GUARD_AFTER <= first <= word_first - FRAME_GUARD_BEFORE:
+        raise ValueError(f"ch {number}: step at symbol {first}, outside {before_end + FRAME_GUARD_AFTER} "
                          f"to {word_first - FRAME_GUARD_BEFORE}")
-    if place == "word" and not word_first < first <= word_last:
+    if kind == "word" and not word_first < first <= word_last:
         raise ValueError(f"ch {number}: step at symbol {first}, outside the word {word_first} to {word_last}")
-    if place == "dip":
+    if kind == "dip":
         if len(events) < 2 or "esn0" not in events[0].fields or "esn0" not in events[1].fields:
             raise ValueError(f"ch {number}: a dip needs two esn0 events")
         last = symbol_at(truth, beats, events[1].cycle) - 1
@@ -74,5 +75,5 @@ def checks(run):
     if name not in PLACES:
         raise ValueError(f"no placement rule for scenario {name}")
     for number in sorted(run["scen"].channels):
-        check_channel(run, number, PLACES[name])
+        check_channel(run, number, PLACES[name][number])
     return []

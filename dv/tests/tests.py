@@ -641,13 +641,13 @@ TESTS = [
         build="small",
         seed=30,
         tready="always",
-        # A 30 dB step in the frame after the unique word that moves each channel into
-        # LOCK. A loss of lock stops the output for several frames.
+        # A 30 dB step in the payload after the unique word that moves each channel into
+        # LOCK or after the next word. A loss of lock stops the output for several frames.
         quiet=40000,
         gen_args=["--port-counts", "--agc-read", "--checks", "dv.tests.counters",
                   "--checks", "dv.tests.handover_checks"],
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
-                    "--ser-skip", "13700-31000"],
+                    "--ser-skip", "13700-35500"],
         ci=True,
     ),
     dict(
@@ -656,12 +656,13 @@ TESTS = [
         build="small",
         seed=30,
         tready="always",
-        # A 30 dB step inside the unique word after the one that moves each channel into LOCK
+        # A 30 dB step inside one of the two unique words after the one that moves each
+        # channel into LOCK
         quiet=40000,
         gen_args=["--port-counts", "--agc-read", "--checks", "dv.tests.counters",
                   "--checks", "dv.tests.handover_checks"],
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
-                    "--ser-skip", "16400-33500"],
+                    "--ser-skip", "16600-38000"],
         ci=True,
     ),
     dict(
@@ -670,8 +671,8 @@ TESTS = [
         build="small",
         seed=30,
         tready="always",
-        # The unique word after the one that moves each channel into LOCK is wiped by
-        # an Es/N0 dip, and no settling window is allowed
+        # One of the two unique words after the one that moves each channel into LOCK is
+        # wiped by an Es/N0 dip, and no settling window is allowed
         quiet=40000,
         gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.handover_checks"],
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000"],
