@@ -6,11 +6,14 @@ import numpy as np
 
 from dv.model import wavegen
 from dv.model.registers import rrc_pulse
+from dv.tests.counters import LOSSES, READ_GAP, UW_MISSES, addr
 
 # Es/N0 of the noise-free copies, in dB
 NOISE_FREE_ESN0 = 200.0
 # Symbols decided on either side of each moved frame start
 WINDOW = 96
+# Reads of the miss and loss counters, after those of dv.tests.counters
+READ_DELAY = 6000
 
 
 def copy_of(scen, number, noise_free, keep_shifts):
@@ -100,6 +103,19 @@ def check_channel(run, number):
 
 
 def checks(run):
+    """Self-test of every shifted channel, then reads of its counters. A channel whose
+    next unique word comes a symbol early or late misses that word once and moves
+    its frame timing, so it counts one miss per shift and never loses lock."""
+    cycle = max(run["last_line"], run["scen"].cycles) + READ_DELAY
+    lines = []
     for number in sorted(run["scen"].channels):
         check_channel(run, number)
-    return []
+        shifts = sum(1 for event in run["scen"].events if event.channel == number and "shift" in event.fields)
+        if not shifts:
+            continue
+        if run["scen"].channels[number].miss < 2:
+            raise ValueError(f"ch {number}: a shift needs MISS_LIMIT 2 or more to keep the lock")
+        lines.append(f"{cycle} R {addr(number, UW_MISSES):04x} {shifts:08x} ok")
+        lines.append(f"{cycle + READ_GAP} R {addr(number, LOSSES):04x} 00000000 ok")
+        cycle += 2 * READ_GAP
+    return lines

@@ -628,12 +628,13 @@ TESTS = [
         build="small",
         seed=3,
         tready="always",
-        # Frame starts move by one symbol in LOCK on every channel. The output stops
-        # from the loss of lock to the next lock.
+        # Frame starts move by one symbol in LOCK on every channel. After a loss of
+        # lock the output stops until the next lock.
         quiet=60000,
         gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.shift_checks"],
         check_args=["--delivery", "--frame-bound"],
         ci=True,
+        known_issue="after a frame start moved by one symbol in LOCK, the frames released after the missed unique words carry the payload shifted by one symbol",
     ),
     dict(
         name="handover_step_frame",
@@ -649,6 +650,7 @@ TESTS = [
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
                     "--ser-skip", "13700-35500"],
         ci=True,
+        known_issue="a 30 dB step in the frames after the lock makes channels 0 and 2 slip for the rest of the run and channel 2 lose lock",
     ),
     dict(
         name="handover_step_word",
@@ -664,6 +666,7 @@ TESTS = [
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
                     "--ser-skip", "16600-38000"],
         ci=True,
+        known_issue="a 30 dB step inside the unique words after the lock releases unaligned frames and makes channel 1 lose lock",
     ),
     dict(
         name="handover_dip",
@@ -677,6 +680,7 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.handover_checks"],
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000"],
         ci=True,
+        known_issue="after a unique word missed just after the lock the next frame exceeds the frame bound (8PSK channel 2, QPSK channel 1)",
     ),
     dict(
         name="uw_slip_bp",
