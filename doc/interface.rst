@@ -1470,11 +1470,15 @@ event or a global setting. ``#`` starts a comment.
    * - ``burst``
      - none
      - ``n`` beats of the channel in consecutive cycles, ``at`` lines only
+   * - ``shift``
+     - none
+     - ``+1`` or ``-1``: the next frame start moves one symbol later or
+       earlier, ``at`` lines only
 
 ``at T`` lines take effect at cycle ``T``. ``off`` clears ENABLE, ``on`` sets it,
 ``restart`` writes RESTART, and field changes write the shadow registers and
 COMMIT. Transmitter fields (``cfo``, ``sto``, ``esn0``, ``level``, ``phase``,
-``slip``) change the waveform at the first sample of the channel at or after
+``slip``, ``shift``) change the waveform at the first sample of the channel at or after
 ``T``. ``phase`` sets the carrier phase, while ``slip`` adds to it, so
 ``at 48900 ch 0 slip=45`` is an 8PSK cycle slip of one point. A change of
 ``mod``, ``rolloff``, ``uw`` or ``frame`` takes effect in the transmitter at a
@@ -1483,6 +1487,14 @@ after ``T``. Place such an event well inside a payload, so that this frame is
 also the one at which the committed fields take effect in the receiver. A new
 ``sps`` takes effect one frame later, because the receiver first releases the
 start of that frame at the old rate and then starts a new session.
+
+A ``shift`` acts at the end of the frame in which the channel's sample at
+``T`` falls. With ``+1`` the transmitter sends one extra random symbol of that
+frame's modulation after it, and with ``-1`` it leaves out the frame's last
+payload symbol. Every later unique word then ends one symbol after or before
+the position that the receiver expects, as after a timing slip of one symbol.
+The frame with the missing symbol keeps its length in the comparison, so its
+last payload symbol is the first symbol of the next unique word.
 
 ``start N`` holds every channel's input back until cycle ``N``. A burst
 starts with the channel's first beat at or after ``T`` and fills the next

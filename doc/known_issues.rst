@@ -92,6 +92,39 @@ XFAIL and do not fail ``make test``.
        ``mix64`` does.
      - Its typed ``blt_t`` of 0.002 is now the default, so it runs the same
        loops as ``mix64``.
+   * - ``timing_slip`` (``make sim BUILD=small TEST=timing_slip SEED=3``).
+       Every channel releases frames that carry the payload of the
+       transmitted frame shifted by one symbol, 10 frames in all, and reads
+       ``UW_MISSES`` 3 (5 on channel 2) and ``LOSSES`` 1 where 1 and 0 are
+       expected.
+     - The frame sync releases the payload after a missed unique word while
+       the channel stays in LOCK, and never looks for the word beside its
+       expected end. The RTL and the model do the same.
+   * - ``handover_step_frame`` (``make sim BUILD=small TEST=handover_step_frame
+       SEED=30``). After a 30 dB step in the first two frames after the lock,
+       channels 0 and 2 slip for the rest of the run (``SLIPS`` 11 and 7, the
+       model 15 and 0), channel 2 releases three frames shifted by one symbol
+       and loses lock, and channel 1 slips once.
+     - Not analysed. The model slips as well, and the RTL and the model part
+       after the step. By the specification the phase loop starts at the
+       unique word that moves the channel into LOCK, so the step meets it in
+       its acquisition gear.
+   * - ``handover_step_word`` (``make sim BUILD=small TEST=handover_step_word
+       SEED=30``). After a 30 dB step inside one of the two unique words after
+       the lock, channel 1 releases five frames that match no transmitted
+       frame, one of them shifted by one symbol, and loses lock, and channels
+       0 and 2 agree with the model in only 99.36% and 99.21% of their bits.
+     - As for ``handover_step_frame``.
+   * - ``handover_dip`` (``make sim BUILD=small TEST=handover_dip SEED=30``).
+       When the first unique word after the lock is missed, the 8PSK channel
+       releases the frame behind it with 31 symbol errors against a frame
+       bound of 4.9 (the model's has 28). The QPSK channel 1 releases the
+       frame behind its missed second word with 7 errors against 6.0, where
+       the model's has 1.
+     - Not analysed. By the specification a frame whose unique word was
+       missed is released, and when that word is the first after the lock the
+       phase loop stays in its acquisition gear and, for 8PSK, no fine phase
+       step is taken.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``. Channel 0 (BPSK, 4.32
        dB) releases five frames that match no transmitted frame.
      - The RTL and the model both lose lock at the same points. In the model,
@@ -123,6 +156,41 @@ Weaknesses
        most symbols are in error.
      - A timing slip of one symbol in LOCK, as in ``ser_sps28`` at seed 1. The
        frames carry the payload shifted by one symbol.
+   * - ``timing_slip`` moves a frame start only at the end of a frame, so no
+       released frame holds the shift inside its payload.
+     - A timing slip inside a payload shifts the rest of that frame, which is
+       released before any unique word can show the slip. No rule can
+       withhold it, and a test of it would always fail.
+   * - A QPSK channel at Es/N0 10 dB, carrier offset +0.031, 200 ppm,
+       ``UW_LEN`` 32 and ``FRAME_LEN`` 256 slips three times within five
+       frames of its lock with no event in the reference model (scenario of
+       ``handover_dip`` with channel 0 at +0.031, seed 30). These are the
+       input level conditions of the specification.
+     - Found while the handover tests were placed, which use +0.028 on that
+       channel instead. The RTL was not run on it.
+   * - A 30 dB level step in the first frames after the lock can make the
+       timing loop slip by one symbol (``handover_step_frame`` channel 2,
+       ``handover_step_word`` channel 1).
+     - Not analysed. The frames after it are those of the ``timing_slip``
+       issue.
+   * - The handover tests place their steps and dips from the model's lock.
+     - ``dv.tests.handover_checks`` fails the generation when a change of the
+       acquisition moves the lock away from the placements.
+   * - The settling windows of ``--ser-skip`` are common to every channel, so
+       in ``handover_step_frame`` the channel with the earliest step is
+       exempt from the bounds for about 1,360 symbols instead of 1,024.
+     - The steps of the four channels lie 300 symbols apart, and the checker
+       takes one list of windows for all channels.
+   * - The checker fails a frame that matches no transmitted frame even inside
+       a settling window, where the specification holds the frames to the
+       model only.
+     - The alignment rule of the checker does not look at the windows. In
+       ``handover_step_word`` one such frame of channel 3 lies inside the
+       window.
+   * - The generator self-test of ``shift`` decides symbols at roll-off 0.20
+       only, and ``timing_slip`` runs at 4 samples per symbol only.
+     - The self-test's matched filter is fixed to that roll-off, and a
+       frame-timing shift does not depend on the ratio.
    * - Over the specified input range the AGC bypass changes the output very
        little, and no test catches it through the output alone.
      - The symbol gain alone brings the outputs to ``A_ref``. ``level_low``

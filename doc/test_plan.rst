@@ -159,6 +159,52 @@ Top-level tests
        prediction from the ``m_axis_tready`` pattern cuts are cut (see Cuts
        under random backpressure), and ``DROP_FRAMES`` and ``DROP_SYMBOLS``
        equal to the frames and symbols cut
+   * - ``timing_slip``
+     - Four channels of the small build on every fourth slot, two QPSK and one
+       8PSK at 16 dB and one BPSK at 12 dB, locked for about 1,500 symbols
+       when the transmitter moves the next frame start by one symbol (scenario
+       key ``shift``), later on channels 0 and 2 and earlier on channels 1 and
+       3. Channel 2 has ``MISS_LIMIT`` 5, the others 3.
+     - As above, every released frame aligned with its transmitted frame and
+       within the frame bound, full delivery, counters equal to the model's,
+       and ``UW_MISSES`` 1 and ``LOSSES`` 0 on every channel, because the
+       frame sync finds the moved unique word beside its expected end. The
+       generation first checks the generator itself (see Generator and
+       placement checks). On the RTL and model of this release each channel
+       misses three unique words (five on channel 2) and loses lock, and the
+       frames released after the misses carry the payload shifted by one
+       symbol, 10 frames in all.
+   * - ``handover_step_frame``
+     - Four QPSK channels at Es/N0 10 dB, carrier offsets up to 0.031, 200 ppm,
+       ``UW_LEN`` 32 and ``FRAME_LEN`` 256, with a 30 dB step of the input
+       level 61 or 110 symbols after the end of the unique word that moves the
+       channel into LOCK (channels 0 and 1) or of the word after it (channels
+       2 and 3), up from -35 dBFS on channels 0 and 2 and down from -5 dBFS on
+       channels 1 and 3
+     - As ``input_step_30db``, with full delivery, every frame outside the
+       1,024 symbols after the steps within the frame bound, no slip flag in
+       the RTL or the model, and the counters equal to the model's, so
+       ``SLIPS`` reads 0. On the RTL and model of this release channels 0 and
+       2 slip for the rest of the run (``SLIPS`` 11 and 7), channel 2 first
+       releases three frames shifted by one symbol and loses lock, and
+       channel 1 slips once.
+   * - ``handover_step_word``
+     - The channels of ``handover_step_frame`` with the step inside the first
+       unique word after the lock (channels 0 and 1, in its middle) or inside
+       the second (channel 2 in its first quarter, channel 3 in its last)
+     - As ``handover_step_frame``. On the RTL and model of this release
+       channel 1 releases five frames that match no transmitted frame and
+       loses lock, channel 3 releases one such frame, and channels 0 and 2
+       agree with the model in only 99.36% and 99.21% of their bits.
+   * - ``handover_dip``
+     - The channels of ``handover_step_frame`` at a constant level, channel 2
+       8PSK at 16 dB and channel 3 BPSK, with Es/N0 at -10 dB over exactly the
+       first unique word after the lock (channels 0 and 2) or the second
+       (channels 1 and 3), so that the word is missed
+     - As ``handover_step_frame`` with no settling window. On the RTL and
+       model of this release the 8PSK frame after the missed word has 31
+       symbol errors against a frame bound of 4.9, and channel 1's frame after
+       its missed word has 7 against 6.0, where the model's has 1.
    * - ``mod_change``
      - Sixteen channels at 16 dB committing a new modulation in LOCK: 8PSK to
        QPSK from the eight carrier phases 5 + 45k degrees, and QPSK to BPSK
@@ -510,9 +556,15 @@ is printed and may go either way. In ``uw_slip_bp`` the prediction cuts frames
 
 The frame bound of ``--frame-bound`` is the specification's symbol error bound
 ``lambda + 3 sqrt(lambda) + 3`` applied to one frame, with ``lambda`` taken
-over that frame's own symbols. For a 448-symbol payload at 16 dB it allows 5.8
-errors with 8PSK and 3.0 with QPSK or BPSK, so a frame demapped with the wrong
-modulation or a wrong phase ambiguity fails it. A test marked
+over that frame's own symbols at the lowest Es/N0 of its payload. For a
+448-symbol payload at 16 dB it allows 5.8 errors with 8PSK and 3.0 with QPSK
+or BPSK, so a frame demapped with the wrong modulation or a wrong phase
+ambiguity fails it. The payload's Es/N0 is used so that a dip over the unique
+word does not loosen the bound of the payload behind it. Frames that overlap a
+settling window of ``--ser-skip`` are left out of the frame bound as they are
+of the error rate bound. A frame that matches no transmitted frame is also
+tried one and two symbols either way, and the checker names the frame and the
+shift that it matches. A test marked
 ``known_issue`` still runs and reports XFAIL, and the known issues give its
 reason.
 
@@ -556,6 +608,30 @@ on. The testbench keeps ``irq`` of the last 256 cycles for these checks. The
 testbench stops at the first mismatch, and
 ``python3 dv/run.py sim --build small --test irq --seed 12 --keep-going``
 lists every mismatch of a run and fails at the end.
+
+Generator and placement checks
+------------------------------
+
+``dv.tests.shift_checks`` tests the generator before ``timing_slip`` runs. For
+every channel with a ``shift`` it generates the channel again without the
+shift and requires the frame starts to move by exactly the shift from the
+expected frame on, the samples up to 18 symbols before the last symbol of the
+frame before it to be identical, and some later sample to differ. It then generates the channel free
+of noise and decides the 192 symbols around each moved frame start with a
+matched filter at the transmitted symbol centres, which must give exactly the
+transmitted points. Decided against the frame starts of the run without the
+shift, 52 and 49 of those symbols differ on channels 0 and 1, so a generator
+that moved the frame starts without moving the samples fails. The module
+also adds the reads of ``UW_MISSES`` and ``LOSSES`` and fails the generation
+for a shifted channel with ``MISS_LIMIT`` below 2.
+
+``dv.tests.handover_checks`` adds no read. It finds the transmitted frame
+whose unique word moves each channel into LOCK in the model and fails the
+generation of ``handover_step_frame``, ``handover_step_word`` and
+``handover_dip`` when a step or dip no longer lies where the scenario states:
+16 symbols or more after a word end and 96 or more before the next word for a
+step in a payload, inside the word for a step in a word, and over the whole
+word within 2 symbols for a dip.
 
 Error rate against theory
 =========================
