@@ -170,9 +170,15 @@ Weaknesses
        channel instead. The RTL was not run on it.
    * - A 30 dB level step in the first frames after the lock can make the
        timing loop slip by one symbol (``handover_step_frame`` channel 2,
-       ``handover_step_word`` channel 1).
-     - Not analysed. The frames after it are those of the ``timing_slip``
-       issue.
+       ``handover_step_word`` channel 1, RTL and model).
+     - In the model of ``handover_step_frame`` channel 2 the sampling instant
+       moves by about 0.0015 of a symbol per symbol after the switch to the
+       tracking gains, as it does without the step, where it turns back after
+       0.16 of a symbol. The step holds the timing loop for about 160 symbols,
+       and again about 250 symbols after the step, with that rate in its
+       integrator, so the instant drifts on through half a symbol and settles
+       one symbol away. The frames after it are those of the ``timing_slip``
+       issue, and the channel loses lock.
    * - The handover tests place their steps and dips from the model's lock.
      - ``dv.tests.handover_checks`` fails the generation when a change of the
        acquisition moves the lock away from the placements.

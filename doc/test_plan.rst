@@ -183,8 +183,8 @@ Top-level tests
        channels 1 and 3
      - As ``input_step_30db``, with full delivery, every frame outside the
        1,024 symbols after the steps within the frame bound, no slip flag in
-       the RTL or the model, and the counters equal to the model's, so
-       ``SLIPS`` reads 0. On the RTL and model of this release channels 0 and
+       the RTL or the model, the counters equal to the model's, so ``SLIPS``
+       reads 0, and ``LOSSES`` 0, since the channel must stay in LOCK. On the RTL and model of this release channels 0 and
        2 slip for the rest of the run (``SLIPS`` 11 and 7), channel 2 first
        releases three frames shifted by one symbol and loses lock, and
        channel 1 slips once.
@@ -625,7 +625,9 @@ that moved the frame starts without moving the samples fails. The module
 also adds the reads of ``UW_MISSES`` and ``LOSSES`` and fails the generation
 for a shifted channel with ``MISS_LIMIT`` below 2.
 
-``dv.tests.handover_checks`` adds no read. It finds the transmitted frame
+``dv.tests.handover_checks`` adds a read of ``LOSSES`` for every channel,
+which must be 0, because a channel stays in LOCK through a level step and a
+single missed word with ``MISS_LIMIT`` 3. It finds the transmitted frame
 whose unique word moves each channel into LOCK in the model and fails the
 generation of ``handover_step_frame``, ``handover_step_word`` and
 ``handover_dip`` when a step or dip no longer lies where the scenario states:

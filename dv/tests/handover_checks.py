@@ -4,6 +4,8 @@ import os
 
 import numpy as np
 
+from dv.tests.counters import LOSSES, READ_GAP, addr
+
 # Where each test places the first event of each channel: a step in the payload
 # after the unique word that moves the channel into LOCK (frame 1) or after the
 # next word (frame 2), a step inside the first or second word after it (word 1,
@@ -19,6 +21,8 @@ FRAME_GUARD_AFTER = 16
 FRAME_GUARD_BEFORE = 96
 # Symbols a dip may reach beyond the word on either side
 DIP_SLACK = 2
+# Reads of the loss counters, after those of dv.tests.counters
+READ_DELAY = 6000
 
 
 def symbol_at(truth, beats, cycle):
@@ -71,9 +75,17 @@ def check_channel(run, number, place):
 
 
 def checks(run):
+    """Placement of every channel's events, then a read of its loss counter. A
+    channel keeps its lock through a level step and through a single missed word."""
     name = os.path.splitext(os.path.basename(run["scen"].path))[0]
     if name not in PLACES:
         raise ValueError(f"no placement rule for scenario {name}")
+    cycle = max(run["last_line"], run["scen"].cycles) + READ_DELAY
+    lines = []
     for number in sorted(run["scen"].channels):
         check_channel(run, number, PLACES[name][number])
-    return []
+        if run["scen"].channels[number].miss < 2:
+            raise ValueError(f"ch {number}: a missed word needs MISS_LIMIT 2 or more to keep the lock")
+        lines.append(f"{cycle} R {addr(number, LOSSES):04x} 00000000 ok")
+        cycle += READ_GAP
+    return lines
