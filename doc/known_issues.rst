@@ -99,7 +99,9 @@ XFAIL and do not fail ``make test``.
        expected.
      - The frame sync releases the payload after a missed unique word while
        the channel stays in LOCK, and never looks for the word beside its
-       expected end. The RTL and the model do the same.
+       expected end. The RTL and the model do the same. ``timing_slip_commit``
+       fails the same way, with two shifted frames per channel and
+       ``UW_MISSES`` 3 where 2 are expected.
    * - ``handover_step_frame`` (``make sim BUILD=small TEST=handover_step_frame
        SEED=30``). After a 30 dB step in the first two frames after the lock,
        channels 0 and 2 slip for the rest of the run (``SLIPS`` 11 and 7, the

@@ -174,6 +174,15 @@ Top-level tests
        misses three unique words (five on channel 2) and loses lock, and the
        frames released after the misses carry the payload shifted by one
        symbol, 10 frames in all.
+   * - ``timing_slip_commit``
+     - Channels 0 and 1 of ``timing_slip``, each with ``LLR_SHIFT`` committed
+       about 300 symbols before the moved unique word ends, so that the
+       commit's apply symbol follows that word
+     - As ``timing_slip``, with ``UW_MISSES`` 2, because the frame timing is
+       not moved while the commit waits and the next word is missed as well.
+       The generation fails unless the model's commit applies right after its
+       first miss. On the RTL and model of this release each channel misses
+       three words, loses lock and releases two frames shifted by one symbol.
    * - ``handover_step_frame``
      - Four QPSK channels at Es/N0 10 dB, carrier offsets up to 0.031, 200 ppm,
        ``UW_LEN`` 32 and ``FRAME_LEN`` 256, with a 30 dB step of the input
@@ -624,6 +633,12 @@ shift, 52 and 49 of those symbols differ on channels 0 and 1, so a generator
 that moved the frame starts without moving the samples fails. The module
 also adds the reads of ``UW_MISSES`` and ``LOSSES`` and fails the generation
 for a shifted channel with ``MISS_LIMIT`` below 2.
+
+Both shift tests were also judged, outside the suite, on a copy of the
+reference model that follows the rule for missed unique words in LOCK, with
+that model's own output standing in for the RTL's. The check passed, with one
+miss per channel in ``timing_slip`` and two in ``timing_slip_commit``, and no
+loss of lock.
 
 ``dv.tests.handover_checks`` adds a read of ``LOSSES`` for every channel,
 which must be 0, because a channel stays in LOCK through a level step and a

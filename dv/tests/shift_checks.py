@@ -1,5 +1,6 @@
 # Generator self-test of the symbol shift
 
+import os
 from dataclasses import replace
 
 import numpy as np
@@ -14,6 +15,12 @@ NOISE_FREE_ESN0 = 200.0
 WINDOW = 96
 # Reads of the miss and loss counters, after those of dv.tests.counters
 READ_DELAY = 6000
+# Misses per shift. A held commit that waits for its apply symbol at the first
+# missed word keeps the frame timing, so the word after it is missed as well.
+MISSES_PER_SHIFT = {
+    "timing_slip": 1,
+    "timing_slip_commit": 2,
+}
 
 
 def copy_of(scen, number, noise_free, keep_shifts):
@@ -102,10 +109,29 @@ def check_channel(run, number):
               f"frame {frame} (symbol {start}) equal the truth", flush=True)
 
 
+def commit_waits(run, number):
+    """Require the model's first miss after a shift to meet a held commit whose
+    apply symbol follows that miss."""
+    session = run["sessions"][number][0]
+    commits = [event for event in session.events if event[0] == "commit"]
+    misses = [event for event in session.events if event[0] == "miss"]
+    if not commits or not misses:
+        raise ValueError(f"ch {number}: the model shows no commit or no miss")
+    decided, apply, missed = int(commits[0][1]), int(commits[0][3]), int(misses[0][1])
+    if not (decided <= missed and apply == missed + 1):
+        raise ValueError(f"ch {number}: commit decided at {decided} applies at {apply}, "
+                         f"not right after the miss at {missed}")
+    print(f"shift self-test: ch {number} commit decided at model symbol {decided} applies at {apply}, "
+          f"right after the missed word at {missed}", flush=True)
+
+
 def checks(run):
     """Self-test of every shifted channel, then reads of its counters. A channel whose
-    next unique word comes a symbol early or late misses that word once and moves
-    its frame timing, so it counts one miss per shift and never loses lock."""
+    next unique word comes a symbol early or late misses that word and moves its
+    frame timing, so it never loses lock."""
+    name = os.path.splitext(os.path.basename(run["scen"].path))[0]
+    if name not in MISSES_PER_SHIFT:
+        raise ValueError(f"no expected miss count for scenario {name}")
     cycle = max(run["last_line"], run["scen"].cycles) + READ_DELAY
     lines = []
     for number in sorted(run["scen"].channels):
@@ -115,7 +141,10 @@ def checks(run):
             continue
         if run["scen"].channels[number].miss < 2:
             raise ValueError(f"ch {number}: a shift needs MISS_LIMIT 2 or more to keep the lock")
-        lines.append(f"{cycle} R {addr(number, UW_MISSES):04x} {shifts:08x} ok")
+        if MISSES_PER_SHIFT[name] > 1:
+            commit_waits(run, number)
+        misses = shifts * MISSES_PER_SHIFT[name]
+        lines.append(f"{cycle} R {addr(number, UW_MISSES):04x} {misses:08x} ok")
         lines.append(f"{cycle + READ_GAP} R {addr(number, LOSSES):04x} 00000000 ok")
         cycle += 2 * READ_GAP
     return lines

@@ -637,6 +637,20 @@ TESTS = [
         known_issue="after a frame start moved by one symbol in LOCK, the frames released after the missed unique words carry the payload shifted by one symbol",
     ),
     dict(
+        name="timing_slip_commit",
+        scen="scen/timing_slip_commit.txt",
+        build="small",
+        seed=3,
+        tready="always",
+        # The frame shifts of timing_slip channels 0 and 1 meet a held commit of
+        # LLR_SHIFT that applies right after the first missed word
+        quiet=60000,
+        gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.shift_checks"],
+        check_args=["--delivery", "--frame-bound"],
+        ci=True,
+        known_issue="as timing_slip, the frames released after the missed unique words carry the payload shifted by one symbol",
+    ),
+    dict(
         name="handover_step_frame",
         scen="scen/handover_step_frame.txt",
         build="small",
