@@ -634,12 +634,6 @@ that moved the frame starts without moving the samples fails. The module
 also adds the reads of ``UW_MISSES`` and ``LOSSES`` and fails the generation
 for a shifted channel with ``MISS_LIMIT`` below 2.
 
-Both shift tests were also judged, outside the suite, on a copy of the
-reference model that follows the rule for missed unique words in LOCK, with
-that model's own output standing in for the RTL's. The check passed, with one
-miss per channel in ``timing_slip`` and two in ``timing_slip_commit``, and no
-loss of lock.
-
 ``dv.tests.handover_checks`` adds a read of ``LOSSES`` for every channel,
 which must be 0, because a channel stays in LOCK through a level step and a
 single missed word with ``MISS_LIMIT`` 3. It finds the transmitted frame
