@@ -76,7 +76,9 @@ def shifted_match(truth, llrs, mod, first_beat, shifts=(-2, -1, 1, 2)):
     estimate = int(np.searchsorted(truth.frame_start, symbol, side="right")) - 1
     table = np.array(GRAY[order])
     best = None
-    for frame in range(max(estimate - SEARCH_BACK, 0), min(estimate + SEARCH_AHEAD, len(truth.frame_start) - 1) + 1):
+    low = max(estimate - SEARCH_BACK, 0)
+    high = min(estimate + SEARCH_AHEAD, len(truth.frame_start) - 1)
+    for frame in range(low, high + 1):
         if MOD_ORDER[int(truth.frame_mod[frame])] != order:
             continue
         first = int(truth.frame_start[frame] + truth.frame_uw[frame])

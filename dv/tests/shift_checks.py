@@ -90,7 +90,8 @@ def check_channel(run, number):
     last_same = int(plain.centres[plain.frame_start[boundary] - 1] - (wavegen.PULSE_SPAN + 2) * width)
     if not (np.array_equal(i_shift[:last_same], i_plain[:last_same])
             and np.array_equal(q_shift[:last_same], q_plain[:last_same])):
-        raise ValueError(f"ch {number}: samples before beat {last_same} differ from the run without the shift")
+        raise ValueError(f"ch {number}: samples before beat {last_same} differ from the run "
+                         f"without the shift")
     print(f"shift self-test: ch {number} samples up to beat {last_same} equal the run without the shift",
           flush=True)
     if np.array_equal(i_shift, i_plain):

@@ -634,7 +634,8 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.shift_checks"],
         check_args=["--delivery", "--frame-bound"],
         ci=True,
-        known_issue="after a frame start moved by one symbol in LOCK, the frames released after the missed unique words carry the payload shifted by one symbol",
+        known_issue="after a frame start moved by one symbol in LOCK, the frames released after "
+                    "the missed unique words carry the payload shifted by one symbol",
     ),
     dict(
         name="timing_slip_commit",
@@ -648,7 +649,8 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.shift_checks"],
         check_args=["--delivery", "--frame-bound"],
         ci=True,
-        known_issue="as timing_slip, the frames released after the missed unique words carry the payload shifted by one symbol",
+        known_issue="as timing_slip, the frames released after the missed unique words carry the "
+                    "payload shifted by one symbol",
     ),
     dict(
         name="handover_step_frame",
@@ -664,7 +666,8 @@ TESTS = [
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
                     "--ser-skip", "13700-35500"],
         ci=True,
-        known_issue="a 30 dB step in the frames after the lock makes channels 0 and 2 slip for the rest of the run and channel 2 lose lock",
+        known_issue="a 30 dB step in the frames after the lock makes channels 0 and 2 slip for "
+                    "the rest of the run and channel 2 lose lock",
     ),
     dict(
         name="handover_step_word",
@@ -680,7 +683,8 @@ TESTS = [
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
                     "--ser-skip", "16600-38000"],
         ci=True,
-        known_issue="a 30 dB step inside the unique words after the lock releases unaligned frames and makes channel 1 lose lock",
+        known_issue="a 30 dB step inside the unique words after the lock releases unaligned "
+                    "frames and makes channel 1 lose lock",
     ),
     dict(
         name="handover_dip",
@@ -694,7 +698,8 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.handover_checks"],
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000"],
         ci=True,
-        known_issue="after a unique word missed just after the lock the next frame exceeds the frame bound (8PSK channel 2, QPSK channel 1)",
+        known_issue="after a unique word missed just after the lock the next frame exceeds the "
+                    "frame bound (8PSK channel 2, QPSK channel 1)",
     ),
     dict(
         name="uw_slip_bp",
