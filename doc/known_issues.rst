@@ -195,6 +195,17 @@ Weaknesses
      - The alignment rule of the checker does not look at the windows. In
        ``handover_step_word`` one such frame of channel 3 lies inside the
        window.
+   * - ``--lock-by`` takes the RTL's lock from the unique word before its
+       first released frame. When that frame comes later than one frame after
+       the lock, as after a loss of lock and a new lock, the printed lock is
+       that word and the bound can fail on it.
+     - The output shows no lock of its own. The model's lock is taken from
+       its events.
+   * - Each handover test runs one seed and one placement per channel, and
+       ``timing_slip`` runs at high Es/N0 only.
+     - The placements are derived from the model's lock at that seed. A slip
+       at the Es/N0 of the target 2 points happens naturally only about once
+       in 100,000 symbols.
    * - The generator self-test of ``shift`` decides symbols at roll-off 0.20
        only, and ``timing_slip`` runs at 4 samples per symbol only.
      - The self-test's matched filter is fixed to that roll-off, and a
