@@ -203,9 +203,10 @@ Weaknesses
        its events.
    * - Each handover test runs one seed and one placement per channel, and
        ``timing_slip`` runs at high Es/N0 only.
-     - The placements are derived from the model's lock at that seed. A slip
-       at the Es/N0 of the target 2 points happens naturally only about once
-       in 100,000 symbols.
+     - The placements are derived from the model's lock at that seed. A
+       natural timing slip is rare even at the target 2 points (two in about
+       230,000 symbols of the BPSK channel of ``ser_sps28.txt`` at seed 1 in
+       the model).
    * - The generator self-test of ``shift`` decides symbols at roll-off 0.20
        only, and ``timing_slip`` runs at 4 samples per symbol only.
      - The self-test's matched filter is fixed to that roll-off, and a
