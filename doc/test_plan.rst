@@ -193,10 +193,10 @@ Top-level tests
      - As ``input_step_30db``, with full delivery, every frame outside the
        1,024 symbols after the steps within the frame bound, no slip flag in
        the RTL or the model, the counters equal to the model's, so ``SLIPS``
-       reads 0, and ``LOSSES`` 0, since the channel must stay in LOCK. On the RTL and model of this release channels 0 and
-       2 slip for the rest of the run (``SLIPS`` 11 and 7), channel 2 first
-       releases three frames shifted by one symbol and loses lock, and
-       channel 1 slips once.
+       reads 0, and ``LOSSES`` 0, since the channel must stay in LOCK. On the
+       RTL and model of this release channels 0 and 2 slip for the rest of the
+       run (``SLIPS`` 11 and 7), channel 2 first releases three frames shifted
+       by one symbol and loses lock, and channel 1 slips once.
    * - ``handover_step_word``
      - The channels of ``handover_step_frame`` with the step inside the first
        unique word after the lock (channels 0 and 1, in its middle) or inside
@@ -578,7 +578,8 @@ shift that it matches. A test marked
 reason.
 
 ``make test`` runs the unit tests and the top-level tests marked for
-continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
+continuous integration (``ci=True`` in ``dv/tests/tests.py``). The shift and
+handover tests take 10 to 20 seconds each once the small testbench is built. ``mix64``,
 ``mix64_blt``, ``counters64``, ``full64`` and ``iso64`` take several minutes each and run on
 request with ``make sim``.
 
@@ -621,18 +622,19 @@ lists every mismatch of a run and fails at the end.
 Generator and placement checks
 ------------------------------
 
-``dv.tests.shift_checks`` tests the generator before ``timing_slip`` runs. For
-every channel with a ``shift`` it generates the channel again without the
-shift and requires the frame starts to move by exactly the shift from the
-expected frame on, the samples up to 18 symbols before the last symbol of the
-frame before it to be identical, and some later sample to differ. It then generates the channel free
-of noise and decides the 192 symbols around each moved frame start with a
-matched filter at the transmitted symbol centres, which must give exactly the
-transmitted points. Decided against the frame starts of the run without the
-shift, 52 and 49 of those symbols differ on channels 0 and 1, so a generator
-that moved the frame starts without moving the samples fails. The module
-also adds the reads of ``UW_MISSES`` and ``LOSSES`` and fails the generation
-for a shifted channel with ``MISS_LIMIT`` below 2.
+``dv.tests.shift_checks`` tests the generator before ``timing_slip`` and
+``timing_slip_commit`` run. For every channel with a ``shift`` it generates
+the channel again without the shift and requires the frame starts to move by
+exactly the shift from the expected frame on, the samples up to 18 symbols
+before the last symbol of the frame before it to be identical, and some later
+sample to differ. It then generates the channel free of noise and decides the
+192 symbols around each moved frame start with a matched filter at the
+transmitted symbol centres, which must give exactly the transmitted points.
+Decided with the frame starts of the run without the shift, 52 and 49 of those
+symbols differ on channels 0 and 1 of ``timing_slip``, so a generator that
+moved the frame starts without moving the samples fails. The module also adds
+the reads of ``UW_MISSES`` and ``LOSSES`` and fails the generation for a
+shifted channel with ``MISS_LIMIT`` below 2.
 
 ``dv.tests.handover_checks`` adds a read of ``LOSSES`` for every channel,
 which must be 0, because a channel stays in LOCK through a level step and a
