@@ -578,10 +578,10 @@ shift that it matches. A test marked
 reason.
 
 ``make test`` runs the unit tests and the top-level tests marked for
-continuous integration (``ci=True`` in ``dv/tests/tests.py``). The shift and
-handover tests take 10 to 20 seconds each once the small testbench is built. ``mix64``,
+continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
 ``mix64_blt``, ``counters64``, ``full64`` and ``iso64`` take several minutes each and run on
-request with ``make sim``.
+request with ``make sim``. The shift and handover tests take 10 to 20 seconds
+each once the small testbench is built.
 
 The register tests take their expected values from the specification and the
 reference model. ``dv/tests/regs_map.py`` writes the ``regs_map`` program for
