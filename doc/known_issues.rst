@@ -174,13 +174,14 @@ Weaknesses
        timing loop slip by one symbol (``handover_step_frame`` channel 2,
        ``handover_step_word`` channel 1, RTL and model).
      - In the model of ``handover_step_frame`` channel 2 the sampling instant
-       moves by about 0.0015 of a symbol per symbol after the switch to the
-       tracking gains, as it does without the step, where it turns back after
-       0.16 of a symbol. The step holds the timing loop for about 160 symbols,
-       and again about 250 symbols after the step, with that rate in its
-       integrator, so the instant drifts on through half a symbol and settles
-       one symbol away. The frames after it are those of the ``timing_slip``
-       issue, and the channel loses lock.
+       moves by about 0.0015 of a symbol per symbol from about symbol 1,000,
+       as it does in the same run without the step, where it turns back after
+       0.16 of a symbol. The step, at symbol 1,144, holds the timing loop for
+       about 160 symbols, and again for about 70 symbols some 250 symbols
+       later, with that rate in its integrator. The instant drifts on through
+       half a symbol near symbol 1,450 and settles one symbol away. The frames
+       after it are those of the ``timing_slip`` issue, and the channel loses
+       lock. The cause of the first drift was not traced.
    * - The handover tests place their steps and dips from the model's lock.
      - ``dv.tests.handover_checks`` fails the generation when a change of the
        acquisition moves the lock away from the placements.
