@@ -174,7 +174,7 @@ Weaknesses
        timing loop slip by one symbol (``handover_step_frame`` channel 2,
        ``handover_step_word`` channel 1, RTL and model).
      - In the model of ``handover_step_frame`` channel 2 the sampling instant
-       moves by about 0.0015 of a symbol per symbol from about symbol 1,000,
+       moves by about 0.0015 of a symbol per symbol from about model symbol 1,000,
        as it does in the same run without the step, where it turns back after
        0.16 of a symbol. The step, at symbol 1,144, holds the timing loop for
        about 160 symbols, and again for about 70 symbols some 250 symbols
