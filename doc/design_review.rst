@@ -336,20 +336,19 @@ through by hand on the RTL, and both are fixed.
        the word after it counts a second false slip.
      - Data corruption and a wrong ``SLIPS`` count
      - A jump in LOCK counts only when ``|C_J| / N_J`` is at least half the
-       amplitude of the last found unique word. Otherwise the word posts no
+       amplitude of the last found unique word (three quarters since S6).
+       Otherwise the word posts no
        step and counts no slip, the estimates stay, and the payload that
        follows is withheld. The next unique word is then missed and tested
        for a shift. A slip whose shifted quarters still keep half the
        amplitude is not caught, nor is a slip in the second half of a 64-symbol
        word, which is found with no jump at all. The frame after such a word is
        released shifted (see the known issues).
-     - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped 26
-       symbols into the word that ends at 1892: found with a jump that does not
+     - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped
+       inside the word that ends at 1892: found with a jump that does not
        count, no step and no slip, that frame and the next withheld, the
-       timing moved at 2149, the later frames released), and the assertions
-       ``a_unconfirmed_no_slip`` and ``a_unconfirmed_withheld``. The same
-       channel with the symbol dropped 20 to 25 symbols into the word still
-       counts a false slip in the unit test's model (see the known issues).
+       timing moved at 2150, the later frames released), and the assertions
+       ``a_unconfirmed_no_slip`` and ``a_unconfirmed_withheld``.
    * - S3
      - BPSK at 4.32 dB, 2.80 samples per symbol, ``UW_LEN`` 64 and
        ``FRAME_LEN`` 512 in LOCK. The timing moves by two symbols within one
@@ -389,3 +388,18 @@ through by hand on the RTL, and both are fixed.
        in the control unit, the register header and the register tests, which
        this change left alone. It is listed in the known issues.
      - None
+   * - S6
+     - QPSK at 10 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256, a timing slip 20
+       symbols into a unique word in LOCK. The shifted last quarter of the
+       reset pattern keeps about half the amplitude one symbol off, so the
+       jump passed the half-amplitude test of S2: a false slip and step, the
+       frame released shifted, and a second false slip at the next found
+       word, which with the carrier handover also restarts the refinement.
+     - Data corruption and a wrong ``SLIPS`` count
+     - The quarters after a jump must keep three quarters of the last
+       amplitude. A true slip part-way through the last quarter can fail the
+       test and is then counted a frame late.
+     - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped 20
+       symbols into the word that ends at 1892, no slip counted, that frame
+       and the next withheld), and the QPSK slip four symbols into the last
+       quarter of channel 4, now counted at the next unique word.

@@ -772,15 +772,17 @@ each further miss.
 A timing slip inside a unique word can leave the word found with its last
 quarters one symbol off. Those quarters no longer correlate and look like a
 phase jump, and ``C_J`` would give a false cycle slip. A jump in LOCK (``J >
-0``) therefore counts only when ``A_J = |C_J| / N_J`` is at least half the
-amplitude ``A`` of the last found unique word. A found unique word whose jump
+0``) therefore counts only when ``A_J = |C_J| / N_J`` is at least three
+quarters of the amplitude ``A`` of the last found unique word. The quarters of
+the reset pattern keep about half of ``A`` one symbol off, and a true slip
+keeps all of it in the quarters after the jump. A found unique word whose jump
 does not count clears the miss count, sets the next expected end to ``E +
 FRAME_LEN`` and switches the loops to tracking like any found unique word.
 The frame sync posts no step for it, counts no slip, keeps ``A``, ``sigma2``
 and the rotation of the last found unique word, and withholds the payload that
 follows. The next unique word is then missed and tested as above. A true slip
 part-way through the last quarter can fail the test as well, and it is then
-counted at the next unique word.
+counted at the next unique word, a frame late.
 
 Every frame released after a found unique word carries the rotation that the
 word shows. A timing slip in the payload, or in a unique word that is still

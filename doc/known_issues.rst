@@ -134,7 +134,7 @@ Weaknesses
        payload shifted by one symbol from the slip on, and nothing at the
        output marks it. So is the frame after a unique word that the slip
        enters late enough for the word to be found with no jump, or with a
-       jump whose quarters keep half the amplitude. With a 64-symbol word this
+       jump whose quarters keep three quarters of the amplitude. With a 64-symbol word this
        holds for a slip anywhere in the second half of the word, and every
        payload symbol of that frame is then wrong.
      - The slip shows only at the next unique word, when that frame has left.
@@ -153,16 +153,6 @@ Weaknesses
        margin of the test at the wrong offsets. A pattern that correlates
        strongly one or two symbols off its position can move the frame timing
        at a miss that no slip caused, and the next unique word moves it back.
-   * - A timing slip 20 to 25 symbols into a unique word of 32 can leave the
-       word found with a jump at the last quarter boundary whose quarter keeps
-       more than half the amplitude, because the reset pattern's last quarter
-       correlates strongly one symbol off. A false slip (``k = 2`` for QPSK) is
-       then counted, a false step posted and the frame released shifted, and
-       the next found unique word counts a second false slip.
-     - Seen in the unit test's model with framing shift channel 6 at the
-       reset ``VERIFY_TH`` and the symbol dropped at 1881 to 1886. The
-       amplitude test catches the drop at 1887 and 1888. No rule that also
-       catches those cases was found in the time available.
    * - ``ipk_frame_sync.v`` holds 753 lines, past the house limit of about
        600 lines of logic, and the shift test and jump confirmation add paths
        from the context reads of the state and estimate rows to their writes
@@ -172,10 +162,11 @@ Weaknesses
        ``make synth`` has not been run since.
    * - A true cycle slip part-way through the last quarter of the unique word
        can fail the amplitude test of a jump. Its frame is then withheld and
-       the slip is counted and flagged one frame late.
-     - The test compares the quarters after the jump with half the last
-       amplitude, and a partly turned last quarter loses magnitude (a BPSK
-       slip in its middle cancels it).
+       the slip is counted and flagged one frame late. The ``frame_sync`` unit
+       test has one such QPSK slip, four symbols into the last quarter.
+     - The test compares the quarters after the jump with three quarters of
+       the last amplitude, and a partly turned last quarter loses magnitude (a
+       BPSK slip in its middle cancels it).
    * - A move waits while a held commit waits for an apply symbol a frame
        ahead, so a slip at that unique word costs one more frame, or a loss of
        lock at ``MISS_LIMIT`` 2.

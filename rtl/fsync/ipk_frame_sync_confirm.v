@@ -29,10 +29,10 @@ module ipk_frame_sync_confirm #(
 
   assign idx15 = slot15_ch[IDX_W-1:0];
 
-  // A jump is a cycle slip only while the quarters after it keep at least half
-  // of the last amplitude. A timing slip inside the word leaves those quarters
-  // one symbol off, where they no longer correlate.
-  assign confirmed = !jumped || ({amp, 1'b0} >= {1'b0, amp_last});
+  // A jump is a cycle slip only while the quarters after it keep at least three
+  // quarters of the last amplitude. A timing slip inside the word leaves those
+  // quarters one symbol off, where the reset pattern keeps about half.
+  assign confirmed = !jumped || ({amp, 2'b00} >= ({1'b0, amp_last, 1'b0} + {2'b00, amp_last}));
 
   // Withhold the payload after an unconfirmed word up to the next word end
   assign set_now = slot15_live && lock_found && !confirmed;

@@ -68,7 +68,7 @@ HELD_CASES = {
 # with a unique word of 16 symbols, too short to trust the hard decisions, so
 # every missed frame is withheld and nothing moves, even the one after a word
 # that a half-cycle carrier jump in its middle makes a miss while its hard
-# decisions still hit. Channel 6 drops a symbol 26 symbols into the word. The
+# decisions still hit. Channel 6 drops a symbol 20 symbols into the word. The
 # word is still found, its last quarters look like a phase jump, and the jump
 # is not confirmed because those quarters no longer correlate, so neither that
 # frame nor the next is released and no slip is counted. It runs at the reset VERIFY_TH, at which the word is still found.
@@ -96,7 +96,7 @@ SHIFT_CASES = {
             states=[(100, VERIFY), (356, LOCK), (1892, SEARCH), (2147, VERIFY), (2403, LOCK)]),
     5: dict(ends=shift_ends(-1), moves=[], miss_limit=15, n=16, search_th=0xD0,
             slips=[(1629, 0.5)], states=[(100, VERIFY), (356, LOCK)]),
-    6: dict(ends=shift_ends(0), drop=1887, moves=[(2150, -1)], miss_limit=3, verify_th=0x40,
+    6: dict(ends=shift_ends(0), drop=1881, moves=[(2150, -1)], miss_limit=3, verify_th=0x40,
             states=[(100, VERIFY), (356, LOCK)], unconfirmed=[1892]),
     7: dict(ends=shift_ends(-2), moves=[(1894, -2)], miss_limit=2,
             states=[(100, VERIFY), (356, LOCK)], decide=1854, apply=1893),
@@ -108,11 +108,14 @@ SHIFT_WITHHELD = {0: [1892], 1: [1892], 2: [1892], 3: [1892, 2148], 4: [],
 # count it as (frame, J, k)), a negative position lying in the frame before.
 # The QPSK slip at the middle of the unique word takes |C|^2 below the found
 # threshold, so that unique word is a miss and the next one counts the slip.
+# The QPSK slip four symbols into the last quarter leaves that quarter below
+# three quarters of the amplitude, so its jump does not count and the next
+# unique word counts the slip.
 SLIP_PLAN = {
     3: [(5, -12, 0.125, (5, 0, 1)), (8, 32, -0.125, (8, 2, 7)), (11, 40, 0.125, (11, 3, 1)),
         (14, 70, -0.125, (15, 0, 7))],
     4: [(5, -12, 0.25, (5, 0, 1)), (8, 16, -0.25, (8, 1, 3)), (11, 32, 0.25, (12, 0, 1)),
-        (14, 52, -0.25, (14, 3, 3)), (17, 70, 0.25, (18, 0, 1))],
+        (14, 52, -0.25, (15, 0, 3)), (17, 70, 0.25, (18, 0, 1))],
 }
 
 
@@ -316,13 +319,13 @@ class Model:
             s = j + STEP
             last = tail_quarters(self.p, self.m) if self.state == LOCK else 0
             c_tail = self.p[last:].sum()
-            # A jump in LOCK counts only while the quarters after it keep half
-            # of the last amplitude
+            # A jump in LOCK counts only while the quarters after it keep three
+            # quarters of the last amplitude
             confirmed = True
             if found:
                 a = abs(c_tail) / ((4 - last) * q)
                 sig2 = max(self.w / n - a * a, a * a / 1024)
-                confirmed = self.state != LOCK or last == 0 or 2 * a >= self.est[0]
+                confirmed = self.state != LOCK or last == 0 or 4 * a >= 3 * self.est[0]
                 if confirmed:
                     self.est = (a, sig2)
                 else:
