@@ -625,5 +625,4 @@ caused by the handover. Rows R22 to R25 come from it as well and are fixed.
        test and is then counted a frame late.
      - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped 20
        symbols into the word that ends at 1892, no slip counted, that frame
-       and the next withheld), and the QPSK slip four symbols into the last
-       quarter of channel 4, now counted at the next unique word.
+       and the next withheld).

@@ -221,8 +221,7 @@ Weaknesses
        ``make synth`` has not been run since.
    * - A true cycle slip part-way through the last quarter of the unique word
        can fail the amplitude test of a jump. Its frame is then withheld and
-       the slip is counted and flagged one frame late. The ``frame_sync`` unit
-       test has one such QPSK slip, four symbols into the last quarter.
+       the slip is counted and flagged one frame late.
      - The test compares the quarters after the jump with three quarters of
        the last amplitude, and a partly turned last quarter loses magnitude (a
        BPSK slip in its middle cancels it).
