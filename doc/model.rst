@@ -189,7 +189,8 @@ with the same delays in samples and symbols.
   VERIFY word, of every restart word and of both found refinement words for a
   level hold or a saturated component, and the 96 on-time outputs after each
   for a level hold. A commit applied in Hold 1 or Hold 2 moves the channel to
-  Wait at the apply symbol.
+  Wait at the apply symbol, and so does a word missed in Pull-in while the
+  level flag is set.
 * At a unique word of 32 symbols or more missed in LOCK that keeps the
   channel in LOCK, the frame sync takes the hard-decision metric of SEARCH at
   ``E - 2`` to ``E`` when it meets ``E``, at ``E + 1`` and ``E + 2`` when it

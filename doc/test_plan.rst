@@ -751,8 +751,9 @@ takes the gain of block 11. It is not in the continuous-integration list.
 single QPSK sessions at 20 dB: the limit table, the eight leading bits of
 ``D8`` and the turn count, the stages of a refined and of a direct handover
 and their first released frame, a first refinement word wiped by an Es/N0
-dip, 30 dB level steps inside the second refinement word, just after it and
-between the windows of a 720-symbol frame, quarter-cycle slips in Track one,
+dip, 30 dB level steps inside the second refinement word, just after it
+(with and without the next word wiped) and between the windows of a
+720-symbol frame, quarter-cycle slips in Track one,
 three and four found unique words apart, both signs of a wrong turn on
 made-up histories, a carrier offset stepped by ``1 / FRAME_LEN`` in Track,
 the same step after a commit of a ``FRAME_LEN`` outside the limits, and a

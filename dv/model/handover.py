@@ -30,6 +30,8 @@ REFINE_LIMITS = {
 # found words in Pull-in and Track that the signs of a wrong turn look back over
 SLIP_WORDS = 3
 ESTIMATE_WORDS = 2
+# quarter-estimate bound of a wrong turn, in turns per frame
+WRONG_TURN_SHARE = 0.75
 
 # on-time outputs after a unique-word window whose level hold still sets the level flag
 LEVEL_WATCH = 96
@@ -70,10 +72,10 @@ def wrong_turn(history, slipped, estimate, frame_len):
     """Whether a word found in Track shows a wrong turn, from the slips and quarter
     estimates of the words found in Pull-in and Track since the last VERIFY or
     restart word: a slip after another within the last three words, or a third
-    quarter estimate in a row beyond half a turn per frame with one sign."""
+    quarter estimate in a row beyond three quarters of a turn per frame with one sign."""
     if slipped and any(earlier for earlier, _estimate in history[-SLIP_WORDS:]):
         return True
-    bound = 1 / (2 * leading_bits(frame_len))
+    bound = WRONG_TURN_SHARE / leading_bits(frame_len)
     earlier = [value for _slipped, value in history[-ESTIMATE_WORDS:]]
     if abs(estimate) <= bound or len(earlier) < ESTIMATE_WORDS:
         return False

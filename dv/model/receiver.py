@@ -748,6 +748,10 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         if stage != WAIT:
                             result.events.append(("wait", j, beat))
                         stage = WAIT
+                    elif refined and stage == PULL_IN and level_flag:
+                        back_events.setdefault(post_symbol, []).append("hold")
+                        stage = WAIT
+                        result.events.append(("wait", j, beat))
                     else:
                         release = confirmed
 

@@ -28,6 +28,9 @@ GAP = 8
 IRQ_BOUND = 3
 # The RTL may lock up to two frames away from the model
 LOCK_MARGIN_FRAMES = 3
+# The refined carrier handover reaches phase tracking two frames after the
+# first unique word found in LOCK, where the direct one did
+HANDOVER_FRAMES = 2
 EVENT_MARGIN = 2000
 RESET_LENGTH = 16
 
@@ -118,7 +121,7 @@ def checks(run):
     out.irq(0)
 
     # LOCK, with both enables gating irq and with CHANNEL read only
-    out.at(int(settle(locks[0])))
+    out.at(int(settle(locks[0]) + HANDOVER_FRAMES * frame_cycles))
     if out.now > slips[0] - EVENT_MARGIN:
         raise ValueError("the slip comes too soon after the first lock")
     out.read(ch_addr(counters.CH_IRQ_STATUS), LOCK, mask=0xF)

@@ -91,7 +91,7 @@ def check_tables(failures):
           f"turn count 1 and dfr {frequency:.6f} for an error of {error:.6f}")
 
     # signs of a wrong turn over the words found in Pull-in and Track
-    bound = 1 / (2 * FRAME)
+    bound = 3 / (4 * FRAME)
     over = 1.1 * bound
     cases = [
         ([(True, 0.0), (False, 0.0), (False, 0.0)], True, 0.0, True, "slip three words after a slip"),
@@ -187,6 +187,19 @@ def check_level_flag(failures):
     check(failures, len(refines) >= 2 and first_release(result) == refines[1] + FRAME + 1,
           f"nothing released before the word found in pull-in after the next refinement "
           f"({first_release(result)}, refinements {refines})")
+
+    # a word missed in Pull-in with the flag set moves the channel to Wait
+    start, stop = window_cycles(clean, beats, end + FRAME)
+    result, _beats = session(f"at {after} ch 0 level=-5\nat {start} ch 0 esn0=-15\nat {stop} ch 0 esn0=20\n",
+                             level=-35)
+    misses = [event[1] for event in kinds(result, "miss")]
+    waits = [event[1] for event in kinds(result, "wait")]
+    restarts = [event[1] for event in kinds(result, "restart_word")]
+    released = [row[1] for row in result.outputs if row[6]]
+    check(failures, misses == [end + FRAME] and waits[:1] == misses and restarts[:1] == [end + 2 * FRAME]
+          and end + FRAME + 1 not in released,
+          f"flagged pull-in word missed: wait, frame withheld, restart word at the next word "
+          f"(misses {misses}, waits {waits}, restart words {restarts})")
 
     # The level hold of a 30 dB step lasts about 300 symbols, so the step between the
     # windows is placed in a long frame, 100 symbols after the VERIFY word
