@@ -445,6 +445,8 @@ minute with two processes.
 Every trial line also gives the number of restart words of the carrier
 handover and the released frames that match no transmitted frame (fewer than
 75% of the symbols agree with every candidate, as in the top-level check).
+The summary adds the moves of the frame timing and the found unique words
+whose jump does not count.
 
 After the sets, ``acq`` prints the magnitude of the carrier frequency error,
 as median, 90th and 99th percentile and largest over all trials, at four

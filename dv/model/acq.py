@@ -74,8 +74,10 @@ def run_trial(job):
     lost = any(event[0] == "unlock" for event in result.events)
     slips = sum(1 for event in result.events if event[0] == "slip")
     restarts = sum(1 for event in result.events if event[0] == "restart_word")
+    shifts = (sum(1 for event in result.events if event[0] == "move"),
+              sum(1 for event in result.events if event[0] == "false_jump"))
     return (index, seed, cfo, result.lock_symbol, hits, lost, slips, frequency_errors(result, cfo), restarts,
-            unaligned_frames(result.outputs, truth))
+            unaligned_frames(result.outputs, truth), shifts)
 
 
 def unaligned_frames(outputs, truth):
@@ -194,7 +196,7 @@ def run(args, log=print):
 
 
 def describe(row):
-    _index, seed, cfo, lock, hits, lost, slips, errors, restarts, (bad, released) = row
+    _index, seed, cfo, lock, hits, lost, slips, errors, restarts, (bad, released), _shifts = row
     refined = "-" if errors is None or errors[2] is None else f"{errors[2]:+.5f}"
     return (f"seed {seed:>6} cfo {cfo:+.4f} lock {'-' if lock is None else lock:>5} "
             f"search hits {hits:>2} error after refinement {refined:>8} "
@@ -223,6 +225,10 @@ def summarize(results, limit, log=print):
         f"{sum(row[9][0] for row in unaligned)} frames of {sum(row[9][1] for row in results)}")
     for row in unaligned:
         log(f"acq: unaligned {describe(row)}")
+    moves = sum(row[10][0] for row in results)
+    jumps = sum(row[10][1] for row in results)
+    log(f"acq: {moves} moves of the frame timing in {sum(1 for row in results if row[10][0])} trials, "
+        f"{jumps} uncounted jumps in {sum(1 for row in results if row[10][1])} trials")
     for row in misses:
         log(f"acq: miss {describe(row)}")
     for row in slipping:

@@ -38,6 +38,8 @@ SEARCH, VERIFY, LOCK = 0, 1, 2
 # A turn between unique-word quarters above atan(2^-s) is a jump
 # Shortest unique word whose hard-decision metric tests a miss
 TRUSTED_UW = 32
+# Share of the last amplitude that the quarters after a counted jump keep
+JUMP_SHARE = 0.75
 JUMP_SHIFT = {2: 0, 4: 1, 8: 2}
 FREQUENCY, HOLD, PHASE_ACQ, PHASE_TRACK = 0, 1, 2, 3
 
@@ -612,10 +614,10 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
                         jump = m
             partial = pm[jump:].sum()
 
-            # A jump whose later quarters keep less than half the amplitude of the last
-            # found word looks like a timing slip inside the word and is not counted
+            # A jump whose later quarters keep less than three quarters of the amplitude of
+            # the last found word looks like a timing slip inside the word and is not counted
             word_amplitude = abs(partial) / (nuw * (4 - jump) // 4)
-            false_jump = found and jump > 0 and amplitude is not None and word_amplitude < amplitude / 2
+            false_jump = found and jump > 0 and amplitude is not None and word_amplitude < JUMP_SHARE * amplitude
             if found and not false_jump:
                 amplitude = word_amplitude
                 sigma2 = max(energy / nuw - amplitude ** 2, amplitude ** 2 / 1024)
