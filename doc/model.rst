@@ -189,7 +189,8 @@ with the same delays in samples and symbols.
   VERIFY word, of every restart word and of both found refinement words for a
   level hold or a saturated component, and the 96 on-time outputs after each
   for a level hold. A commit applied in Hold 1 or Hold 2 moves the channel to
-  Wait at the apply symbol.
+  Wait at the apply symbol, and so does a word missed in Pull-in while the
+  level flag is set.
 * At a unique word of 32 symbols or more missed in LOCK that keeps the
   channel in LOCK, the frame sync takes the hard-decision metric of SEARCH at
   ``E - 2`` to ``E`` when it meets ``E``, at ``E + 1`` and ``E + 2`` when it
@@ -444,6 +445,8 @@ minute with two processes.
 Every trial line also gives the number of restart words of the carrier
 handover and the released frames that match no transmitted frame (fewer than
 75% of the symbols agree with every candidate, as in the top-level check).
+The summary adds the moves of the frame timing and the found unique words
+whose jump does not count.
 
 After the sets, ``acq`` prints the magnitude of the carrier frequency error,
 as median, 90th and 99th percentile and largest over all trials, at four
