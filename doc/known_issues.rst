@@ -231,12 +231,17 @@ Weaknesses
      - The apply symbol was placed from the old frame timing and was already
        posted to the timing front. The ``frame_sync`` unit test covers the
        case.
-   * - No top-level test in this branch shows a move of the frame timing, and
-       the top-level tests were not all rerun with the rule.
-     - The scenario files have no event that shifts the transmitted framing.
-       ``make sim BUILD=small TEST=uw_slip SEED=11`` and ``make sim
-       BUILD=large TEST=qpsk_sps4 SEED=4`` pass with their output signatures
-       unchanged (a87394c89a1f5f6e and fda43aaa0850f3d4).
+   * - ``timing_slip_commit`` (``make sim BUILD=small TEST=timing_slip_commit
+       SEED=3``) fails its read of ``UW_MISSES``, which reads 1 where the
+       test expects 2.
+     - The test expects the held commit applied right after the missed unique
+       word to hold the move back. The specification now holds a move back
+       only for an apply symbol still ahead two symbols after the missed end,
+       and the model and the RTL both count one miss. The test's expectation
+       has not been changed yet.
+   * - The top-level tests were not all rerun with the timing slip rule.
+     - ``uw_slip``, ``timing_slip``, ``handover_dip`` and ``irq`` on the small
+       build and ``qpsk_sps4`` on the large build pass.
    * - ``timing_slip`` moves a frame start only at the end of a frame, so no
        released frame holds the shift inside its payload.
      - A timing slip inside a payload shifts the rest of that frame, which is
