@@ -190,7 +190,7 @@ bind ipk_frame_sync ipk_frame_sync_realign_sva #(
     .ch15         (ch15),
     .lock_found15 (ev15[EV_LOCK_FOUND]),
     .other_end15  (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_MISS] || ev15[EV_LOSS]),
-    .confirmed15  (lock_confirmed),
+    .confirmed15  (u_release.lock_confirmed),
     .event_slip   (event_slip),
     .cstep_valid  (cstep_valid),
     .m_fs_valid   (m_fs_valid)

@@ -58,7 +58,7 @@ bind ipk_frame_sync ipk_frame_sync_slip_sva u_slip_sva (
     .uw_end_now  (u_lock.uw_end_now),
     .state_old   (state_old),
     .whole9      (whole_vec[ch_reg[9][IDX_W-1:0]]),
-    .row_wr_valid(row_wr_valid),
-    .row_wr_slip (row_wr_data[ROW_W-1]),
+    .row_wr_valid(u_release.row_wr_valid),
+    .row_wr_slip (u_release.slip_counted),
     .lock_found15(ev15[EV_LOCK_FOUND])
 );

@@ -13,4 +13,6 @@ rtl/fsync/ipk_frame_sync_refine.v
 rtl/fsync/ipk_frame_sync_bound.v
 rtl/fsync/ipk_frame_sync_step.v
 rtl/fsync/ipk_frame_sync_handover.v
+rtl/fsync/ipk_frame_sync_rings.v
+rtl/fsync/ipk_frame_sync_release.v
 rtl/fsync/ipk_frame_sync.v

@@ -32,15 +32,15 @@ module ipk_frame_sync #(
     output wire [        15:0] cstep_phase,
     output wire [        23:0] cstep_freq,
     output wire                cstep_clear,
-    output reg                 cmode_valid,
-    output reg  [         5:0] cmode_ch,
-    output reg  [        15:0] cmode_symnum,
-    output reg  [         1:0] cmode_mode,
-    output reg                 cmode_clear,
-    output reg                 tgear_valid,
-    output reg  [         5:0] tgear_ch,
-    output reg  [        15:0] tgear_symnum,
-    output reg                 tgear_acq,
+    output wire                cmode_valid,
+    output wire [         5:0] cmode_ch,
+    output wire [        15:0] cmode_symnum,
+    output wire [         1:0] cmode_mode,
+    output wire                cmode_clear,
+    output wire                tgear_valid,
+    output wire [         5:0] tgear_ch,
+    output wire [        15:0] tgear_symnum,
+    output wire                tgear_acq,
     output wire [2*NUM_CH-1:0] fs_state_vec,
     output wire                apost_valid,
     output wire [         5:0] apost_ch,
@@ -48,18 +48,18 @@ module ipk_frame_sync #(
     output wire                apost_bank,
     output wire                applied_valid,
     output wire [         5:0] applied_ch,
-    output reg                 m_fs_valid,
-    output reg  [         5:0] m_fs_ch,
-    output reg                 m_fs_epoch,
-    output reg  [        11:0] m_fs_i,
-    output reg  [        11:0] m_fs_q,
-    output reg  [         1:0] m_fs_mod,
-    output reg                 m_fs_sof,
-    output reg                 m_fs_slip,
-    output reg  [         9:0] m_fs_rot,
-    output reg  [        15:0] m_fs_amp,
-    output reg  [        15:0] m_fs_noise,
-    output reg  [         1:0] m_fs_llr_shift,
+    output wire                m_fs_valid,
+    output wire [         5:0] m_fs_ch,
+    output wire                m_fs_epoch,
+    output wire [        11:0] m_fs_i,
+    output wire [        11:0] m_fs_q,
+    output wire [         1:0] m_fs_mod,
+    output wire                m_fs_sof,
+    output wire                m_fs_slip,
+    output wire [         9:0] m_fs_rot,
+    output wire [        15:0] m_fs_amp,
+    output wire [        15:0] m_fs_noise,
+    output wire [         1:0] m_fs_llr_shift,
     output wire                event_valid,
     output wire [         5:0] event_ch,
     output wire                event_lock,
@@ -82,15 +82,9 @@ module ipk_frame_sync #(
   localparam integer SEEN_W = 7;
   localparam integer NOTE_TAG_W = 2;
   localparam integer NOTE_W = SYMNUM_W + NOTE_TAG_W;
-  localparam integer ROW_W = 1 + ROT_W + 16 + 16;
-  localparam [SYMNUM_W-1:0] STEP_OFFSET = STEP_MARGIN[SYMNUM_W-1:0];
 
   // Side ring of the slot's symbol, number, channel and epoch
-  localparam integer SIDE_DEPTH = 64;
-  localparam integer SIDE_ADDR_W = 6;
   localparam integer SIDE_W = 2 * SYM_W + SYMNUM_W + CH_W + 1;
-  localparam [SIDE_ADDR_W-1:0] SIDE_LAG = 6'd11;
-  localparam [SIDE_ADDR_W-1:0] LATE_LAG = 6'd4;
 
   // Event vector fields
   localparam integer EV_TRACK = 0;
@@ -135,21 +129,19 @@ module ipk_frame_sync #(
   // number to cycle 4, the epoch to cycle 10 and the channel to cycle 14. The
   // late ring returns the number in cycle 9 and the side ring returns the
   // symbol, number, channel and epoch in cycle 15.
-  reg                           valid_reg           [ 1:DEPTH-1];
-  reg         [       CH_W-1:0] ch_reg              [ 1:DEPTH-2];
-  reg                           epoch_reg           [      1:10];
-  reg         [   SYMNUM_W-1:0] symnum_reg          [       1:4];
+  reg                           valid_reg       [ 1:DEPTH-1];
+  reg         [       CH_W-1:0] ch_reg          [ 1:DEPTH-2];
+  reg                           epoch_reg       [      1:10];
+  reg         [   SYMNUM_W-1:0] symnum_reg      [       1:4];
   wire        [   SYMNUM_W-1:0] symnum9;
-  reg                           acq_reg             [       1:4];
+  reg                           acq_reg         [       1:4];
   wire                          acq9;
-  reg                           hold_reg            [       1:4];
+  reg                           hold_reg        [       1:4];
   reg                           saturated4_reg;
   wire                          hold9;
   wire                          saturated9;
-  reg signed  [      SYM_W-1:0] sym_i_reg           [       1:3];
-  reg signed  [      SYM_W-1:0] sym_q_reg           [       1:3];
-  reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
-  wire        [SIDE_ADDR_W-1:0] side_rd_addr;
+  reg signed  [      SYM_W-1:0] sym_i_reg       [       1:3];
+  reg signed  [      SYM_W-1:0] sym_q_reg       [       1:3];
   wire        [     SIDE_W-1:0] side_wr_data;
   wire        [     SIDE_W-1:0] side_rd_data;
   wire        [       CH_W-1:0] ch15;
@@ -176,11 +168,11 @@ module ipk_frame_sync #(
   wire        [LATE_RING_W-1:0] late_wr_data;
   wire        [LATE_RING_W-1:0] late_rd_data;
   wire        [     LATE_W-1:0] late9;
-  reg         [      REL_W-1:0] rel_reg             [10:DEPTH-1];
+  reg         [      REL_W-1:0] rel_reg         [10:DEPTH-1];
   wire        [            6:0] uw_len9;
   wire        [    FRAME_W-1:0] frame_len9;
-  reg         [            6:0] uw_len_reg          [     10:15];
-  reg         [    FRAME_W-1:0] frame_len_reg       [     10:15];
+  reg         [            6:0] uw_len_reg      [     10:15];
+  reg         [    FRAME_W-1:0] frame_len_reg   [     10:15];
 
   // Accumulation window
   wire        [     UW_MAX-1:0] hist_i_new;
@@ -208,9 +200,6 @@ module ipk_frame_sync #(
   wire                          lock_post;
   wire                          slip;
   wire                          jumped;
-  wire                          lock_confirmed;
-  wire                          lock_ok15;
-  wire                          withhold15;
   wire        [           15:0] amp;
   wire        [           15:0] noise;
   reg                           locked5_reg;
@@ -236,43 +225,15 @@ module ipk_frame_sync #(
   wire                          mark_window9;
   wire                          mark_late9;
   reg         [            1:0] state10_reg;
-  reg         [       EV_W-1:0] event_reg           [10:DEPTH-1];
+  reg         [       EV_W-1:0] event_reg       [10:DEPTH-1];
   wire        [       EV_W-1:0] ev15;
   reg         [   2*NUM_CH-1:0] state_vec_reg;
   wire                          live9;
   wire                          live10;
   wire                          live15;
 
-  // Posts and estimates of the last unique word
-  wire                          row_wr_valid;
-  wire        [      ROW_W-1:0] row_wr_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        [           15:0] step_rot_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire        [      ROW_W-1:0] row_rd_data;
-  wire                          unused_row_fresh;
-  wire                          row_slip;
-  wire        [      ROT_W-1:0] row_rot;
-  wire        [           15:0] row_amp;
-  wire        [           15:0] row_noise;
-  wire                          amp_update;
-
-  // Carrier handover
-  wire                          post_verify;
-  wire                          post_refine;
-  wire                          post_lock;
-  wire                          handover_mode_valid;
-  wire        [            1:0] handover_mode;
-  wire                          slip_counted;
-  wire signed [           15:0] refine_phase;
-  wire signed [           23:0] refine_freq;
+  // Release stage
   wire        [     NUM_CH-1:0] whole_vec;
-  wire        [     NUM_CH-1:0] withhold_vec;
-  wire        [           16:0] freq_bound;
-
-  // Phase step posts on their way to the port
-  wire                          post15;
-  wire        [   SYMNUM_W-1:0] step_symnum;
 
   // Register the slot; only on-time outputs are seen here
   always @(posedge clk) begin
@@ -313,34 +274,8 @@ module ipk_frame_sync #(
     end
   end
 
-  // Write the cycle-3 slot into the side ring and read it back 11 cycles
-  // later. Both ports run in every cycle, so the read address never meets the
-  // write address and the data equals a 12-stage delay.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      side_wr_addr_reg <= {SIDE_ADDR_W{1'b0}};
-    end else begin
-      side_wr_addr_reg <= side_wr_addr_reg + 1'b1;
-    end
-  end
-
-  assign side_rd_addr = side_wr_addr_reg - SIDE_LAG;
+  // Carry the cycle-3 slot to cycle 15 in the side ring
   assign side_wr_data = {epoch_reg[3], ch_reg[3], symnum_reg[3], sym_q_reg[3], sym_i_reg[3]};
-
-  ipk_ram_1r1w #(
-      .WIDTH (SIDE_W),
-      .DEPTH (SIDE_DEPTH),
-      .ADDR_W(SIDE_ADDR_W)
-  ) u_side (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(side_rd_addr),
-      .rd_data(side_rd_data),
-      .wr_en  (1'b1),
-      .wr_addr(side_wr_addr_reg),
-      .wr_mask({SIDE_W{1'b1}}),
-      .wr_data(side_wr_data)
-  );
 
   assign {epoch15, ch15, symnum15, sym_q15, sym_i15} = side_rd_data;
 
@@ -381,23 +316,19 @@ module ipk_frame_sync #(
   end
 
   // Carry the number, the acquired mark, the level marks and the fields that
-  // the state window uses from cycle 4 to cycle 9 in the late ring, which runs
-  // like the side ring
+  // the state window uses from cycle 4 to cycle 9 in the late ring
   assign late_wr_data = {symnum_reg[4], acq_reg[4], hold_reg[4], saturated4_reg, late4_reg};
 
-  ipk_ram_1r1w #(
-      .WIDTH (LATE_RING_W),
-      .DEPTH (SIDE_DEPTH),
-      .ADDR_W(SIDE_ADDR_W)
-  ) u_late (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(side_wr_addr_reg - LATE_LAG),
-      .rd_data(late_rd_data),
-      .wr_en  (1'b1),
-      .wr_addr(side_wr_addr_reg),
-      .wr_mask({LATE_RING_W{1'b1}}),
-      .wr_data(late_wr_data)
+  ipk_frame_sync_rings #(
+      .SIDE_W(SIDE_W),
+      .LATE_W(LATE_RING_W)
+  ) u_rings (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .side_wr_data(side_wr_data),
+      .side_rd_data(side_rd_data),
+      .late_wr_data(late_wr_data),
+      .late_rd_data(late_rd_data)
   );
 
   assign {symnum9, acq9, hold9, saturated9, late9} = late_rd_data;
@@ -679,203 +610,86 @@ module ipk_frame_sync #(
   assign fs_state_vec = state_vec_reg;
 
   assign ev15 = event_reg[15];
-  assign amp_update = ev15[EV_VERIFY_FOUND] || lock_ok15;
-
-  // Confirm a jump in LOCK before its step, slip and payload are used
-  ipk_frame_sync_confirm #(
+  // Confirm, hand over, post and release from cycle 15
+  ipk_frame_sync_release #(
       .NUM_CH(NUM_CH)
-  ) u_confirm (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch),
-      .slot15_live  (live15),
-      .slot15_ch    (ch15),
-      .lock_found   (ev15[EV_LOCK_FOUND]),
-      .other_end    (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_MISS] || ev15[EV_LOSS]),
-      .jumped       (jumped),
-      .amp          (amp),
-      .amp_last     (row_amp),
-      .confirmed    (lock_confirmed),
-      .withhold     (withhold15)
+  ) u_release (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .epoch_vec       (epoch_vec),
+      .restart_valid   (restart_valid),
+      .restart_ch      (restart_ch),
+      .slot12_frame_len(frame_len_reg[12]),
+      .slot14_valid    (valid_reg[14]),
+      .slot14_ch       (ch_reg[14]),
+      .slot15_live     (live15),
+      .slot15_ch       (ch15),
+      .slot15_epoch    (epoch15),
+      .slot15_symnum   (symnum15),
+      .sym15_i         (sym_i15),
+      .sym15_q         (sym_q15),
+      .ev_track        (ev15[EV_TRACK]),
+      .ev_loss         (ev15[EV_LOSS]),
+      .ev_lock_miss    (ev15[EV_LOCK_MISS]),
+      .ev_lock_found   (ev15[EV_LOCK_FOUND]),
+      .ev_verify_found (ev15[EV_VERIFY_FOUND]),
+      .ev_verify_miss  (ev15[EV_VERIFY_MISS]),
+      .ev_hit          (ev15[EV_HIT]),
+      .ev_apply        (ev15[EV_APPLY]),
+      .mark_window     (ev15[EV_MARK_WINDOW]),
+      .mark_late       (ev15[EV_MARK_LATE]),
+      .mod             (rel_reg[15][REL_MOD+:2]),
+      .llr_shift       (rel_reg[15][REL_LLR+:2]),
+      .payload         (rel_reg[15][REL_PAYLOAD]),
+      .sof             (rel_reg[15][REL_SOF]),
+      .rot_valid       (rel_reg[15][REL_ROT]),
+      .uw_len          (uw_len_reg[15]),
+      .frame_len       (frame_len_reg[15]),
+      .verify_phase    (verify_phase),
+      .verify_freq     (verify_freq),
+      .corr_phase      (corr_phase),
+      .lock_phase      (lock_phase),
+      .lock_post       (lock_post),
+      .slip            (slip),
+      .jumped          (jumped),
+      .amp             (amp),
+      .noise           (noise),
+      .cstep_valid     (cstep_valid),
+      .cstep_ch        (cstep_ch),
+      .cstep_symnum    (cstep_symnum),
+      .cstep_phase     (cstep_phase),
+      .cstep_freq      (cstep_freq),
+      .cstep_clear     (cstep_clear),
+      .cmode_valid     (cmode_valid),
+      .cmode_ch        (cmode_ch),
+      .cmode_symnum    (cmode_symnum),
+      .cmode_mode      (cmode_mode),
+      .cmode_clear     (cmode_clear),
+      .tgear_valid     (tgear_valid),
+      .tgear_ch        (tgear_ch),
+      .tgear_symnum    (tgear_symnum),
+      .tgear_acq       (tgear_acq),
+      .whole_vec       (whole_vec),
+      .m_fs_valid      (m_fs_valid),
+      .m_fs_ch         (m_fs_ch),
+      .m_fs_epoch      (m_fs_epoch),
+      .m_fs_i          (m_fs_i),
+      .m_fs_q          (m_fs_q),
+      .m_fs_mod        (m_fs_mod),
+      .m_fs_sof        (m_fs_sof),
+      .m_fs_slip       (m_fs_slip),
+      .m_fs_rot        (m_fs_rot),
+      .m_fs_amp        (m_fs_amp),
+      .m_fs_noise      (m_fs_noise),
+      .m_fs_llr_shift  (m_fs_llr_shift),
+      .event_valid     (event_valid),
+      .event_ch        (event_ch),
+      .event_lock      (event_lock),
+      .event_loss      (event_loss),
+      .event_slip      (event_slip),
+      .event_miss      (event_miss),
+      .noise_valid     (noise_valid),
+      .noise_value     (noise_value)
   );
-
-  assign lock_ok15 = ev15[EV_LOCK_FOUND] && lock_confirmed;
-
-  // Take 1 / (2 L8) for the slot in cycle 15
-  ipk_frame_sync_bound u_bound (
-      .clk      (clk),
-      .frame_len(frame_len_reg[12]),
-      .bound    (freq_bound)
-  );
-
-  // Hand the carrier over from the frequency loop to the phase loop
-  ipk_frame_sync_handover #(
-      .NUM_CH(NUM_CH)
-  ) u_handover (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch),
-      .slot14_valid (valid_reg[14]),
-      .slot14_ch    (ch_reg[14]),
-      .slot15_live  (live15),
-      .slot15_ch    (ch15),
-      .slot15_symnum(symnum15),
-      .mod          (rel_reg[15][REL_MOD+:2]),
-      .uw_len       (uw_len_reg[15]),
-      .frame_len    (frame_len_reg[15]),
-      .hit          (ev15[EV_HIT]),
-      .verify_found (ev15[EV_VERIFY_FOUND]),
-      .lock_found   (ev15[EV_LOCK_FOUND]),
-      .lock_miss    (ev15[EV_LOCK_MISS]),
-      .loss         (ev15[EV_LOSS]),
-      .apply        (ev15[EV_APPLY]),
-      .slip         (slip && lock_confirmed),
-      .lock_post    (lock_post && lock_confirmed),
-      .mark_window  (ev15[EV_MARK_WINDOW]),
-      .mark_late    (ev15[EV_MARK_LATE]),
-      .quarter_freq (verify_freq),
-      .bound        (freq_bound),
-      .corr_phase   (corr_phase),
-      .post_verify  (post_verify),
-      .post_refine  (post_refine),
-      .post_lock    (post_lock),
-      .mode_valid   (handover_mode_valid),
-      .mode         (handover_mode),
-      .slip_counted (slip_counted),
-      .refine_phase (refine_phase),
-      .refine_freq  (refine_freq),
-      .whole_vec    (whole_vec),
-      .withhold_vec (withhold_vec)
-  );
-
-  // Post mode changes and timing gears for S = E + 24. A hit posts hold for
-  // j + 24, a whole frame before the next mode post of the channel.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cmode_valid <= 1'b0;
-      tgear_valid <= 1'b0;
-    end else begin
-      cmode_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_VERIFY_MISS] || ev15[EV_HIT] ||
-                                handover_mode_valid);
-      tgear_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_TRACK]);
-    end
-  end
-
-  always @(posedge clk) begin
-    cmode_ch <= ch15;
-    cmode_symnum <= symnum15 + STEP_OFFSET;
-    if (ev15[EV_LOSS] || ev15[EV_VERIFY_MISS]) begin
-      cmode_mode <= CMODE_FREQ;
-    end else if (ev15[EV_HIT]) begin
-      cmode_mode <= CMODE_HOLD;
-    end else begin
-      cmode_mode <= handover_mode;
-    end
-    cmode_clear <= ev15[EV_LOSS];
-    tgear_ch <= ch15;
-    tgear_symnum <= symnum15 + STEP_OFFSET;
-    tgear_acq <= ev15[EV_LOSS];
-  end
-
-  // Delay every phase step by the cycles of the refinement
-  assign post15 = live15 && (post_verify || post_refine || post_lock || ev15[EV_LOSS]);
-  assign step_rot_full = lock_phase + 16'd32;
-  assign step_symnum = symnum15 + STEP_OFFSET;
-
-  ipk_frame_sync_step #(
-      .NUM_CH(NUM_CH)
-  ) u_step (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .epoch_vec   (epoch_vec),
-      .post_valid  (post15),
-      .post_verify (post_verify),
-      .post_refine (post_refine),
-      .post_clear  (ev15[EV_LOSS]),
-      .post_epoch  (epoch15),
-      .post_ch     (ch15),
-      .post_symnum (step_symnum),
-      .verify_phase(verify_phase),
-      .verify_freq (verify_freq),
-      .lock_phase  (lock_phase),
-      .refine_phase(refine_phase),
-      .refine_freq (refine_freq),
-      .cstep_valid (cstep_valid),
-      .cstep_ch    (cstep_ch),
-      .cstep_symnum(cstep_symnum),
-      .cstep_phase (cstep_phase),
-      .cstep_freq  (cstep_freq),
-      .cstep_clear (cstep_clear)
-  );
-
-  // Write the estimates back in the release cycle
-  assign row_wr_valid = live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
-                                   ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
-  assign row_wr_data = {
-    slip_counted,
-    post_lock ? step_rot_full[15:6] : {ROT_W{1'b0}},
-    amp_update ? amp : row_amp,
-    amp_update ? noise : row_noise
-  };
-
-  // Report unique-word events and the new noise estimate for the registers
-  assign event_valid = row_wr_valid;
-  assign event_ch = ch15;
-  assign event_lock = ev15[EV_VERIFY_FOUND];
-  assign event_loss = ev15[EV_LOSS];
-  assign event_slip = slip_counted;
-  assign event_miss = ev15[EV_LOCK_MISS] || ev15[EV_LOSS];
-  assign noise_valid = amp_update;
-  assign noise_value = noise;
-
-  // Rotation, slip flag and estimates of the last unique word
-  ipk_ctx_pipe #(
-      .WIDTH  (ROW_W),
-      .NUM_CH (NUM_CH),
-      .CH_W   (CH_W),
-      .FORWARD(0)
-  ) u_est_ctx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_valid     (valid_reg[14]),
-      .rd_ch        (ch_reg[14]),
-      .rd_data      (row_rd_data),
-      .rd_fresh     (unused_row_fresh),
-      .wr_valid     (row_wr_valid),
-      .wr_ch        (ch15),
-      .wr_data      (row_wr_data),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
-  );
-
-  assign row_slip  = row_rd_data[ROW_W-1];
-  assign row_rot   = row_rd_data[ROW_W-2-:ROT_W];
-  assign row_amp   = row_rd_data[31:16];
-  assign row_noise = row_rd_data[15:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_fs_valid <= 1'b0;
-    end else begin
-      m_fs_valid <= live15 && rel_reg[15][REL_PAYLOAD] && !withhold_vec[ch15[IDX_W-1:0]] &&
-                    !withhold15;
-    end
-  end
-
-  always @(posedge clk) begin
-    m_fs_ch        <= ch15;
-    m_fs_epoch     <= epoch15;
-    m_fs_i         <= sym_i15;
-    m_fs_q         <= sym_q15;
-    m_fs_mod       <= rel_reg[15][REL_MOD+:2];
-    m_fs_llr_shift <= rel_reg[15][REL_LLR+:2];
-    m_fs_sof       <= rel_reg[15][REL_SOF];
-    m_fs_slip      <= rel_reg[15][REL_SOF] && row_slip;
-    m_fs_rot       <= rel_reg[15][REL_ROT] ? row_rot : {ROT_W{1'b0}};
-    m_fs_amp       <= row_amp;
-    m_fs_noise     <= row_noise;
-  end
 
 endmodule
