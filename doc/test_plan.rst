@@ -199,11 +199,13 @@ Top-level tests
      - Channels 0 and 1 of ``timing_slip``, each with ``LLR_SHIFT`` committed
        about 300 symbols before the moved unique word ends, so that the
        commit's apply symbol follows that word
-     - As ``timing_slip``, with ``UW_MISSES`` 2, because the frame timing is
-       not moved while the commit waits and the next word is missed as well.
-       The generation fails unless the model's commit applies right after its
-       first miss. On the RTL and model of this release each channel misses
-       three words, loses lock and releases two frames shifted by one symbol.
+     - As ``timing_slip``, with ``UW_MISSES`` 1. A commit that applies right
+       after the missed word does not hold the move back (see the
+       specification, Frame sync), so the frame timing moves at that miss and
+       the next word is found. The generation fails unless the model's commit
+       applies right after its first miss. On the RTL and model of this
+       release each channel misses three words, loses lock and releases two
+       frames shifted by one symbol.
    * - ``handover_step_frame``
      - Four QPSK channels at Es/N0 10 dB, carrier offsets up to 0.031, 200 ppm,
        ``UW_LEN`` 32 and ``FRAME_LEN`` 256, with a 30 dB step of the input

@@ -15,12 +15,14 @@ NOISE_FREE_ESN0 = 200.0
 WINDOW = 96
 # Reads of the miss and loss counters, after those of dv.tests.counters
 READ_DELAY = 6000
-# Misses per shift. A held commit that waits for its apply symbol at the first
-# missed word keeps the frame timing, so the word after it is missed as well.
+# Misses per shift. A held commit that applies right after the first missed
+# word does not hold the move back, so only that word is missed.
 MISSES_PER_SHIFT = {
     "timing_slip": 1,
-    "timing_slip_commit": 2,
+    "timing_slip_commit": 1,
 }
+# Scenarios whose commit must apply right after the first missed word
+COMMIT_AT_MISS = ("timing_slip_commit",)
 
 
 def copy_of(scen, number, noise_free, keep_shifts):
@@ -142,7 +144,7 @@ def checks(run):
             continue
         if run["scen"].channels[number].miss < 2:
             raise ValueError(f"ch {number}: a shift needs MISS_LIMIT 2 or more to keep the lock")
-        if MISSES_PER_SHIFT[name] > 1:
+        if name in COMMIT_AT_MISS:
             commit_waits(run, number)
         misses = shifts * MISSES_PER_SHIFT[name]
         lines.append(f"{cycle} R {addr(number, UW_MISSES):04x} {misses:08x} ok")
