@@ -107,9 +107,9 @@ BYPASSES = [
         name="fsync_step",
         what="no phase and frequency step posted at VERIFY",
         edits=[
-            ("rtl/fsync/ipk_frame_sync.v",
-             "cstep_valid <= live15 && (ev15[EV_VERIFY_FOUND] || (ev15[EV_LOCK_FOUND] && lock_post) ||",
-             "cstep_valid <= live15 && ((ev15[EV_LOCK_FOUND] && lock_post) ||"),
+            ("rtl/fsync/ipk_frame_sync_release.v",
+             "assign post15 = slot15_live && (post_verify || post_refine || post_lock || ev_loss);",
+             "assign post15 = slot15_live && (post_refine || post_lock || ev_loss);"),
         ],
     ),
     dict(
