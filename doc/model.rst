@@ -545,7 +545,8 @@ magnitude of the frequency error is:
 The largest errors after the refinement are its three wrong turns (seeds 11,
 54 and 143), which leave about ``1 / FRAME_LEN``. With BPSK at 4.3 dB
 (``--mod bpsk --esn0 4.3``) 6 of 99 refinements take the wrong turn, and 98
-trials lock, 2 slip and 2 lose lock. ``FRAME_LEN`` 512 and ``UW_LEN`` 16 lie
+trials lock, 3 slip and 2 lose lock. One of them (seed 34) releases 7 frames
+that match no transmitted frame before its wrong turn is caught. ``FRAME_LEN`` 512 and ``UW_LEN`` 16 lie
 outside the refinement limits, so their trials use the direct handover: 84 lock
 and 32 slip at ``--frame 512``, and only 1 locks at ``--uw 16``, as before the
 handover was specified.
