@@ -634,8 +634,6 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.shift_checks"],
         check_args=["--delivery", "--frame-bound"],
         ci=True,
-        known_issue="after a frame start moved by one symbol in LOCK, the frames released after "
-                    "the missed unique words carry the payload shifted by one symbol",
     ),
     dict(
         name="timing_slip_commit",
@@ -649,8 +647,6 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.shift_checks"],
         check_args=["--delivery", "--frame-bound"],
         ci=True,
-        known_issue="as timing_slip, the frames released after the missed unique words carry the "
-                    "payload shifted by one symbol",
     ),
     dict(
         name="handover_step_frame",
@@ -698,8 +694,6 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.handover_checks"],
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000"],
         ci=True,
-        known_issue="after a unique word missed just after the lock the next frame exceeds the "
-                    "frame bound (8PSK channel 2, QPSK channel 1)",
     ),
     dict(
         name="uw_slip_bp",
