@@ -108,16 +108,6 @@ XFAIL and do not fail ``make test``.
        ``mix64`` does.
      - Its typed ``blt_t`` of 0.002 is now the default, so it runs the same
        loops as ``mix64``.
-   * - ``timing_slip`` (``make sim BUILD=small TEST=timing_slip SEED=3``).
-       Every channel releases frames that carry the payload of the
-       transmitted frame shifted by one symbol, 10 frames in all, and reads
-       ``UW_MISSES`` 3 (5 on channel 2) and ``LOSSES`` 1 where 1 and 0 are
-       expected.
-     - The frame sync releases the payload after a missed unique word while
-       the channel stays in LOCK, and never looks for the word beside its
-       expected end. The RTL and the model do the same. ``timing_slip_commit``
-       fails the same way, with two shifted frames per channel and
-       ``UW_MISSES`` 3 where 2 are expected.
    * - ``handover_step_frame`` (``make sim BUILD=small TEST=handover_step_frame
        SEED=30``). After a 30 dB step in the first two frames after the lock,
        channels 0 and 2 slip for the rest of the run (``SLIPS`` 11 and 7, the
@@ -133,16 +123,6 @@ XFAIL and do not fail ``make test``.
        frame, one of them shifted by one symbol, and loses lock, and channels
        0 and 2 agree with the model in only 99.36% and 99.21% of their bits.
      - As for ``handover_step_frame``.
-   * - ``handover_dip`` (``make sim BUILD=small TEST=handover_dip SEED=30``).
-       When the first unique word after the lock is missed, the 8PSK channel
-       releases the frame behind it with 31 symbol errors against a frame
-       bound of 4.9 (the model's has 28). The QPSK channel 1 releases the
-       frame behind its missed second word with 7 errors against 6.0, where
-       the model's has 1.
-     - Not analysed. By the specification a frame whose unique word was
-       missed is released, and when that word is the first after the lock the
-       phase loop stays in its acquisition gear and, for 8PSK, no fine phase
-       step is taken.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``. Channel 0 (BPSK, 4.32
        dB) releases five frames that match no transmitted frame.
      - The RTL and the model both lose lock at the same points. In the model,
@@ -152,7 +132,7 @@ XFAIL and do not fail ``make test``.
        transmitted frame at that shift). The frame sync now withholds those
        frames and moves the frame timing (see the specification, Frame sync),
        and passes the ``frame_sync`` unit test with it. The reference model
-       does not have the rule yet, and the run was not repeated. One frame,
+       has the rule as well, but the run was not repeated. One frame,
        the one in whose payload the slip falls, will still match no
        transmitted frame.
    * - ``level_high`` (``make sim BUILD=large TEST=level_high SEED=3``) fails
@@ -212,13 +192,15 @@ Weaknesses
        margin of the test at the wrong offsets. A pattern that correlates
        strongly one or two symbols off its position can move the frame timing
        at a miss that no slip caused, and the next unique word moves it back.
-   * - ``ipk_frame_sync.v`` holds 753 lines, past the house limit of about
-       600 lines of logic, and the shift test and jump confirmation add paths
-       from the context reads of the state and estimate rows to their writes
-       that have not been timed.
-     - The new logic sits in ``ipk_frame_sync_realign`` and
-       ``ipk_frame_sync_confirm``, but their wiring grows the top module.
-       ``make synth`` has not been run since.
+   * - ``ipk_frame_sync.v`` still holds 609 lines of logic, a little past the
+       house limit of about 600, after the release stage and the delay rings
+       moved into ``ipk_frame_sync_release`` and ``ipk_frame_sync_rings``.
+       The shift test and jump confirmation add paths from the context reads
+       of the state and estimate rows to their writes that have not been
+       timed.
+     - What remains is mostly the wiring of the sub-blocks and the slot
+       pipeline. ``make synth`` has not been run since the shift test was
+       added.
    * - A true cycle slip part-way through the last quarter of the unique word
        can fail the amplitude test of a jump. Its frame is then withheld and
        the slip is counted and flagged one frame late.
@@ -231,14 +213,11 @@ Weaknesses
      - The apply symbol was placed from the old frame timing and was already
        posted to the timing front. The ``frame_sync`` unit test covers the
        case.
-   * - ``timing_slip_commit`` (``make sim BUILD=small TEST=timing_slip_commit
-       SEED=3``) fails its read of ``UW_MISSES``, which reads 1 where the
-       test expects 2.
-     - The test expects the held commit applied right after the missed unique
-       word to hold the move back. The specification now holds a move back
-       only for an apply symbol still ahead two symbols after the missed end,
-       and the model and the RTL both count one miss. The test's expectation
-       has not been changed yet.
+   * - No top-level test holds a move back behind a held commit whose apply
+       symbol is still ahead at ``E + 2`` (``A = E + FRAME_LEN + 1``).
+     - ``timing_slip_commit`` places its commit so that it applies at
+       ``E + 1``, which does not hold the move back. Only the ``frame_sync``
+       unit test covers the held case.
    * - The top-level tests were not all rerun with the timing slip rule.
      - ``uw_slip``, ``timing_slip``, ``handover_dip`` and ``irq`` on the small
        build and ``qpsk_sps4`` on the large build pass.

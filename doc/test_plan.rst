@@ -191,10 +191,7 @@ Top-level tests
        and ``UW_MISSES`` 1 and ``LOSSES`` 0 on every channel, because the
        frame sync finds the moved unique word beside its expected end. The
        generation first checks the generator itself (see Generator and
-       placement checks). On the RTL and model of this release each channel
-       misses three unique words (five on channel 2) and loses lock, and the
-       frames released after the misses carry the payload shifted by one
-       symbol, 10 frames in all.
+       placement checks).
    * - ``timing_slip_commit``
      - Channels 0 and 1 of ``timing_slip``, each with ``LLR_SHIFT`` committed
        about 300 symbols before the moved unique word ends, so that the
@@ -203,9 +200,7 @@ Top-level tests
        after the missed word does not hold the move back (see the
        specification, Frame sync), so the frame timing moves at that miss and
        the next word is found. The generation fails unless the model's commit
-       applies right after its first miss. On the RTL and model of this
-       release each channel misses three words, loses lock and releases two
-       frames shifted by one symbol.
+       applies right after its first miss.
    * - ``handover_step_frame``
      - Four QPSK channels at Es/N0 10 dB, carrier offsets up to 0.031, 200 ppm,
        ``UW_LEN`` 32 and ``FRAME_LEN`` 256, with a 30 dB step of the input
@@ -233,10 +228,7 @@ Top-level tests
        8PSK at 16 dB and channel 3 BPSK, with Es/N0 at -10 dB over exactly the
        first unique word after the lock (channels 0 and 2) or the second
        (channels 1 and 3), so that the word is missed
-     - As ``handover_step_frame`` with no settling window. On the RTL and
-       model of this release the 8PSK frame after the missed word has 31
-       symbol errors against a frame bound of 4.9, and channel 1's frame after
-       its missed word has 7 against 6.0, where the model's has 1.
+     - As ``handover_step_frame`` with no settling window.
    * - ``mod_change``
      - Sixteen channels at 16 dB committing a new modulation in LOCK: 8PSK to
        QPSK from the eight carrier phases 5 + 45k degrees, and QPSK to BPSK
