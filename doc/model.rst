@@ -505,6 +505,12 @@ the switch to the tracking gains, the frame position drifts by eight symbols,
 and the shift test follows it twice before the third miss ends the lock.
 Seeds 48 and 70 also lose lock at -20 dBFS in the model without the handover.
 
+Three further sets, from seeds 448001 at -20 dBFS, 448101 at -45 dBFS and
+448201 at -3 dBFS, lock 97, 99 and 99 trials. The first has 2 slipping trials
+and 1 that loses lock, the other two none. Two trials of the set at -45 dBFS
+release 5 and 2 frames that match no transmitted frame with no slip counted,
+because their wrong turns are caught by the quarter estimates alone.
+
 Over the three sets at -20 dBFS (``--trials 100 --sets 3 --seed 1``) the
 magnitude of the frequency error is:
 
