@@ -109,20 +109,25 @@ XFAIL and do not fail ``make test``.
      - Its typed ``blt_t`` of 0.002 is now the default, so it runs the same
        loops as ``mix64``.
    * - ``handover_step_frame`` (``make sim BUILD=small TEST=handover_step_frame
-       SEED=30``). After a 30 dB step in the first two frames after the lock,
-       channels 0 and 2 slip for the rest of the run (``SLIPS`` 11 and 7, the
-       model 15 and 0), channel 2 releases three frames shifted by one symbol
-       and loses lock, and channel 1 slips once.
-     - Not analysed. The model slips as well, and the RTL and the model part
-       after the step. By the specification the phase loop starts at the
-       unique word that moves the channel into LOCK, so the step meets it in
-       its acquisition gear.
+       SEED=30``) fails its read of ``UW_MISSES`` on channel 2, which reads 1
+       where the model counts 2. Run with ``--keep-going`` and checked
+       afterwards, every channel releases the frames of the model, which agree
+       with it and lie within their bounds.
+     - Not analysed. After the step the model of channel 2 enters Wait at
+       symbol 1289, misses the unique words ending at symbols 1545 and 1801,
+       and moves the frame timing by one symbol after the second miss. The
+       RTL's own events were not traced.
    * - ``handover_step_word`` (``make sim BUILD=small TEST=handover_step_word
-       SEED=30``). After a 30 dB step inside one of the two unique words after
-       the lock, channel 1 releases five frames that match no transmitted
-       frame, one of them shifted by one symbol, and loses lock, and channels
-       0 and 2 agree with the model in only 99.36% and 99.21% of their bits.
-     - As for ``handover_step_frame``.
+       SEED=30``) fails its read of ``UW_MISSES`` on channel 1, which reads 0
+       where the model counts 3. Checked after a run with ``--keep-going``,
+       channel 1 releases frames from frame 9 where the model starts at frame
+       13, and two of them are frames that the model withholds. The other
+       channels pass.
+     - Not analysed. After the step the model of channel 1 misses the unique
+       words ending at symbols 1549, 1804 and 2315 and moves the frame timing
+       after each, which points to a timing slip in the model that the RTL
+       does not make. The RTL and the model part after the step, as they did
+       before the timing slip rule.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``. Channel 0 (BPSK, 4.32
        dB) releases five frames that match no transmitted frame.
      - The RTL and the model both lose lock at the same points. In the model,
@@ -218,9 +223,14 @@ Weaknesses
      - ``timing_slip_commit`` places its commit so that it applies at
        ``E + 1``, which does not hold the move back. Only the ``frame_sync``
        unit test covers the held case.
-   * - The top-level tests were not all rerun with the timing slip rule.
-     - ``uw_slip``, ``timing_slip``, ``handover_dip`` and ``irq`` on the small
-       build and ``qpsk_sps4`` on the large build pass.
+   * - The top-level tests were not all rerun with the timing slip rule and
+       the carrier handover together.
+     - ``uw_slip``, ``uw_slip_bp``, ``irq``, ``commit_uw``, ``commit_sps``,
+       ``8psk_phases_small``, ``timing_slip``, ``timing_slip_commit``,
+       ``handover_dip`` and ``iso8`` on the small build and ``qpsk_sps4``,
+       ``mod_change``, ``input_step_30db`` and ``restart_bp`` on the large
+       build pass at their default seeds. ``handover_step_frame`` and
+       ``handover_step_word`` fail as listed above.
    * - ``timing_slip`` moves a frame start only at the end of a frame, so no
        released frame holds the shift inside its payload.
      - A timing slip inside a payload shifts the rest of that frame, which is

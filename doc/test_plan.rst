@@ -211,18 +211,12 @@ Top-level tests
      - As ``input_step_30db``, with full delivery, every frame outside the
        1,024 symbols after the steps within the frame bound, no slip flag in
        the RTL or the model, the counters equal to the model's, so ``SLIPS``
-       reads 0, and ``LOSSES`` 0, since the channel must stay in LOCK. On the
-       RTL and model of this release channels 0 and 2 slip for the rest of the
-       run (``SLIPS`` 11 and 7), channel 2 first releases three frames shifted
-       by one symbol and loses lock, and channel 1 slips once.
+       reads 0, and ``LOSSES`` 0, since the channel must stay in LOCK.
    * - ``handover_step_word``
      - The channels of ``handover_step_frame`` with the step inside the first
        unique word after the lock (channels 0 and 1, in its middle) or inside
        the second (channel 2 in its first quarter, channel 3 in its last)
-     - As ``handover_step_frame``. On the RTL and model of this release
-       channel 1 releases five frames that match no transmitted frame and
-       loses lock, channel 3 releases one such frame, and channels 0 and 2
-       agree with the model in only 99.36% and 99.21% of their bits.
+     - As ``handover_step_frame``.
    * - ``handover_dip``
      - The channels of ``handover_step_frame`` at a constant level, channel 2
        8PSK at 16 dB and channel 3 BPSK, with Es/N0 at -10 dB over exactly the

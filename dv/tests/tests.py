@@ -662,8 +662,8 @@ TESTS = [
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
                     "--ser-skip", "13700-35500"],
         ci=True,
-        known_issue="a 30 dB step in the frames after the lock makes channels 0 and 2 slip for "
-                    "the rest of the run and channel 2 lose lock",
+        known_issue="after the step channel 2 reads UW_MISSES 1 where the model counts 2, with "
+                    "the same frames released",
     ),
     dict(
         name="handover_step_word",
@@ -679,8 +679,8 @@ TESTS = [
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
                     "--ser-skip", "16600-38000"],
         ci=True,
-        known_issue="a 30 dB step inside the unique words after the lock releases unaligned "
-                    "frames and makes channel 1 lose lock",
+        known_issue="after the step the model misses three unique words of channel 1 and moves "
+                    "its frame timing, where the RTL misses none and releases two more frames",
     ),
     dict(
         name="handover_dip",
