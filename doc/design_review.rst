@@ -9,7 +9,16 @@ that covers the fix, or says plainly that none does yet. Later changes to the
 architecture get the same review and add rows here. Rows R5 to R7 come from a
 review of the RTL of the held commit, and the fixes of all three are made. Rows
 R8 and R9 come from a reading of the switch beat and its sessions, worked
-through by hand on the RTL, and both are fixed.
+through by hand on the RTL, and both are fixed. Row R10 comes from the target 3
+trials after lock and changes the carrier handover. Rows R11 to R16 come from a
+review of a first form of that change, which held the carrier for one frame,
+worked through on the specification with a copy of the reference model and a
+symbol-level simulation of its formulas. Their fixes are in the
+specification. Rows R17 to R19 come from a review of the two-frame handover,
+worked through on the specification with an implementation of it in a copy of
+the reference model and a symbol-level simulation. Their fixes are in the
+specification. Rows R20 and R21 come from the same review, and neither is
+caused by the handover. Rows R22 to R25 come from it as well and are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -310,3 +319,310 @@ through by hand on the RTL, and both are fixed.
        so that the fault of R8 does not stop it first, fails because channel
        16 reads ``RESTART_BUSY`` as 0 after its session. The control checker
        asserts 255 cycles between two pulses of one channel.
+   * - R10
+     - QPSK at Es/N0 6 dB, offset -0.0025 cycles per symbol, target 3 seed 48.
+       The frequency loop stands at -0.0107 at the search hit, and the estimate
+       from the quarters of the first unique word leaves 0.003 cycles per
+       symbol. The phase loop in the acquisition gear pulls in about 0.0004 at
+       6 dB and the tracking gear less than 0.0002, so the channel slips at
+       frame after frame and loses lock after ``MISS_LIMIT`` misses. Over 300
+       trials from seed 1 the first estimate leaves more than 0.002 in 10% of
+       them, and 107 of the 300 slip more than twice within 24 frames after
+       lock.
+     - Misses target 3, symbol errors in LOCK
+     - The carrier stays in hold mode for two frames after VERIFY. The two
+       unique words that follow refine the frequency from the phase turned
+       over the first frame, and the phase loop starts only then (see the
+       specification, Carrier handover). Rows R11 to R16 shape the rule.
+     - Unit test ``frame_sync``, the handover on every channel and its cases
+       in a fourth instance. On the RTL before the handover the test fails at
+       the first mode post of channel 0. The target 3 trials of the reference
+       model with the handover are not run yet.
+   * - R11
+     - QPSK at 6 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256, with the turn count
+       taken from half of the quarter estimate of one refinement word. The
+       count is right only while it lies within ``1 / (2 L)`` of the error
+       left by ``df``, 2.3 times the spread of the difference, so about 2% of
+       refinements take the wrong turn. The carrier is then ``1 / L`` off, the
+       unique words are still found, and the channel slips at frame after
+       frame for the rest of the session.
+     - Data corruption, misses target 3
+     - The turn count comes from ``(df2 + df3) / 3`` over two held frames,
+       which takes the wrong turn in 0.52% of refinements at these settings
+       (``python3 scripts/refine_budget.py``). Two slips after the refinement
+       restart it (see R18).
+     - ``python3 scripts/refine_budget.py`` for the rate. Unit test
+       ``frame_sync``, a refinement with a turn count of -1 after a phase jump
+       in the VERIFY unique word.
+   * - R12
+     - ``FRAME_LEN`` 512 or more, ``UW_LEN`` 16, or BPSK at 4.3 dB. The window
+       of the turn count is ``1 / L`` wide and the spread of the quarter
+       estimates does not shrink with ``L``, so 25% of refinements take the
+       wrong turn at ``FRAME_LEN`` 512 and 44% at ``UW_LEN`` 16 (6 dB).
+     - Data corruption at legal settings
+     - The refinement is used only up to a largest ``FRAME_LEN`` per
+       ``UW_LEN`` and modulation, which keeps the wrong turns at or below
+       0.6% at 6 dB (13 dB for 8PSK). Outside it the handover is direct, as
+       before the refinement. BPSK at 4.3 dB takes 2.3% wrong turns within the
+       range, which the restarts catch.
+     - ``python3 scripts/refine_budget.py`` checks every limit. Unit test
+       ``frame_sync``, the direct handover for QPSK at ``FRAME_LEN`` 512 and
+       the refined one for 8PSK at 512.
+   * - R13
+     - A commit applied at ``E + 1`` of the VERIFY unique word changes
+       ``UW_LEN`` (16 to 64, ``FRAME_LEN`` 128). The two word centres are then
+       ``L + (N1 - N2) / 2`` apart and not ``L``, so ``dfr`` keeps a fifth of
+       the error.
+     - Slips after lock
+     - The refinement divides by the distance ``D`` between the word centres,
+       taken from the expected ends and the ``UW_LEN`` of both words. Row R17
+       then keeps the fields constant during a refinement.
+     - Unit test ``frame_sync``, the held commit of channel 3 (see R17).
+   * - R14
+     - A 30 dB input step in the frame between the two unique words sets the
+       level flag although neither word is touched, so the phase loop starts
+       with the whole error of ``df``. A step inside the refinement word is
+       not seen by the flag, because the hold reaches only the outputs of
+       block ``c + 2``, and clipped outputs turn the count.
+     - Slips after lock
+     - The flag comes only from the windows of the three unique words, with
+       held and large outputs counted, and from held outputs in the 96
+       symbols after each window. A flag set by the second refinement word
+       restarts the refinement there, and one set after it restarts it at the
+       next found unique word. Row R19 changes the large test to saturation.
+     - Unit test ``frame_sync``, the hold in and after the second refinement
+       word, saturated outputs in the VERIFY unique word and a hold between
+       the words that does not count. ``input_step_30db`` steps long after the
+       refinement, and no top-level test steps inside it yet.
+   * - R15
+     - The refinement unique word is missed and ``MISS_LIMIT`` is more than 1.
+       The carrier has turned for a frame in hold, the phase loop starts at an
+       arbitrary orientation, the frame after the miss is released with that
+       rotation, and the next unique word counts a slip that never happened.
+     - Data corruption
+     - A miss in a hold stage keeps the hold and releases nothing, and the
+       next found unique word restarts the refinement. The miss still counts
+       toward ``MISS_LIMIT``.
+     - Unit test ``frame_sync``, a first refinement word sent without its
+       unique word.
+   * - R16
+     - A held commit whose apply symbol ``A`` follows a found refinement
+       unique word. Apply at the unique word said that the frame from ``A``
+       is output, but the frame sync does not release it.
+     - Wrong specification
+     - Apply at the unique word now names every unique word whose payload is
+       not released, and the first frame with the new fields is then the next
+       released frame.
+     - Not covered by a test.
+   * - R17
+     - A commit applied at ``E + 1`` of the VERIFY unique word raises
+       ``UW_LEN`` from 24 to 64 and ``FRAME_LEN`` to 720. The refinement words
+       then measure the error far more precisely than the first estimate
+       left it, ``(df2 + df3) / 3`` gives the first estimate too much weight,
+       and 27% of refinements take the wrong turn at 6 dB (8.8% at
+       ``FRAME_LEN`` 464, 52% for 8PSK from 16 to 64 at ``FRAME_LEN`` 1576).
+     - Data corruption at a legal commit
+     - A commit applied in Hold 1 or Hold 2 moves the channel to Wait, so the
+       three words of a refinement share their fields, and the restart word
+       chooses the handover again from the new fields.
+     - Unit test ``frame_sync``, held instance, channel 3 commits a
+       ``FRAME_LEN`` of 160 that applies right after its VERIFY unique word.
+       On a copy of the RTL before the fix the test fails at that channel.
+   * - R18
+     - A wrong turn with the recovery at two slips in a row. The phase loop
+       follows part of the ``1 / FRAME_LEN`` error and slips only every
+       second to tenth unique word, so the restart came 14 to 45 frames after
+       the refinement in three traced target 3 trials, with every frame in
+       between released.
+     - Data corruption, misses target 3
+     - Two slips within four found unique words move the channel to Wait, and
+       so do three quarter estimates in a row beyond ``3 / (4 L8)`` with one
+       sign, which catch a wrong turn whose unique words show no slip at all.
+       The text states that frames released before the restart can carry
+       rotated symbols.
+     - Unit test ``frame_sync``, two slips two unique words apart and a ramp
+       of one cycle per frame that shows no slip. Wrong turns whose slips
+       come ten frames apart and whose quarter estimates stay within the
+       bound are not covered and still release slipped frames.
+   * - R19
+     - Noise alone reaches twice ``A_ref`` on 0.5% to 3.6% of unique words at
+       6 dB and at 4.3 dB, which set the level flag in 7 of 200 target 3
+       trials at a constant level. A flag from the second refinement word
+       also came back from the restart word's own window, so one noise sample
+       withheld six frames.
+     - Withheld frames, no corruption
+     - Only a saturated output (a component at -2048 or 2047) or the level
+       hold sets the flag, and a flagged second refinement word moves the
+       channel to Wait, so the restart takes a word a frame later.
+     - Unit test ``frame_sync``, saturated outputs and the hold in the
+       windows. No test checks that noise alone leaves the flag clear.
+   * - R20
+     - A 30 dB input step inside the VERIFY unique word, the first hold frame
+       or a refinement word, QPSK at 10 dB with the Input level conditions.
+       In 4 of 32 traced step cases the symbol timing moved by one symbol
+       after the step, the next three unique words were missed in the hold
+       stages and the channel lost lock. The reference model without the
+       handover loses lock in the same four cases and releases three wrong
+       frames in each.
+     - Loss of lock after a level step
+     - Not fixed by the handover. The cause is the one-symbol timing slip, and
+       the fix is a move of the frame position at a miss that applies in the
+       hold stages as in every other stage of LOCK, with the moved miss
+       sending the channel to Wait.
+     - Not covered. No top-level test steps the level inside the refinement.
+   * - R21
+     - QPSK at 6 dB outside the refinement limits (``UW_LEN`` 32 and
+       ``FRAME_LEN`` 512, or ``UW_LEN`` 16). The direct handover is the
+       handover that slips after lock before this change. In a copy of the
+       reference model with the handover, 32 of 100 trials slip after lock at
+       ``FRAME_LEN`` 512 and 15 of 20 at ``UW_LEN`` 16 with ``FRAME_LEN``
+       128.
+     - Misses target 3 outside the limits
+     - Not fixed. A refinement on a baseline shorter than a frame, for
+       example from the ``M``-th power of the payload in the first held
+       frame, would be needed for long frames. The text and the known issues
+       state that the direct handover slips.
+     - ``python3 scripts/refine_budget.py`` gives the share of sessions that
+       start outside the pull-in range. No top-level test runs the direct
+       handover.
+   * - R22
+     - A channel locked at ``UW_LEN`` 32 and ``FRAME_LEN`` 256 takes
+       ``FRAME_LEN`` 1024 by a held commit in Track, and its next restart
+       refines with the new length (48% wrong turns at 6 dB).
+     - Data corruption at a legal commit
+     - Each restart word chooses the handover again from its own fields, so
+       it takes the direct handover there. The signs of a wrong turn are not
+       taken while the active fields lie outside the table, so a commit in
+       Track does not bring a channel from its running phase loop to the
+       direct handover.
+     - Unit test ``frame_sync``, held instance, channel 4 commits a
+       ``FRAME_LEN`` of 512 in Track and then slips at two unique words in a
+       row, which must not restart the refinement. On a copy of the RTL
+       without the range condition the test fails at that channel. No case
+       restarts into the direct handover after such a commit.
+   * - R23
+     - The budget of the refinement started the first refinement word at the
+       exact phase ``e D``, without the phase error of the first unique word
+       that the VERIFY step carries. The right-turn percentiles were low by
+       about 1.5 times.
+     - Documentation
+     - ``scripts/refine_budget.py`` carries the phase error and the table was
+       made again (p90 0.000098 and p99 0.000155 at 6 dB). The wrong-turn
+       rates did not change beyond their spread.
+     - ``python3 scripts/refine_budget.py``.
+   * - R24
+     - BPSK at its SER 1e-2 point (4.32 dB), ``UW_LEN`` 32, ``FRAME_LEN`` 256,
+       with the sign of a wrong turn at a bound of ``1 / (2 L8)``. The
+       quarter estimate (rms 0.0015) passes the bound with one sign three
+       times in a row at 1.5e-3 of the unique words, so a channel with the
+       right turn count restarts about once per 150,000 symbols, and each
+       restart withholds four frames. In a model run the withheld frames
+       cost 1.3 dB of the SER at target 2.
+     - Misses target 2 for BPSK
+     - The bound is ``3 / (4 L8)``, which gives 3.0e-5 at that point and at
+       most 8.9e-7 for QPSK at 6 dB (``python3 scripts/refine_budget.py``).
+       The text gives the rate at every SER 1e-2 point.
+     - ``python3 scripts/refine_budget.py`` prints the rates. No target 2
+       run with the handover.
+   * - R25
+     - The level flag is set after the second refinement word and the next
+       unique word is missed. The channel stayed in Pull-in and released the
+       frame after the miss, although the refinement may have come from a
+       clipped word.
+     - Data corruption, one frame
+     - A miss in Pull-in with the level flag set moves the channel to Wait
+       and withholds its frame.
+     - Unit test ``frame_sync``, a hold after the second refinement word
+       followed by a missed unique word.
+   * - S1
+     - ``UW_LEN`` 16 with the reset pattern and ``SEARCH_TH``, after a
+       one-symbol timing slip in LOCK. The hard metric passes the search
+       threshold in about 6% of the windows that end one symbol after the
+       word (BPSK at 4.32 dB) and in about a quarter of the windows that hold
+       data only. ``H_E`` then confirms a shifted frame and releases it, and a
+       wiped unique word moves the frame timing in up to a third of its
+       misses.
+     - Data corruption and lost frames
+     - The hard decisions are used only for a unique word of 32 symbols or
+       more. For a shorter word the payload after every missed unique word is
+       withheld and the frame timing never moves.
+     - Unit test ``frame_sync``, framing shift channel 5 (``UW_LEN`` 16, a
+       word missed by a half-cycle carrier jump in its middle while its hard
+       decisions hit, then the word one symbol early: five misses, every frame
+       after them withheld, no move), and the assertion ``a_miss_release`` of
+       the shift test checker.
+   * - S2
+     - QPSK at 10 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256, a timing slip 20
+       symbols into a unique word in LOCK. The word is still found, its last
+       quarters look like a phase jump, and ``C_J`` rounds to ``k = 2``: a
+       false SLIP event, a 180-degree step, and the payload released shifted
+       with the slip flag. The next word is missed and the timing moves, and
+       the word after it counts a second false slip.
+     - Data corruption and a wrong ``SLIPS`` count
+     - A jump in LOCK counts only when ``|C_J| / N_J`` is at least half the
+       amplitude of the last found unique word (three quarters since S6).
+       Otherwise the word posts no
+       step and counts no slip, the estimates stay, and the payload that
+       follows is withheld. The next unique word is then missed and tested
+       for a shift. A slip whose shifted quarters still keep half the
+       amplitude is not caught, nor is a slip in the second half of a 64-symbol
+       word, which is found with no jump at all. The frame after such a word is
+       released shifted (see the known issues).
+     - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped
+       inside the word that ends at 1892: found with a jump that does not
+       count, no step and no slip, that frame and the next withheld, the
+       timing moved at 2150, the later frames released), and the assertions
+       ``a_unconfirmed_no_slip`` and ``a_unconfirmed_withheld``.
+   * - S3
+     - BPSK at 4.32 dB, 2.80 samples per symbol, ``UW_LEN`` 64 and
+       ``FRAME_LEN`` 512 in LOCK. The timing moves by two symbols within one
+       frame, the shift test at one symbol either side finds nothing, and the
+       lock is lost after three misses, which also costs the symbol error rate
+       point.
+     - Loss of lock, missed target
+     - The shift test covers the offsets -2 to +2 and decides at ``E + 2``. It
+       moves by the one offset whose hard metric passes the search threshold,
+       and moves nothing when none or several do. A net slip of more than two
+       symbols still ends the lock.
+     - Unit test ``frame_sync``, framing shift channel 7 (the word two symbols
+       early, moved by -2 at 1894), and the assertions ``a_move_one_offset``
+       and ``a_move_taken``.
+   * - S4
+     - A slip just before a unique word while a held commit waits for its
+       apply symbol. Any decided commit held the move back, so with ``A = E +
+       1`` the slip cost one more frame, and with ``A = E + FRAME_LEN + 1`` the
+       move was held back at both misses before ``A`` and the third miss lost
+       the lock.
+     - Loss of lock
+     - The move is decided at ``E + 2`` and held back only by an apply symbol
+       still ahead, so a commit applied at ``E + 1`` no longer delays it, and
+       with ``A = E + FRAME_LEN + 1`` the move comes at the second miss. The
+       remaining cost, one more frame or the lock at ``MISS_LIMIT`` 2, is
+       listed in the known issues.
+     - Unit test ``frame_sync``, framing shift channel 7 (commit applied at
+       1893, move at 1894) and channel 3 (apply symbol 2149, move held back at
+       1894 and made at 2150).
+   * - S5
+     - A move raises no event and counts only in ``UW_MISSES``, so firmware
+       cannot tell a timing slip, after which a frame is missing at the
+       output, from a miss caused by noise, after which the frame may be
+       delivered.
+     - Minor
+     - Not fixed. A counter of moves or withheld frames needs a new register
+       in the control unit, the register header and the register tests, which
+       this change left alone. It is listed in the known issues.
+     - None
+   * - S6
+     - QPSK at 10 dB, ``UW_LEN`` 32, ``FRAME_LEN`` 256, a timing slip 20
+       symbols into a unique word in LOCK. The shifted last quarter of the
+       reset pattern keeps about half the amplitude one symbol off, so the
+       jump passed the half-amplitude test of S2: a false slip and step, the
+       frame released shifted, and a second false slip at the next found
+       word, which with the carrier handover also restarts the refinement.
+     - Data corruption and a wrong ``SLIPS`` count
+     - The quarters after a jump must keep three quarters of the last
+       amplitude. A true slip part-way through the last quarter can fail the
+       test and is then counted a frame late.
+     - Unit test ``frame_sync``, framing shift channel 6 (a symbol dropped 20
+       symbols into the word that ends at 1892, no slip counted, that frame
+       and the next withheld).

@@ -437,7 +437,9 @@ discriminator, whose gain grows with the eighth power of the amplitude for
 QPSK, would throw the carrier loop far beyond its range.
 
 Every on-time output also carries a level hold, which the timing back and the
-carrier back obey and the frame sync ignores. The hold is set for the on-time
+carrier back obey. The frame sync uses it, with saturated outputs, only to
+judge a frequency refinement (see Carrier handover). The hold is set for
+the on-time
 outputs of block ``c + 2`` when the update computed from block ``c``, from
 block 11 on, exceeds 1/2 in magnitude after rounding, that is when the mean
 power of block ``c`` lies more than about 6 dB from ``A_ref^2``. Blocks 0 to
@@ -511,6 +513,137 @@ per symbol and carries over from frequency to phase mode. The back writes
 ``F_j`` into the carrier ring for symbol ``j``. In hold mode the integrator
 stays as it is and ``F_j = I_j``. Frequency mode is the mode at the session
 start. Mode changes come from the frame sync at a posted symbol.
+
+Acquisition hands the carrier over from the frequency loop to the phase loop
+in steps that the frame sync posts (see Carrier handover). The frequency loop
+runs until the search hit, and the loop is in hold mode from there on. The
+first unique word found in VERIFY gives a frequency estimate from its
+quarters. In the refined handover the two unique words after it refine that
+estimate from the phase that the held carrier turned in between, and the
+phase loop starts only then, in phase acquisition mode for one frame and then
+in phase tracking mode. In the direct handover the phase loop starts after
+the first unique word.
+
+A decision-directed loop pulls in a frequency error without a slip only
+within its lock-in range, which shrinks with the modulation order because the
+detector repeats every ``1 / M`` cycle. The table gives the frequency error
+left at each step for QPSK under the target 3 conditions (Es/N0 6 dB, carrier
+offsets spread evenly from -5% to +5% of the symbol rate, 200 ppm, 4 samples
+per symbol, -20 dBFS, 300 trials from seed 1, ``FRAME_LEN`` 256 and
+``UW_LEN`` 32). The figures come from a run of the reference model before
+the refinement was added to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frequency error in cycles per symbol
+     - Median of the magnitude
+     - 90th percentile
+     - 99th percentile
+     - Largest
+   * - Frequency loop at the search hit
+     - 0.0082
+     - 0.0148
+     - 0.0178
+     - 0.0186
+   * - After the estimate of the first unique word
+     - 0.00084
+     - 0.0021
+     - 0.0033
+     - 0.0039
+
+The lock-in range below is the largest frequency error, of 0.0002, 0.0004,
+0.0006, 0.0008, 0.001, 0.0015, 0.002, 0.003, 0.004 and 0.006 cycles per
+symbol, that at least 90% of 200 loops pull in without a slip. Each loop starts
+with ``I`` at 0 and a random phase inside the decision region of one point,
+runs on symbols alone with the 16-symbol loop delay and the reset value of
+``CLOOP`` rounded to the register fields, and is judged after 1,024 symbols
+(2,048 in phase tracking mode). A dash means that 0.0002 is already out of
+range. The noisy columns use the Es/N0 at which each modulation reaches an SER
+of about 1e-2, and 6 dB for QPSK.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gear
+     - BPSK, no noise
+     - BPSK, 4.3 dB
+     - QPSK, no noise
+     - QPSK, 6 dB
+     - 8PSK, no noise
+     - 8PSK, 13 dB
+   * - Phase tracking
+     - 0.0010
+     - 0.0006
+     - 0.0008
+     - ``-``
+     - 0.0004
+     - ``-``
+   * - ``C_BOOST`` 1
+     - 0.0020
+     - 0.0010
+     - 0.0015
+     - 0.0002
+     - 0.0008
+     - 0.0002
+   * - ``C_BOOST`` 2 (reset value)
+     - 0.0040
+     - 0.0015
+     - 0.0020
+     - 0.0004
+     - 0.0010
+     - 0.0002
+
+The error after the first unique word lies outside the range of every gear at
+6 dB in most trials, so a phase loop started there slips from frame to frame.
+In the same run, 107 of the 300 trials turned their phase by a quarter cycle
+more than twice in the 24 frames after lock. The refinement leaves an error
+within the range of the acquisition gear unless it takes the wrong whole turn,
+which leaves about ``1 / FRAME_LEN`` that no gear pulls in. At 6 dB the
+tracking gear pulls in 0.0002 in only 86% of the loops, so the refinement and
+one frame of the acquisition gear must both come before it.
+
+The table gives the error left by the refinement at ideal timing, with the
+offset at the search hit spread evenly over +-0.015 cycles per symbol and
+50,000 trials per row, from ``python3 scripts/refine_budget.py``. The phase
+error of the first unique word is carried into the refinement words, as the
+step at its ``S`` carries it. A trial counts when all three unique words pass
+the found test at the reset ``VERIFY_TH``. The right-turn columns give the magnitude of the error over
+the trials with the right turn count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UW_LEN``, ``FRAME_LEN``, Es/N0
+     - Error after the first unique word, rms
+     - Wrong turns
+     - Right turns, 90th percentile
+     - Right turns, 99th percentile
+   * - 32, 256, 6 dB
+     - 0.00121
+     - 0.52%
+     - 0.000098
+     - 0.000155
+   * - 32, 256, 4.3 dB
+     - 0.00149
+     - 2.34%
+     - 0.000119
+     - 0.000192
+   * - 16, 128, 6 dB (direct handover)
+     - 0.00352
+     - 5.54%
+     - 0.000263
+     - 0.000411
+   * - 32, 512, 6 dB (direct handover)
+     - 0.00122
+     - 16.20%
+     - 0.000049
+     - 0.000078
+
+The last two rows show why the refinement is limited to the range given under
+Carrier handover. A wrong turn is caught by the recovery described there, at
+the cost of the frames released with slips before it and four frames that
+are not released.
 
 Loop delay
 ----------
@@ -674,8 +807,10 @@ conj(P_{m-1})`` and finds a jump at ``m`` when ``2^s |Im D_m| > Re D_m``, with
 ``s`` = 0, 1 and 2 for BPSK, QPSK and 8PSK. This is a turn of more than
 ``atan(2^-s)`` (45, 26.6 and 14.0 degrees) from one quarter to the next, a
 little more than a quarter of the smallest slip of the modulation. ``J`` is
-the last boundary with a jump, and 0 when there is none. In VERIFY ``J`` is
-always 0. The quarters from ``J`` on give::
+the last boundary with a jump, and 0 when there is none. ``J`` is always 0 in
+VERIFY, in the hold stages of the carrier handover and in its Pull-in stage
+while the level flag is set (see Carrier handover). The quarters from ``J`` on
+give::
 
    C_J = P_J + ... + P_3          N_J = (4 - J) N / 4
 
@@ -687,17 +822,21 @@ always uses the whole ``C``. When the unique word is found:
 * In VERIFY: the frequency error is ``df = arg(sum_{m=1..3} P_m conj(P_{m-1})) /
   (2 pi N / 4)`` cycles per symbol and the phase at ``E`` is ``ph = arg(C) / (2
   pi) + df (N - 1) / 2``. The frame sync posts a phase step for ``S = E + 24``
-  with phase ``ph + df * 24`` and frequency ``df``, switches the carrier back to
-  phase acquisition mode at ``S`` and moves to LOCK. Because the unique word is
-  known data, ``arg(C)`` has no M-fold ambiguity.
+  with phase ``ph + df * 24`` and frequency ``df`` and moves to LOCK. Because
+  the unique word is known data, ``arg(C)`` has no M-fold ambiguity. The mode
+  of the carrier back from ``S`` on is set by the handover (see Carrier
+  handover).
 * In LOCK: the residual phase ``ph = arg(C_J) / (2 pi)`` is rounded to the
   nearest multiple ``k / M``. A nonzero ``k`` is a cycle slip. For BPSK and
   QPSK the frame sync posts a phase step of ``k / M`` when ``k`` is nonzero,
   and for 8PSK a step of ``ph`` at every found unique word, both for ``S = E +
   24``. It rotates the payload symbols ``E + 1 .. S - 1`` by the same amount
-  itself, since they passed the carrier front before the step. At the first
-  unique word found in LOCK the carrier back switches to phase tracking mode
-  and the timing back to tracking gains, both at ``S``.
+  itself, since they passed the carrier front before the step. The unique
+  words of the refinement and a restart word are handled as stated under
+  Carrier handover instead.
+
+At the first unique word found in LOCK, whatever its part in the handover, the
+timing back switches to tracking gains at ``S``.
 
 A cycle slip is counted once, at the found unique word in LOCK whose ``k`` is
 nonzero. That unique word advances ``SLIPS`` by one, raises one SLIP event and
@@ -719,10 +858,400 @@ counted, and after ``MISS_LIMIT`` consecutive misses the channel returns to
 SEARCH. The carrier loop then restarts at ``S``: frequency mode, integrator 0,
 ``f_off`` 0, acquisition gains for the timing loop.
 
-In LOCK the payload after each expected unique word is released to the demapper,
-with the frame start flag on its first symbol, except for the payload that
-follows the unique word that moved the channel into LOCK. A frame whose unique
-word was missed is still released while the channel stays in LOCK.
+In LOCK the payload after each expected unique word is released to the
+demapper, with the frame start flag on its first symbol. The exceptions are
+the payload after the unique word that moved the channel into LOCK, after each
+unique word of the refinement, after a restart word and after a unique word
+missed in a hold stage (see Carrier handover). A frame whose unique word was
+missed in the pull-in or track stage is released while the channel stays in
+LOCK.
+
+The timing loop can slip by a whole symbol in LOCK, mostly at low Es/N0.
+Every later unique word then ends a symbol or two before or after its expected
+end, where the soft correlation misses it, and the payload that follows is
+shifted. The hard-decision correlator of SEARCH runs in every state, so the
+frame sync tests a missed unique word with it. ``H_j`` is true when the metric
+``Lambda`` of the ``N`` symbols that end at ``j`` reaches the search
+threshold, with the fields in force at symbol ``j``. A unique word of 32
+symbols or more, missed at ``E`` in a way that leaves the channel in LOCK, is
+handled as follows:
+
+* When ``H_E`` is true, the alignment is confirmed and the payload that follows
+  is released, as above.
+* When ``H_E`` is false, the payload that follows is not released. If exactly
+  one of ``H_(E-2)``, ``H_(E-1)``, ``H_(E+1)`` and ``H_(E+2)`` is true, the
+  frame sync moves the frame timing by that offset ``d`` at ``E + 2``. The
+  next unique word is then expected to end ``d`` symbols away from the end
+  expected before the move, and the soft correlation window moves with it. If
+  none or more than one is true, the frame timing stays.
+
+The frame timing is not moved while a held commit of the channel waits for an
+apply symbol ``A`` later than ``E + 2`` that was decided at ``E + 2`` or
+earlier, which is the case ``A = E + FRAME_LEN + 1``. That apply symbol was
+placed from the old timing, so the move waits for the next miss, at ``A - 1``,
+and the slip costs one more frame, or the lock when ``MISS_LIMIT`` is 2. A
+commit applied at ``E + 1`` does not hold the move back. Its apply sets the
+next expected end from ``E`` with the new ``FRAME_LEN`` (see Apply at the unique
+word), and the move at ``E + 2`` is added to that end. Nothing is moved in
+VERIFY, at a found unique word or at a miss that returns the channel to
+SEARCH, so a move needs ``MISS_LIMIT`` of 2 or more. A net timing slip of more
+than two symbols between two unique words is not moved and ends the lock. A
+move leaves the carrier and timing loops, the amplitude, the noise estimate
+and the rotation as they were. It counts only as the miss that it follows, in
+``UW_MISSES``, and raises no event of its own. At the output it shows as one
+frame that is not delivered.
+
+The rule withholds a frame only where the soft and the hard correlation both
+miss an expected unique word, which at the SER 1e-2 points of the symbol error
+rate target happens almost only after a slip. In the reference model run of
+``ser_sps28.txt`` at seed 1 (``python3 -m dv.model.gen``), the QPSK and 8PSK
+channels at 8.22 and 13.55 dB miss none of the more than 500 unique words that
+each meets in LOCK, and the BPSK channel at 4.32 dB misses only the unique
+words after its two timing slips. A slip then costs one frame when the first
+missed unique word is found beside its expected end, and one more frame for
+each further miss.
+
+A timing slip inside a unique word can leave the word found with its last
+quarters one symbol off. Those quarters no longer correlate and look like a
+phase jump, and ``C_J`` would give a false cycle slip. A jump in LOCK (``J >
+0``) therefore counts only when ``A_J = |C_J| / N_J`` is at least three
+quarters of the amplitude ``A`` of the last found unique word. The quarters of
+the reset pattern keep about half of ``A`` one symbol off, and a true slip
+keeps all of it in the quarters after the jump. A found unique word whose jump
+does not count clears the miss count, sets the next expected end to ``E +
+FRAME_LEN`` and counts for the carrier handover as a found unique word with no
+slip. The frame sync posts no step for it, counts no slip, keeps ``A``,
+``sigma2`` and the rotation of the last found unique word, and withholds the
+payload that follows. The next unique word is then missed and tested as above. A true slip
+part-way through the last quarter can fail the test as well, and it is then
+counted at the next unique word, a frame late.
+
+Every frame released after a found unique word carries the rotation that the
+word shows. A timing slip in the payload, or in a unique word that is still
+found and whose jump counts or that shows no jump, is seen only at the next
+unique word, when the frame that follows the slip has been released. That
+frame's payload is shifted by one symbol from the slip on, and the rule cannot
+withhold it.
+
+The hard decisions are trusted only on a unique word of 32 symbols or more.
+For a shorter word the payload after every missed unique word is withheld and
+the frame timing never moves, so a slip there ends in a loss of lock as before.
+At ``UW_LEN`` 16 the reset pattern passes the search threshold for several
+percent of the windows one symbol after its own position and for a large share
+of windows that hold data only, so ``H_E`` would release shifted frames and a
+wiped unique word would move the timing. From 32 symbols on, the test still
+relies on a pattern whose hard metric one or two symbols away from its own
+position stays well below the search threshold, whatever the data next to it.
+With a pattern that correlates strongly at those offsets, a miss that no slip
+caused can move the frame timing, and the next unique word then moves it back
+at the cost of one more miss and one more frame.
+
+Carrier handover
+----------------
+
+The frame sync hands the carrier of a channel in LOCK over from the frequency
+loop to the phase loop in one of two ways, chosen at the VERIFY unique word
+and again at each restart word (below), from the ``MOD``, ``UW_LEN`` and
+``FRAME_LEN`` that are active for that word. The refined handover is used
+when ``FRAME_LEN`` is at most the limit in the table, and the direct handover
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UW_LEN``
+     - Largest ``FRAME_LEN``, BPSK and QPSK
+     - Largest ``FRAME_LEN``, 8PSK
+   * - 16
+     - none
+     - 200
+   * - 20
+     - none
+     - 272
+   * - 24
+     - 160
+     - 360
+   * - 28
+     - 208
+     - 456
+   * - 32
+     - 256
+     - 560
+   * - 36
+     - 304
+     - 664
+   * - 40
+     - 352
+     - 776
+   * - 44
+     - 408
+     - 904
+   * - 48
+     - 464
+     - 1024
+   * - 52
+     - 520
+     - 1160
+   * - 56
+     - 584
+     - 1296
+   * - 60
+     - 648
+     - 1432
+   * - 64
+     - 720
+     - 1576
+
+The limits keep the rate of wrong turns of the refinement at or below 0.6%
+at Es/N0 6 dB for BPSK and QPSK and at 13 dB for 8PSK, with the frequency
+error at the search hit within +-0.015 cycles per symbol.
+``python3 scripts/refine_budget.py`` checks every limit and fails when one
+exceeds 0.6%. At a lower Es/N0 the rate rises (2.34% for BPSK at 4.3 dB,
+``UW_LEN`` 32 and ``FRAME_LEN`` 256), and the recovery below catches the
+wrong turns. The figures hold for three unique words with the same fields,
+which the rule for held commits below ensures.
+
+Direct handover
+~~~~~~~~~~~~~~~
+
+The carrier back switches to phase acquisition mode at ``S`` of the VERIFY
+unique word or restart word, and the channel enters the pull-in stage below. The refinement,
+the level flag and the restarts are not used. The phase loop must then pull in
+the whole error left by the first unique word. At 6 dB that error exceeds the
+0.0004 cycles per symbol of the acquisition gear in 91% of sessions at
+``UW_LEN`` 16, 74% at 32 and 35% at 64 (``python3 scripts/refine_budget.py``),
+and such a session can slip at frame after frame until its phase loop has
+pulled the error in or ``MISS_LIMIT`` misses end the lock.
+
+Refined handover
+~~~~~~~~~~~~~~~~
+
+Each channel in LOCK is in one of the stages below. The stage is set at the
+VERIFY unique word and changes only at an expected unique word, with the new
+carrier mode taking effect at ``S`` of that word, or at the apply symbol of a
+held commit (below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Carrier back
+     - Entered at
+   * - Hold 1
+     - Hold mode
+     - The VERIFY unique word or a restart word
+   * - Hold 2
+     - Hold mode
+     - The first refinement word
+   * - Wait
+     - Hold mode
+     - A unique word missed in Hold 1, Hold 2 or Wait, or in Pull-in with the
+       level flag set, a flagged second refinement word, an apply symbol in
+       Hold 1 or Hold 2, or a sign of a wrong turn in Track
+   * - Pull-in
+     - Phase acquisition mode
+     - The second refinement word, or the VERIFY unique word or a restart
+       word in the direct handover
+   * - Track
+     - Phase tracking mode
+     - The first unique word found in Pull-in that is not a restart word
+
+At each expected unique word in LOCK the frame sync acts by stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unique word found
+     - Unique word missed
+     - Payload after it
+   * - Hold 1
+     - First refinement word. The frame sync keeps ``df2``, ``ph2`` and
+       ``D`` (below), posts no step and moves to Hold 2.
+     - Moves to Wait
+     - Not released
+   * - Hold 2
+     - Second refinement word. With the level flag set the frame sync posts
+       no step and moves to Wait. Otherwise it refines the frequency, posts
+       the step below, switches the carrier back to phase acquisition mode
+       and moves to Pull-in.
+     - Moves to Wait
+     - Not released
+   * - Wait
+     - Restart word
+     - Stays in Wait
+     - Not released
+   * - Pull-in
+     - With the level flag set in the refined handover, a restart word.
+       Otherwise handled as any unique word found in LOCK, and the carrier
+       back switches to phase tracking mode. Moves to Track.
+     - Stays in Pull-in. With the level flag set in the refined handover,
+       switches the carrier back to hold mode and moves to Wait.
+     - Released, except after a restart word or a miss that moves to Wait
+   * - Track
+     - Handled as any unique word found in LOCK. In the refined handover, the
+       word then switches the carrier back to hold mode and moves to Wait when
+       it is the second slip within four found unique words, or the third
+       quarter estimate in a row beyond the bound (both below).
+     - Stays in Track
+     - Released, except after a word that moves to Wait
+
+A held commit whose apply symbol ``A`` follows a unique word that left the
+channel in Hold 1 or Hold 2 moves the channel to Wait at ``A``, with no step
+and no mode change. The three unique words of a refinement therefore always
+share their ``UW_LEN``, ``FRAME_LEN`` and ``MOD``, and the restart word after
+the commit chooses the handover again from the new fields. The wrong-turn
+rates above hold only for words with the same fields. With a longer second
+word, for example, ``fc`` would give the first estimate too much weight.
+
+Every miss counts toward ``MISS_LIMIT`` as in any LOCK state, and
+``MISS_LIMIT`` consecutive misses return the channel to SEARCH from any stage.
+A miss in a hold stage keeps the carrier in hold mode and posts no step. The
+carrier has turned by an unknown phase since the last step, so a frame after
+a miss would carry symbols of any orientation and is not released.
+
+The first refinement word ends at ``E2`` and has ``UW_LEN`` ``N2``. The frame
+sync keeps its quarter estimate ``df2``, formed like ``df`` in VERIFY, its
+phase ``ph2 = arg(C) / (2 pi)`` and the distance between the centres of the
+two words::
+
+   D = E2 - E1 + (N1 - N2) / 2
+
+where ``E1`` and ``N1`` are the end and the ``UW_LEN`` of the VERIFY unique
+word or the restart word. At the second refinement word, which ends at
+``E3`` and has ``UW_LEN`` ``N3``, quarter estimate ``df3`` and phase ``ph3 =
+arg(C) / (2 pi)``::
+
+   fc  = (df2 + df3) / 3
+   n   = floor(D fc - ph2 + 1/2)
+   dfr = (ph2 + n) / D8
+
+``D8`` is ``D`` with every bit below its eight leading bits cleared, so ``D8
+= D`` up to 255. The frame sync posts a phase step for ``S = E3 + 24`` with
+phase ``ph3 + dfr ((N3 - 1) / 2 + 24)`` and frequency ``dfr``. No slip is
+counted at a refinement word.
+
+The VERIFY step leaves the residual phase at 0 at the centre of the VERIFY
+unique word. While the carrier is held, an error ``e`` left by ``df`` turns it
+by ``e D`` up to the centre of the first refinement word, and ``ph2``
+measures that turn modulo one cycle, so the whole turns ``n`` must come from a
+coarse estimate of ``e``. The error left by ``df`` has about the spread of one
+quarter estimate, and ``df2`` and ``df3`` measure ``e`` with that spread
+again. Of the estimates from these three, ``fc`` has the least spread,
+``1 / sqrt(3)`` of one quarter estimate. When ``D fc`` lies more than half a
+turn from ``D e``, ``n`` is wrong by one and ``dfr`` is off by about ``1 /
+D``. Because the fields cannot change during a refinement, ``D`` equals
+``FRAME_LEN``. The general form is given so that the computation does not
+depend on that rule.
+
+A restart word is handled like the VERIFY unique word: the frame sync forms
+``df`` and ``ph`` from its whole correlation and its quarters, posts a phase
+step for ``S = E + 24`` with phase ``ph + df * 24`` and frequency ``df`` and
+chooses the handover from the fields of the word. In the refined handover it
+switches the carrier back to hold mode at ``S``, when the carrier is not
+already there, and moves to Hold 1. In the direct handover it switches the
+carrier back to phase acquisition mode at ``S`` and moves to Pull-in. The
+VERIFY unique word posts no mode in the refined handover, because the carrier
+back has been in hold mode since the search hit. A restart word posts no step of ``k / M`` or of ``ph`` for 8PSK, rotates no
+payload symbols and counts no slip. A restart repeats the whole refinement
+from a new first estimate, because a phase step cannot remove a frequency
+error.
+
+Either of two signs of a wrong turn moves a channel in Track to Wait, and the
+next unique word found there restarts the refinement. Only unique words found
+in Pull-in or Track since the last VERIFY or restart word count, and misses
+are skipped. The signs are not taken while the ``MOD``, ``UW_LEN`` and
+``FRAME_LEN`` active for the word lie outside the table, because the restart
+would then choose the direct handover, which pulls in less than the phase
+loop that is already running.
+
+* A slip, when one of the three unique words found before it also had a
+  nonzero ``k``.
+* A quarter estimate, formed like ``df`` in VERIFY, that exceeds ``3 / (4
+  L8)`` in magnitude, when the quarter estimates of the two unique words found
+  before it also exceeded it with the same sign. ``L8`` is ``FRAME_LEN`` with
+  every bit below its eight leading bits cleared.
+
+The word that moves the channel to Wait is counted and stepped like any other,
+and its frame is not released, so its slip flag is not seen. The restart waits
+for the next unique word, because the slip is known only from ``C_J`` and the
+restart takes ``J`` = 0.
+
+After a wrong turn the phase loop follows part of the error, so its slips come
+every few frames rather than at every unique word, and a rule of two slips in
+a row would wait for tens of frames. A wrong turn that the phase loop does not
+pull in at all turns the carrier by about one cycle per frame, so the unique
+words can show ``k`` = 0 while every payload symbol between them is rotated.
+The quarter estimate then lies near ``+-1 / FRAME_LEN`` at every unique word,
+which the second rule catches. Every frame released before the restart can
+carry rotated symbols, and the restart itself withholds four frames.
+
+Two slips, rather than one, are needed because a slip of the phase loop can
+also come from noise in a channel with the right turn count. Likewise a single
+quarter estimate beyond the bound is no sign of a wrong turn, and the bound
+lies at three quarters of the error of a wrong turn rather than at half of it,
+because at the SER 1e-2 point of BPSK (4.32 dB) the quarter estimate of a
+32-symbol unique word spreads over most of ``1 / (2 L8)``. The table gives,
+for a channel with the right turn count, the share of unique words whose
+quarter estimate exceeds ``3 / (4 L8)`` with a given sign and the share at
+which three in a row do so, from ``python3 scripts/refine_budget.py``. Each
+such case restarts the refinement with no need and withholds four frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0, ``UW_LEN``, ``FRAME_LEN``
+     - One estimate beyond the bound
+     - Three in a row
+   * - 4.32 dB, 24, 160
+     - 2.2%
+     - 2.2e-5
+   * - 4.32 dB, 32, 256
+     - 2.5%
+     - 3.0e-5
+   * - 4.32 dB, 64, 720
+     - 2.1%
+     - 1.9e-5
+   * - 6 dB, 32, 256
+     - 0.76%
+     - 8.9e-7
+   * - 8.22 dB, 32, 256
+     - 0.075%
+     - 8.4e-10
+   * - 13.55 dB, 32, 560
+     - 0.34%
+     - 7.6e-8
+   * - 13.55 dB, 16, 200
+     - 0.41%
+     - 1.4e-7
+
+The level flag marks a refinement that may come from outputs clipped or
+scaled by a step of the input level. The frame sync clears it at the end of
+the VERIFY unique word and of each restart word, and then sets it when:
+
+* an on-time output inside the window ``E - N + 1 .. E`` of the VERIFY
+  unique word, a restart word or a refinement word carries the level hold or
+  has a component at the limit of the 12-bit output (-2048 or 2047), or
+* an on-time output ``E + 1 .. E + 96`` after the end of such a window
+  carries the level hold.
+
+The outputs of the window of the VERIFY or restart word itself count after
+the clear. A hold that follows a step inside a window reaches the outputs of
+block ``c + 2`` or ``c + 3``, up to 96 on-time outputs after the step, which
+the second rule covers. Outputs outside these windows do not set the flag,
+because the carrier is held there and the refinement measures phase on the
+unique words only. A flag set by the end of the second refinement word moves
+the channel to Wait, so that the restart takes a unique word whose own window
+lies a frame after the step. A flag set after it, by an output ``E3 + 1 ..
+E3 + 96``, makes the next unique word found in Pull-in a restart word, and a
+unique word missed in Pull-in moves the channel to Wait. The frame after the
+second refinement word is not released, so no frame that the refinement may
+have turned leaves before the restart.
+
+A saturated output, rather than the large test of the symbol gain, sets the
+flag, because noise alone reaches twice ``A_ref`` on a few percent of the
+unique words at the Es/N0 of the budget, while only a level step drives an
+output to the limit of the 12-bit output.
 
 Demapper and output FIFOs
 -------------------------
@@ -858,10 +1387,14 @@ is expected to end at ``A - 1 + FRAME_LEN`` with the new ``FRAME_LEN``,
 ``UW_LEN`` and pattern, and its payload ``A`` to ``A - 1 + FRAME_LEN - UW_LEN``
 is demapped with the new ``MOD`` and ``LLR_SHIFT``. In LOCK, the first output
 frame that uses the new fields is therefore the frame whose frame start flag is
-on symbol ``A``, unless the unique word that ends at ``A - 1`` is the one that
-moves the channel into LOCK, whose payload is never released. The miss count
-carries over, and the noise estimate of the unique word that ends at ``A - 1``
-is used for that frame as usual.
+on symbol ``A``. When the payload after the unique word that ends at ``A - 1``
+is not released, it is the next released frame instead. That is the case when
+the word moves the channel into LOCK, is a found or missed refinement word, is
+a restart word or is missed in the Wait stage (see Carrier handover). The miss
+count carries over, and the noise estimate of the unique word that ends at ``A
+- 1`` is used for that frame as usual. A commit applied while the channel is
+in Hold 1 or Hold 2 of the carrier handover moves the channel to Wait, so the
+refinement starts again with the new fields.
 
 Symbol ``A - 1`` is an expected end in every case but two: the decision was
 taken in SEARCH, or ``A`` is ``E + FRAME_LEN + 1`` and the frame sync returned
@@ -1470,11 +2003,15 @@ event or a global setting. ``#`` starts a comment.
    * - ``burst``
      - none
      - ``n`` beats of the channel in consecutive cycles, ``at`` lines only
+   * - ``shift``
+     - none
+     - ``+1`` or ``-1``: the next frame start moves one symbol later or
+       earlier, ``at`` lines only
 
 ``at T`` lines take effect at cycle ``T``. ``off`` clears ENABLE, ``on`` sets it,
 ``restart`` writes RESTART, and field changes write the shadow registers and
 COMMIT. Transmitter fields (``cfo``, ``sto``, ``esn0``, ``level``, ``phase``,
-``slip``) change the waveform at the first sample of the channel at or after
+``slip``, ``shift``) change the waveform at the first sample of the channel at or after
 ``T``. ``phase`` sets the carrier phase, while ``slip`` adds to it, so
 ``at 48900 ch 0 slip=45`` is an 8PSK cycle slip of one point. A change of
 ``mod``, ``rolloff``, ``uw`` or ``frame`` takes effect in the transmitter at a
@@ -1483,6 +2020,14 @@ after ``T``. Place such an event well inside a payload, so that this frame is
 also the one at which the committed fields take effect in the receiver. A new
 ``sps`` takes effect one frame later, because the receiver first releases the
 start of that frame at the old rate and then starts a new session.
+
+A ``shift`` acts at the end of the frame in which the channel's sample at
+``T`` falls. With ``+1`` the transmitter sends one extra random symbol of that
+frame's modulation after it, and with ``-1`` it leaves out the frame's last
+payload symbol. Every later unique word then ends one symbol after or before
+the position that the receiver expects, as after a timing slip of one symbol.
+The frame with the missing symbol keeps its length in the comparison, so its
+last payload symbol is the first symbol of the next unique word.
 
 ``start N`` holds every channel's input back until cycle ``N``. A burst
 starts with the channel's first beat at or after ``T`` and fills the next

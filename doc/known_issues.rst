@@ -55,11 +55,27 @@ Missed targets
    * - Target and best figure
      - Reason
    * - A locked channel at the target 3 conditions must not slip. In the
-       reference model 36 of 100 trials slip after lock and 2 lose lock within
-       20 frames (``python3 -m dv.model.acq --trials 100 --seed 1``).
-     - The frequency step taken in VERIFY from quarters of the unique word
-       leaves 0.001 to 0.003 cycles per symbol, more than the QPSK
-       decision-directed loop pulls in at 6 dB without a slip.
+       reference model without the carrier handover 36 of 100 trials slip
+       after lock and 2 lose lock within 20 frames (``python3 -m dv.model.acq
+       --trials 100 --seed 1``). In a version of the model with the handover
+       and the frame-position move for timing slips, 2 trials slip and 2
+       lose lock with the same command.
+     - Without the handover, the frequency step taken in VERIFY from quarters
+       of the unique word leaves 0.001 to 0.003 cycles per symbol, more than
+       the QPSK decision-directed loop pulls in at 6 dB without a slip. With
+       it, the two slipping trials are wrong turns of the refinement (about
+       ``1 / FRAME_LEN`` left), each caught after one slip and one restart
+       with two frames released wrong. The causes of the two losses of lock
+       were not traced in that run.
+   * - A locked channel must not slip also outside the refinement limits of
+       the carrier handover. In the reference model with the handover, QPSK
+       at 6 dB with ``UW_LEN`` 32 and ``FRAME_LEN`` 512 slips after lock in
+       32 of 100 trials (``python3 -m dv.model.acq --trials 100 --seed 1
+       --frame 512``).
+     - Outside the limits the handover is direct, and the error left by the
+       first unique word lies beyond the pull-in range of the phase loop in
+       74% of sessions at ``UW_LEN`` 32 (``python3 scripts/refine_budget.py``).
+       A refinement over a shorter baseline than a frame is not designed.
    * - Target 3, 95 of 100 trials locked within 3,000 symbols. The reference
        model locks 93 to 99 in 18 sets, with 94 at -45 dBFS from seed 1 and 93
        at -20 dBFS from seed 5101 (``python3 -m dv.model.acq --trials 100
@@ -109,13 +125,46 @@ XFAIL and do not fail ``make test``.
        ``mix64`` does.
      - Its typed ``blt_t`` of 0.002 is now the default, so it runs the same
        loops as ``mix64``.
+   * - ``handover_step_frame`` (``make sim BUILD=small TEST=handover_step_frame
+       SEED=30``) fails its read of ``UW_MISSES`` on channel 2, which reads 1
+       where the model counts 2. Run with ``--keep-going`` and checked
+       afterwards, every channel releases the frames of the model, which agree
+       with it and lie within their bounds.
+     - Not analysed. After the step the model of channel 2 enters Wait at
+       symbol 1289, misses the unique words ending at symbols 1545 and 1801,
+       and moves the frame timing by one symbol after the second miss. The
+       RTL's own events were not traced.
+   * - ``handover_step_word`` (``make sim BUILD=small TEST=handover_step_word
+       SEED=30``) fails its read of ``UW_MISSES`` on channel 1, which reads 0
+       where the model counts 3. Checked after a run with ``--keep-going``,
+       channel 1 releases frames from frame 9 where the model starts at frame
+       13, and two of them are frames that the model withholds. The other
+       channels pass.
+     - Not analysed. After the step the model of channel 1 misses the unique
+       words ending at symbols 1549, 1804 and 2315 and moves the frame timing
+       after each, which points to a timing slip in the model that the RTL
+       does not make. The RTL and the model part after the step, as they did
+       before the timing slip rule.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``. Channel 0 (BPSK, 4.32
        dB) releases five frames that match no transmitted frame.
      - The RTL and the model both lose lock at the same points. In the model,
        a timing loop slips by one symbol in LOCK, the unique words at the old
        positions are missed, and the frames released after those misses carry
        the payload shifted by one symbol (85% to 99% agreement with the
-       transmitted frame at that shift). No rule yet withholds them.
+       transmitted frame at that shift). The frame sync now withholds those
+       frames and moves the frame timing (see the specification, Frame sync),
+       and passes the ``frame_sync`` unit test with it. The reference model
+       has the rule as well, but the run was not repeated. One frame,
+       the one in whose payload the slip falls, will still match no
+       transmitted frame.
+   * - ``level_high`` (``make sim BUILD=large TEST=level_high SEED=3``) fails
+       its lock bound. The check puts the RTL lock at symbol 3115 against the
+       bound of 3000, while the model locks at symbol 2094 and the released
+       frames agree with it.
+     - The check takes the RTL lock from the unique word before the first
+       released frame. The carrier handover withholds at least the three
+       frames after the VERIFY unique word, so that estimate lies at least
+       three frames after the lock. The check, not the RTL, must change.
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 releases
        its first frame three frames after the model, and channel 18 exceeds
        its error bound.
@@ -139,7 +188,120 @@ Weaknesses
    * - The model released two frames of ``mix64_blt`` channel 54 in which
        most symbols are in error.
      - A timing slip of one symbol in LOCK, as in ``ser_sps28`` at seed 1. The
-       frames carry the payload shifted by one symbol.
+       frames carry the payload shifted by one symbol. The reference model of
+       this release does not repeat it at seed 64: channel 54 locks at symbol
+       2599, misses no unique word and every released frame aligns.
+   * - The frame in whose payload a timing slip falls is released with its
+       payload shifted by one symbol from the slip on, and nothing at the
+       output marks it. So is the frame after a unique word that the slip
+       enters late enough for the word to be found with no jump, or with a
+       jump whose quarters keep three quarters of the amplitude. With a 64-symbol word this
+       holds for a slip anywhere in the second half of the word, and every
+       payload symbol of that frame is then wrong.
+     - The slip shows only at the next unique word, when that frame has left.
+       Withholding it would need a buffer of one frame per channel.
+   * - A move of the frame timing is counted only as the miss that it
+       follows, so firmware cannot tell a recovered timing slip from a
+       miss caused by noise.
+     - No counter or event was added for it. The withheld frame shows at the
+       output.
+   * - The shift test uses the search threshold at up to two symbols either
+       side of the expected end, and only for unique words of 32 symbols or
+       more. A net timing slip of more than two symbols between two unique
+       words, or any slip with a shorter word, is not recovered and ends in a
+       loss of lock, as before.
+     - For BPSK the quadrature hard decisions are noise, which narrows the
+       margin of the test at the wrong offsets. A pattern that correlates
+       strongly one or two symbols off its position can move the frame timing
+       at a miss that no slip caused, and the next unique word moves it back.
+   * - ``ipk_frame_sync.v`` still holds 609 lines of logic, a little past the
+       house limit of about 600, after the release stage and the delay rings
+       moved into ``ipk_frame_sync_release`` and ``ipk_frame_sync_rings``.
+       The shift test and jump confirmation add paths from the context reads
+       of the state and estimate rows to their writes that have not been
+       timed.
+     - What remains is mostly the wiring of the sub-blocks and the slot
+       pipeline. ``make synth`` has not been run since the shift test was
+       added.
+   * - A true cycle slip part-way through the last quarter of the unique word
+       can fail the amplitude test of a jump. Its frame is then withheld and
+       the slip is counted and flagged one frame late.
+     - The test compares the quarters after the jump with three quarters of
+       the last amplitude, and a partly turned last quarter loses magnitude (a
+       BPSK slip in its middle cancels it).
+   * - A move waits while a held commit waits for an apply symbol a frame
+       ahead, so a slip at that unique word costs one more frame, or a loss of
+       lock at ``MISS_LIMIT`` 2.
+     - The apply symbol was placed from the old frame timing and was already
+       posted to the timing front. The ``frame_sync`` unit test covers the
+       case.
+   * - No top-level test holds a move back behind a held commit whose apply
+       symbol is still ahead at ``E + 2`` (``A = E + FRAME_LEN + 1``).
+     - ``timing_slip_commit`` places its commit so that it applies at
+       ``E + 1``, which does not hold the move back. Only the ``frame_sync``
+       unit test covers the held case.
+   * - The top-level tests were not all rerun with the timing slip rule and
+       the carrier handover together.
+     - ``uw_slip``, ``uw_slip_bp``, ``irq``, ``commit_uw``, ``commit_sps``,
+       ``8psk_phases_small``, ``timing_slip``, ``timing_slip_commit``,
+       ``handover_dip`` and ``iso8`` on the small build and ``qpsk_sps4``,
+       ``mod_change``, ``input_step_30db`` and ``restart_bp`` on the large
+       build pass at their default seeds. ``handover_step_frame`` and
+       ``handover_step_word`` fail as listed above.
+   * - ``timing_slip`` moves a frame start only at the end of a frame, so no
+       released frame holds the shift inside its payload.
+     - A timing slip inside a payload shifts the rest of that frame, which is
+       released before any unique word can show the slip. No rule can
+       withhold it, and a test of it would always fail.
+   * - A QPSK channel at Es/N0 10 dB, carrier offset +0.031, 200 ppm,
+       ``UW_LEN`` 32 and ``FRAME_LEN`` 256 slips three times within five
+       frames of its lock with no event in the reference model (scenario of
+       ``handover_dip`` with channel 0 at +0.031, seed 30). These are the
+       input level conditions of the specification.
+     - Found while the handover tests were placed, which use +0.028 on that
+       channel instead. The RTL was not run on it.
+   * - A 30 dB level step in the first frames after the lock can make the
+       timing loop slip by one symbol (``handover_step_frame`` channel 2,
+       ``handover_step_word`` channel 1, RTL and model).
+     - In the model of ``handover_step_frame`` channel 2 the sampling instant
+       moves by about 0.0015 of a symbol per symbol from about model symbol 1,000,
+       as it does in the same run without the step, where it turns back after
+       0.16 of a symbol. The step, at symbol 1,144, holds the timing loop for
+       about 160 symbols, and again for about 70 symbols some 250 symbols
+       later, with that rate in its integrator. The instant drifts on through
+       half a symbol near symbol 1,450 and settles one symbol away. The frames
+       after it are those of the ``timing_slip`` issue, and the channel loses
+       lock. The cause of the first drift was not traced.
+   * - The handover tests place their steps and dips from the model's lock.
+     - ``dv.tests.handover_checks`` fails the generation when a change of the
+       acquisition moves the lock away from the placements.
+   * - The settling windows of ``--ser-skip`` are common to every channel, so
+       in ``handover_step_frame`` the channel with the earliest step is
+       exempt from the bounds for about 1,360 symbols instead of 1,024.
+     - The steps of the four channels lie 300 symbols apart, and the checker
+       takes one list of windows for all channels.
+   * - The checker fails a frame that matches no transmitted frame even inside
+       a settling window, where the specification holds the frames to the
+       model only.
+     - The alignment rule of the checker does not look at the windows. In
+       ``handover_step_word`` one such frame of channel 3 lies inside the
+       window.
+   * - ``--lock-by`` takes the RTL's lock from the unique word before its
+       first released frame. When that frame comes later than one frame after
+       the lock, as after a loss of lock and a new lock, the printed lock is
+       that word and the bound can fail on it.
+     - The output shows no lock of its own. The model's lock is taken from
+       its events.
+   * - Each handover test runs one seed and one placement per channel, and
+       ``timing_slip`` runs at high Es/N0 only.
+     - The placements are derived from the model's lock at that seed. A
+       natural timing slip is rare even at the target 2 points (two in about
+       230,000 symbols of the BPSK channel of ``ser_sps28.txt`` at seed 1 in
+       the model).
+   * - The generator self-test of ``shift`` decides symbols at roll-off 0.20
+       only, and ``timing_slip`` runs at 4 samples per symbol only.
+     - The self-test's matched filter is fixed to that roll-off, and a
+       frame-timing shift does not depend on the ratio.
    * - Over the specified input range the AGC bypass changes the output very
        little, and no test catches it through the output alone.
      - The symbol gain alone brings the outputs to ``A_ref``. ``level_low``
@@ -412,3 +574,32 @@ Weaknesses
        cycle inside the RRC filter now starts at a unit port. In the
        assembled block the path starts at the register with no logic before
        it, so the port budget overstates it.
+   * - A wrong turn of the carrier refinement whose phase loop slips only
+       every few frames, with quarter estimates within ``3 / (4 L8)``, is
+       caught only at the second slip within four unique words. The frames
+       released before that carry rotated symbols.
+     - The two signs of a wrong turn are the slips and the quarter estimate.
+       Tighter rules would restart channels with the right turn count more
+       often.
+   * - Three quarter estimates in a row beyond ``3 / (4 L8)`` with one sign
+       restart the refinement in a channel with the right turn count at 3.0e-5
+       of the unique words for BPSK at 4.32 dB (``UW_LEN`` 32, ``FRAME_LEN``
+       256), and each restart withholds four frames.
+     - The quarter estimate of a 32-symbol unique word spreads over most of
+       the bound at the SER 1e-2 point of BPSK.
+   * - The refinement limits are fixed per modulation at one Es/N0 (6 dB for
+       BPSK and QPSK, 13 dB for 8PSK). BPSK at 4.3 dB takes the wrong turn in
+       2.3% of refinements, and settings outside the limits keep the direct
+       handover and its slips after lock.
+     - The frame sync has no Es/N0 estimate at the VERIFY unique word. The
+       figures are symbol-level (``python3 scripts/refine_budget.py``) with
+       ideal timing.
+   * - The target 3 trials with the two-frame handover have not been run on
+       the RTL.
+     - The committed reference model does not implement the handover yet.
+       The frame sync unit test checks it, and five top-level tests passed
+       against a version of the model with the handover.
+   * - The refinement unit and the frequency bound of the handover have not
+       been through synthesis. The refinement unit has a 30 by 17 multiply
+       alone in one stage.
+     - They were added after the last synthesis run.

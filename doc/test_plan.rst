@@ -82,7 +82,28 @@ RAM. Both runs must pass, print the same results and write the same files.
        24 symbols before a unique word end (the apply point posted to the
        timing front, the apply reported, and the committed frame length used
        from the apply symbol on), and a held commit armed before a VERIFY
-       miss, after which the unique word hit before the apply symbol must lock
+       miss, after which the unique word hit before the apply symbol must lock.
+       The carrier handover runs on every channel, and a fourth instance takes
+       its cases: a missed first refinement word, two slips two unique words
+       apart in Track, the level hold in the second refinement word and just
+       after it (once before a found and once before a missed unique word),
+       saturated outputs in the VERIFY unique word, a hold between
+       the words that must not count, a frequency ramp of one cycle per frame
+       that the phase loop misses, the direct handover at ``FRAME_LEN`` 512,
+       8PSK at ``FRAME_LEN`` 512, and a phase jump inside the VERIFY unique
+       word that leaves a whole turn to resolve. A held commit that applies
+       right after the VERIFY unique word restarts the refinement, and one
+       that moves ``FRAME_LEN`` beyond the limits in Track keeps two slips in
+       a row from restarting it. Each case
+       must take its planned handover steps in the vector generator, and the
+       handover checker asserts the stage rules.
+       A fifth instance takes framing shifts of one and two symbols in LOCK
+       (moved early and late with the frame after the miss withheld, a missing
+       unique word withheld with no move, a move held back by a commit a frame
+       ahead and made at the next miss, a move after a commit applied at
+       ``E + 1``, a loss of lock at ``MISS_LIMIT`` 1, a 16-symbol unique word
+       whose misses are all withheld with no move, and a symbol dropped inside
+       a unique word that is still found, whose jump does not count).
    * - ``demapper``
      - LLRs against float max-log LLRs within one step
    * - ``output``
@@ -159,6 +180,49 @@ Top-level tests
        prediction from the ``m_axis_tready`` pattern cuts are cut (see Cuts
        under random backpressure), and ``DROP_FRAMES`` and ``DROP_SYMBOLS``
        equal to the frames and symbols cut
+   * - ``timing_slip``
+     - Four channels of the small build on every fourth slot, two QPSK and one
+       8PSK at 16 dB and one BPSK at 12 dB, locked for about 1,500 symbols
+       when the transmitter moves the next frame start by one symbol (scenario
+       key ``shift``), later on channels 0 and 2 and earlier on channels 1 and
+       3. Channel 2 has ``MISS_LIMIT`` 5, the others 3.
+     - As above, every released frame aligned with its transmitted frame and
+       within the frame bound, full delivery, counters equal to the model's,
+       and ``UW_MISSES`` 1 and ``LOSSES`` 0 on every channel, because the
+       frame sync finds the moved unique word beside its expected end. The
+       generation first checks the generator itself (see Generator and
+       placement checks).
+   * - ``timing_slip_commit``
+     - Channels 0 and 1 of ``timing_slip``, each with ``LLR_SHIFT`` committed
+       about 300 symbols before the moved unique word ends, so that the
+       commit's apply symbol follows that word
+     - As ``timing_slip``, with ``UW_MISSES`` 1. A commit that applies right
+       after the missed word does not hold the move back (see the
+       specification, Frame sync), so the frame timing moves at that miss and
+       the next word is found. The generation fails unless the model's commit
+       applies right after its first miss.
+   * - ``handover_step_frame``
+     - Four QPSK channels at Es/N0 10 dB, carrier offsets up to 0.031, 200 ppm,
+       ``UW_LEN`` 32 and ``FRAME_LEN`` 256, with a 30 dB step of the input
+       level 61 or 110 symbols after the end of the unique word that moves the
+       channel into LOCK (channels 0 and 1) or of the word after it (channels
+       2 and 3), up from -35 dBFS on channels 0 and 2 and down from -5 dBFS on
+       channels 1 and 3
+     - As ``input_step_30db``, with full delivery, every frame outside the
+       1,024 symbols after the steps within the frame bound, no slip flag in
+       the RTL or the model, the counters equal to the model's, so ``SLIPS``
+       reads 0, and ``LOSSES`` 0, since the channel must stay in LOCK.
+   * - ``handover_step_word``
+     - The channels of ``handover_step_frame`` with the step inside the first
+       unique word after the lock (channels 0 and 1, in its middle) or inside
+       the second (channel 2 in its first quarter, channel 3 in its last)
+     - As ``handover_step_frame``.
+   * - ``handover_dip``
+     - The channels of ``handover_step_frame`` at a constant level, channel 2
+       8PSK at 16 dB and channel 3 BPSK, with Es/N0 at -10 dB over exactly the
+       first unique word after the lock (channels 0 and 2) or the second
+       (channels 1 and 3), so that the word is missed
+     - As ``handover_step_frame`` with no settling window.
    * - ``mod_change``
      - Sixteen channels at 16 dB committing a new modulation in LOCK: 8PSK to
        QPSK from the eight carrier phases 5 + 45k degrees, and QPSK to BPSK
@@ -510,16 +574,23 @@ is printed and may go either way. In ``uw_slip_bp`` the prediction cuts frames
 
 The frame bound of ``--frame-bound`` is the specification's symbol error bound
 ``lambda + 3 sqrt(lambda) + 3`` applied to one frame, with ``lambda`` taken
-over that frame's own symbols. For a 448-symbol payload at 16 dB it allows 5.8
-errors with 8PSK and 3.0 with QPSK or BPSK, so a frame demapped with the wrong
-modulation or a wrong phase ambiguity fails it. A test marked
+over that frame's own symbols at the lowest Es/N0 of its payload. For a
+448-symbol payload at 16 dB it allows 5.8 errors with 8PSK and 3.0 with QPSK
+or BPSK, so a frame demapped with the wrong modulation or a wrong phase
+ambiguity fails it. The payload's Es/N0 is used so that a dip over the unique
+word does not loosen the bound of the payload behind it. Frames that overlap a
+settling window of ``--ser-skip`` are left out of the frame bound as they are
+of the error rate bound. A frame that matches no transmitted frame is also
+tried one and two symbols either way, and the checker names the frame and the
+shift that it matches. A test marked
 ``known_issue`` still runs and reports XFAIL, and the known issues give its
 reason.
 
 ``make test`` runs the unit tests and the top-level tests marked for
 continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
 ``mix64_blt``, ``counters64``, ``full64`` and ``iso64`` take several minutes each and run on
-request with ``make sim``.
+request with ``make sim``. The shift and handover tests take 10 to 20 seconds
+each once the small testbench is built.
 
 The register tests take their expected values from the specification and the
 reference model. ``dv/tests/regs_map.py`` writes the ``regs_map`` program for
@@ -556,6 +627,33 @@ on. The testbench keeps ``irq`` of the last 256 cycles for these checks. The
 testbench stops at the first mismatch, and
 ``python3 dv/run.py sim --build small --test irq --seed 12 --keep-going``
 lists every mismatch of a run and fails at the end.
+
+Generator and placement checks
+------------------------------
+
+``dv.tests.shift_checks`` tests the generator before ``timing_slip`` and
+``timing_slip_commit`` run. For every channel with a ``shift`` it generates
+the channel again without the shift and requires the frame starts to move by
+exactly the shift from the expected frame on, the samples up to 18 symbols
+before the last symbol of the frame before it to be identical, and some later
+sample to differ. It then generates the channel free of noise and decides the
+192 symbols around each moved frame start with a matched filter at the
+transmitted symbol centres, which must give exactly the transmitted points.
+Decided with the frame starts of the run without the shift, 52 and 49 of those
+symbols differ on channels 0 and 1 of ``timing_slip``, so a generator that
+moved the frame starts without moving the samples fails. The module also adds
+the reads of ``UW_MISSES`` and ``LOSSES`` and fails the generation for a
+shifted channel with ``MISS_LIMIT`` below 2.
+
+``dv.tests.handover_checks`` adds a read of ``LOSSES`` for every channel,
+which must be 0, because a channel stays in LOCK through a level step and a
+single missed word with ``MISS_LIMIT`` 3. It finds the transmitted frame
+whose unique word moves each channel into LOCK in the model and fails the
+generation of ``handover_step_frame``, ``handover_step_word`` and
+``handover_dip`` when a step or dip no longer lies where the scenario states:
+16 symbols or more after a word end and 96 or more before the next word for a
+step in a payload, inside the word for a step in a word, and over the whole
+word within 2 symbols for a dip.
 
 Error rate against theory
 =========================
@@ -736,8 +834,8 @@ Model checks
 ``python3 -m dv.model.stability`` computes the closed-loop poles and phase
 margins of both loops at the 16-symbol delay for BLT up to 0.01.
 ``python3 -m dv.model.acq --trials 100`` runs the acquisition trial set of
-target 3 at one input level (``--level``) and counts the locked trials that
-slip more than twice after lock. On the RTL, target 3 is run with ``python3
+target 3 at one input level (``--level``), runs every trial 20 frames past
+the lock deadline, and counts the trials that slip or lose lock after lock. On the RTL, target 3 is run with ``python3
 dv/run.py ber --build large --scen scen/acq50.txt`` and seeds 1 and 2, 50
 channels each, where ``ber`` prints the RTL's lock symbol per channel. Target 3 is checked at -45, -35,
 -20, -10 and -3 dBFS from seeds 1, 101 and 201. ``python3 -m dv.model.level``
@@ -747,6 +845,27 @@ AGC recovery after each level step of a scenario.
 with the symbol gain free and held at 0, and checks that the mid output ahead
 of on-time output 352 keeps the gain of block 10 while the mid output after it
 takes the gain of block 11. It is not in the continuous-integration list.
+``python3 dv/tests/model_handover.py`` checks the model's carrier handover on
+single QPSK sessions at 20 dB: the limit table, the eight leading bits of
+``D8`` and the turn count, the stages of a refined and of a direct handover
+and their first released frame, a first refinement word wiped by an Es/N0
+dip, 30 dB level steps inside the second refinement word, just after it
+(with and without the next word wiped) and between the windows of a
+720-symbol frame, quarter-cycle slips in Track one,
+three and four found unique words apart, both signs of a wrong turn on
+made-up histories, a carrier offset stepped by ``1 / FRAME_LEN`` in Track,
+the same step after a commit of a ``FRAME_LEN`` outside the limits, and a
+commit applied in Hold 2. It
+takes about a minute and is not in the continuous-integration
+list either. ``python3 dv/tests/model_frame_shift.py`` drops or repeats one or
+two symbols of input samples of a QPSK session in Track and checks the miss,
+the move of the frame timing, the withheld frame and the frames after it. It
+also checks a symbol dropped at ``UW_LEN`` 16 (no move, nothing released
+after a miss), a symbol dropped inside the third quarter of a found unique
+word (a jump that does not count, no slip, the frame withheld, the noise
+estimate kept), a unique word wiped by an Es/N0 dip (withheld, no move) and
+the loss of lock instead of a move at ``MISS_LIMIT`` 1. It takes about ten
+seconds and is outside the list as well.
 
 Netlist checks
 ==============

@@ -8,8 +8,8 @@ from multiprocessing import Pool
 
 import numpy as np
 
-from . import loops, registers, scenario, schedule, wavegen
-from .receiver import run_session
+from . import frames, loops, registers, scenario, schedule, wavegen
+from .receiver import MF_DELAY, PHASE_TRACK, POST_DELAY, run_session
 
 LOCK_LIMIT = 3000
 HIT_FRACTION = 0.95
@@ -17,6 +17,9 @@ MAX_JOBS = 2
 FRAMES_AFTER_LOCK = 20
 SLIPPING_PER_100 = 1
 SLOT_PERIOD = 2
+MODULATIONS = {"bpsk": 0, "qpsk": 1, "8psk": 2}
+POINT_NAMES = ("search hit", "after VERIFY", "after refinement", "phase tracking")
+PERCENTILES = (50, 90, 99)
 
 
 def trial_cfo(index, trials, cfo_max):
@@ -26,13 +29,13 @@ def trial_cfo(index, trials, cfo_max):
 
 
 def trial_config(settings):
-    ch = scenario.Channel(number=0, mod=1, sps=settings.sps, uw=settings.uw, frame=settings.frame)
+    ch = scenario.Channel(number=0, mod=MODULATIONS[settings.mod], sps=settings.sps, uw=settings.uw, frame=settings.frame)
     words = registers.channel_words(ch, 0)
 
     # replace the acquisition fields under study
     acq = words["ACQ"]
     if settings.fll_loop is not None:
-        field = registers.encode_gain(settings.fll_loop / loops.FLL_SLOPE[4])
+        field = registers.encode_gain(settings.fll_loop / loops.FLL_SLOPE[2 ** (MODULATIONS[settings.mod] + 1)])
         acq = (acq & ~0xFFFF) | field
     if settings.t_boost is not None:
         acq = (acq & ~(7 << 16)) | (settings.t_boost << 16)
@@ -60,17 +63,73 @@ def run_trial(job):
     symbols = settings.limit + max(settings.frames_after, cfg.miss_limit + 1) * settings.frame
     cycles = int(SLOT_PERIOD * settings.sps * (1 + 1e-6 * abs(settings.sto)) * symbols) + 4096
     text = (f"seed {seed}\ncycles {cycles}\n"
-            f"ch 0 mod=qpsk sps={settings.sps} rolloff=0.20 cfo={cfo:+.6f} sto={settings.sto}ppm "
+            f"ch 0 mod={settings.mod} sps={settings.sps} rolloff=0.20 cfo={cfo:+.6f} sto={settings.sto}ppm "
             f"esn0={settings.esn0} level={settings.level} uw={settings.uw} frame={settings.frame} "
             f"slots=1/{SLOT_PERIOD}\n")
     scen = scenario.parse(text)
     beats = schedule.beat_cycles(schedule.build(scen), 0)
-    i, q, _truth = wavegen.generate(scen, 0, beats, seed)
+    i, q, truth = wavegen.generate(scen, 0, beats, seed)
     result = run_session(i.astype(float) + 1j * q.astype(float), beats, cfg)
     hits = sum(1 for event in result.events if event[0] == "hit")
     lost = any(event[0] == "unlock" for event in result.events)
     slips = sum(1 for event in result.events if event[0] == "slip")
-    return index, seed, cfo, result.lock_symbol, hits, lost, slips
+    restarts = sum(1 for event in result.events if event[0] == "restart_word")
+    shifts = (sum(1 for event in result.events if event[0] == "move"),
+              sum(1 for event in result.events if event[0] == "false_jump"))
+    return (index, seed, cfo, result.lock_symbol, hits, lost, slips, frequency_errors(result, cfo), restarts,
+            unaligned_frames(result.outputs, truth), shifts)
+
+
+def unaligned_frames(outputs, truth):
+    """Released frames that match no transmitted frame, and all released frames."""
+    if not outputs:
+        return 0, 0
+    sof = [row[6] for row in outputs]
+    llrs = np.array([row[2:5] for row in outputs])
+    spans, _before = frames.split_frames(sof)
+    bad = 0
+    previous = -1
+    for start, stop in spans:
+        frame, _score = frames.align(truth, llrs[start:stop], outputs[start][5], outputs[start][8], previous)
+        if frame < 0:
+            bad += 1
+        else:
+            previous = frame
+    return bad, len(spans)
+
+
+def frequency_errors(result, cfo):
+    """Carrier frequency error in cycles per symbol, f_off at the front plus the
+    back's integrator less the true offset, at the search hit that led to the first
+    lock, just after the VERIFY step, just after the first refinement step and where
+    phase tracking starts, each before any loss of that lock."""
+    if result.lock_symbol is None:
+        return None
+    trace = result.trace
+    offset, integrator, mode = trace["front_offset"], trace["carrier_int"], trace["mode"]
+
+    def error_at(symbol):
+        q = symbol + MF_DELAY
+        if symbol < 0 or q >= len(integrator):
+            return None
+        return offset[symbol] + integrator[q] - cfo
+
+    # the last hit before the first lock, and the end of that lock
+    lock = result.lock_symbol
+    hit = max(event[1] for event in result.events if event[0] == "hit" and event[1] < lock)
+    ends = [event[1] for event in result.events if event[0] == "unlock" and event[1] > lock]
+    stop = min(ends) if ends else len(mode) - MF_DELAY
+    verify = error_at(lock + POST_DELAY)
+    refines = [event[1] for event in result.events if event[0] == "refine" and lock < event[1] < stop]
+    refine = error_at(refines[0] + POST_DELAY) if refines else None
+
+    # the first symbol in phase tracking
+    tracking = None
+    for q in range(lock + MF_DELAY, min(stop + MF_DELAY, len(mode))):
+        if mode[q] == PHASE_TRACK:
+            tracking = error_at(q - MF_DELAY)
+            break
+    return error_at(hit), verify, refine, tracking
 
 
 def locked(row, limit):
@@ -82,6 +141,9 @@ def parse_args(argv):
     parser = argparse.ArgumentParser(description="Unique-word acquisition trials in the model")
     parser.add_argument("--trials", type=int, default=100)
     parser.add_argument("--seed", type=int, default=1, help="seed of the first trial, then one up per trial")
+    parser.add_argument("--sets", type=int, default=1,
+                        help="sets of TRIALS trials, each spanning the offsets, from seeds SEED, SEED + TRIALS, ...")
+    parser.add_argument("--mod", choices=sorted(MODULATIONS), default="qpsk")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--esn0", type=float, default=6.0)
     parser.add_argument("--cfo-max", type=float, default=0.05, help="largest offset, fraction of the symbol rate")
@@ -99,8 +161,8 @@ def parse_args(argv):
     parser.add_argument("--search-th", type=int)
     parser.add_argument("--verify-th", type=int)
     args = parser.parse_args(argv)
-    if args.trials < 1:
-        parser.error("--trials must be at least 1")
+    if args.trials < 1 or args.sets < 1:
+        parser.error("--trials and --sets must be at least 1")
     if not 1 <= args.jobs <= MAX_JOBS:
         parser.error(f"--jobs must be 1 to {MAX_JOBS}")
     return args
@@ -108,13 +170,13 @@ def parse_args(argv):
 
 def run(args, log=print):
     words, cfg = trial_config(args)
-    log(f"acq: {args.trials} trials from seed {args.seed}, QPSK, Es/N0 {args.esn0} dB, "
+    log(f"acq: {args.sets} x {args.trials} trials from seed {args.seed}, {args.mod.upper()}, Es/N0 {args.esn0} dB, "
         f"cfo -{args.cfo_max} to +{args.cfo_max}, sps {args.sps}, sto {args.sto} ppm, level {args.level} dBFS")
     log(f"acq: FRAME 0x{words['FRAME']:08x} ACQ 0x{words['ACQ']:08x} THRESH 0x{words['THRESH']:08x} "
         f"(FLL loop gain {cfg.fll_gain * loops.FLL_SLOPE[4]:.3e}, T_BOOST {cfg.t_boost}, "
         f"C_BOOST {cfg.c_boost}), lock by symbol {args.limit}")
-    jobs = [(index, args.seed + index, trial_cfo(index, args.trials, args.cfo_max), args)
-            for index in range(args.trials)]
+    jobs = [(index, args.seed + index, trial_cfo(index % args.trials, args.trials, args.cfo_max), args)
+            for index in range(args.sets * args.trials)]
     began = time.time()
     results = []
 
@@ -124,19 +186,22 @@ def run(args, log=print):
             iterator = pool.imap_unordered(run_trial, jobs)
             for row in iterator:
                 results.append(row)
-                report(row, args.limit, len(results), args.trials, began, log)
+                report(row, args.limit, len(results), len(jobs), began, log)
     else:
         for job in jobs:
             row = run_trial(job)
             results.append(row)
-            report(row, args.limit, len(results), args.trials, began, log)
+            report(row, args.limit, len(results), len(jobs), began, log)
     return sorted(results)
 
 
 def describe(row):
-    _index, seed, cfo, lock, hits, lost, slips = row
+    _index, seed, cfo, lock, hits, lost, slips, errors, restarts, (bad, released), _shifts = row
+    refined = "-" if errors is None or errors[2] is None else f"{errors[2]:+.5f}"
     return (f"seed {seed:>6} cfo {cfo:+.4f} lock {'-' if lock is None else lock:>5} "
-            f"search hits {hits:>2} slips {slips:>2}{' lost lock' if lost else ''}")
+            f"search hits {hits:>2} error after refinement {refined:>8} "
+            f"slips {slips:>2} restart words {restarts:>2} "
+            f"unaligned frames {bad:>2} of {released:>2}{' lost lock' if lost else ''}")
 
 
 def report(row, limit, done, total, began, log):
@@ -153,7 +218,17 @@ def summarize(results, limit, log=print):
             f"{int(np.percentile(good, 90))}, worst {max(good)}")
     slipping = [row for row in results if row[3] is not None and row[6] > 0]
     losing = [row for row in results if row[3] is not None and row[3] <= limit and row[5]]
-    log(f"acq: {len(slipping)} trials slip after lock, {len(losing)} lose lock after a lock in time")
+    log(f"acq: {len(slipping)} trials slip after lock, {len(losing)} lose lock after a lock in time, "
+        f"{sum(1 for row in results if row[8])} restart the refinement")
+    unaligned = [row for row in results if row[9][0]]
+    log(f"acq: {len(unaligned)} trials release frames that match no transmitted frame, "
+        f"{sum(row[9][0] for row in unaligned)} frames of {sum(row[9][1] for row in results)}")
+    for row in unaligned:
+        log(f"acq: unaligned {describe(row)}")
+    moves = sum(row[10][0] for row in results)
+    jumps = sum(row[10][1] for row in results)
+    log(f"acq: {moves} moves of the frame timing in {sum(1 for row in results if row[10][0])} trials, "
+        f"{jumps} uncounted jumps in {sum(1 for row in results if row[10][1])} trials")
     for row in misses:
         log(f"acq: miss {describe(row)}")
     for row in slipping:
@@ -161,24 +236,45 @@ def summarize(results, limit, log=print):
     return len(good), misses, slipping, losing
 
 
+def frequency_budget(results, log=print):
+    """Spread of the magnitude of the carrier frequency error at each step, over the
+    trials that reached it."""
+    log("acq: carrier frequency error, cycles per symbol, over the trials that reach the step")
+    for point, name in enumerate(POINT_NAMES):
+        values = [abs(row[7][point]) for row in results if row[7] is not None and row[7][point] is not None]
+        if not values:
+            log(f"acq:   {name:<16} no trial")
+            continue
+        spread = " ".join(f"p{level} {np.percentile(values, level):.5f}" for level in PERCENTILES)
+        log(f"acq:   {name:<16} {len(values):>4} trials  {spread}  largest {max(values):.5f}")
+
+
 def main(argv=None):
     args = parse_args(argv)
     results = run(args)
-    good, _misses, slipping, losing = summarize(results, args.limit)
-    needed = math.ceil(HIT_FRACTION * len(results))
-    slip_bound = SLIPPING_PER_100 * len(results) // 100
     failed = False
-    if good < needed:
-        print(f"FAIL: {good} of {len(results)} locked, {needed} needed")
-        failed = True
-    if len(slipping) > slip_bound:
-        print(f"FAIL: {len(slipping)} trials slip after lock, at most {slip_bound} allowed")
-        failed = True
-    if losing:
-        print(f"FAIL: {len(losing)} trials lose lock after a lock in time")
-        failed = True
+
+    # judge every set of trials on its own
+    for first in range(0, len(results), args.trials):
+        rows = results[first:first + args.trials]
+        if args.sets > 1:
+            print(f"acq: set from seed {rows[0][1]}")
+        good, _misses, slipping, losing = summarize(rows, args.limit)
+        needed = math.ceil(HIT_FRACTION * len(rows))
+        slip_bound = SLIPPING_PER_100 * len(rows) // 100
+        if good < needed:
+            print(f"FAIL: {good} of {len(rows)} locked, {needed} needed")
+            failed = True
+        if len(slipping) > slip_bound:
+            print(f"FAIL: {len(slipping)} trials slip after lock, at most {slip_bound} allowed")
+            failed = True
+        if losing:
+            print(f"FAIL: {len(losing)} trials lose lock after a lock in time")
+            failed = True
+    frequency_budget(results)
     if not failed:
-        print(f"PASS: {good} of {len(results)} locked, {needed} needed, {len(slipping)} slipping, none losing lock")
+        print(f"PASS: every set has {math.ceil(HIT_FRACTION * args.trials)} of {args.trials} locked, "
+              f"at most {SLIPPING_PER_100 * args.trials // 100} slipping, none losing lock")
     return 1 if failed else 0
 
 

@@ -623,6 +623,79 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="timing_slip",
+        scen="scen/timing_slip.txt",
+        build="small",
+        seed=3,
+        tready="always",
+        # Frame starts move by one symbol in LOCK on every channel. After a loss of
+        # lock the output stops until the next lock.
+        quiet=60000,
+        gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.shift_checks"],
+        check_args=["--delivery", "--frame-bound"],
+        ci=True,
+    ),
+    dict(
+        name="timing_slip_commit",
+        scen="scen/timing_slip_commit.txt",
+        build="small",
+        seed=3,
+        tready="always",
+        # The frame shifts of timing_slip channels 0 and 1 meet a held commit of
+        # LLR_SHIFT that applies right after the first missed word
+        quiet=60000,
+        gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.shift_checks"],
+        check_args=["--delivery", "--frame-bound"],
+        ci=True,
+    ),
+    dict(
+        name="handover_step_frame",
+        scen="scen/handover_step_frame.txt",
+        build="small",
+        seed=30,
+        tready="always",
+        # A 30 dB step in the payload after the unique word that moves each channel into
+        # LOCK or after the next word. A loss of lock stops the output for several frames.
+        quiet=40000,
+        gen_args=["--port-counts", "--agc-read", "--checks", "dv.tests.counters",
+                  "--checks", "dv.tests.handover_checks"],
+        check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
+                    "--ser-skip", "13700-35500"],
+        ci=True,
+        known_issue="after the step channel 2 reads UW_MISSES 1 where the model counts 2, with "
+                    "the same frames released",
+    ),
+    dict(
+        name="handover_step_word",
+        scen="scen/handover_step_word.txt",
+        build="small",
+        seed=30,
+        tready="always",
+        # A 30 dB step inside one of the two unique words after the one that moves each
+        # channel into LOCK
+        quiet=40000,
+        gen_args=["--port-counts", "--agc-read", "--checks", "dv.tests.counters",
+                  "--checks", "dv.tests.handover_checks"],
+        check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
+                    "--ser-skip", "16600-38000"],
+        ci=True,
+        known_issue="after the step the model misses three unique words of channel 1 and moves "
+                    "its frame timing, where the RTL misses none and releases two more frames",
+    ),
+    dict(
+        name="handover_dip",
+        scen="scen/handover_dip.txt",
+        build="small",
+        seed=30,
+        tready="always",
+        # One of the two unique words after the one that moves each channel into LOCK is
+        # wiped by an Es/N0 dip, and no settling window is allowed
+        quiet=40000,
+        gen_args=["--port-counts", "--checks", "dv.tests.counters", "--checks", "dv.tests.handover_checks"],
+        check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000"],
+        ci=True,
+    ),
+    dict(
         name="uw_slip_bp",
         scen="scen/uw_slip.txt",
         build="small",

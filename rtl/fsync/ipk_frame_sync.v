@@ -23,23 +23,24 @@ module ipk_frame_sync #(
     input  wire [        11:0] s_sy_q,
     input  wire [        15:0] s_sy_symnum,
     input  wire                s_sy_acq,
+    input  wire                s_sy_hold,
     input  wire                s_sy_bank,
     input  wire                s_sy_apply,
-    output reg                 cstep_valid,
-    output reg  [         5:0] cstep_ch,
-    output reg  [        15:0] cstep_symnum,
-    output reg  [        15:0] cstep_phase,
-    output reg  [        23:0] cstep_freq,
-    output reg                 cstep_clear,
-    output reg                 cmode_valid,
-    output reg  [         5:0] cmode_ch,
-    output reg  [        15:0] cmode_symnum,
-    output reg  [         1:0] cmode_mode,
-    output reg                 cmode_clear,
-    output reg                 tgear_valid,
-    output reg  [         5:0] tgear_ch,
-    output reg  [        15:0] tgear_symnum,
-    output reg                 tgear_acq,
+    output wire                cstep_valid,
+    output wire [         5:0] cstep_ch,
+    output wire [        15:0] cstep_symnum,
+    output wire [        15:0] cstep_phase,
+    output wire [        23:0] cstep_freq,
+    output wire                cstep_clear,
+    output wire                cmode_valid,
+    output wire [         5:0] cmode_ch,
+    output wire [        15:0] cmode_symnum,
+    output wire [         1:0] cmode_mode,
+    output wire                cmode_clear,
+    output wire                tgear_valid,
+    output wire [         5:0] tgear_ch,
+    output wire [        15:0] tgear_symnum,
+    output wire                tgear_acq,
     output wire [2*NUM_CH-1:0] fs_state_vec,
     output wire                apost_valid,
     output wire [         5:0] apost_ch,
@@ -47,18 +48,18 @@ module ipk_frame_sync #(
     output wire                apost_bank,
     output wire                applied_valid,
     output wire [         5:0] applied_ch,
-    output reg                 m_fs_valid,
-    output reg  [         5:0] m_fs_ch,
-    output reg                 m_fs_epoch,
-    output reg  [        11:0] m_fs_i,
-    output reg  [        11:0] m_fs_q,
-    output reg  [         1:0] m_fs_mod,
-    output reg                 m_fs_sof,
-    output reg                 m_fs_slip,
-    output reg  [         9:0] m_fs_rot,
-    output reg  [        15:0] m_fs_amp,
-    output reg  [        15:0] m_fs_noise,
-    output reg  [         1:0] m_fs_llr_shift,
+    output wire                m_fs_valid,
+    output wire [         5:0] m_fs_ch,
+    output wire                m_fs_epoch,
+    output wire [        11:0] m_fs_i,
+    output wire [        11:0] m_fs_q,
+    output wire [         1:0] m_fs_mod,
+    output wire                m_fs_sof,
+    output wire                m_fs_slip,
+    output wire [         9:0] m_fs_rot,
+    output wire [        15:0] m_fs_amp,
+    output wire [        15:0] m_fs_noise,
+    output wire [         1:0] m_fs_llr_shift,
     output wire                event_valid,
     output wire [         5:0] event_ch,
     output wire                event_lock,
@@ -81,15 +82,9 @@ module ipk_frame_sync #(
   localparam integer SEEN_W = 7;
   localparam integer NOTE_TAG_W = 2;
   localparam integer NOTE_W = SYMNUM_W + NOTE_TAG_W;
-  localparam integer ROW_W = 1 + ROT_W + 16 + 16;
-  localparam [SYMNUM_W-1:0] STEP_OFFSET = STEP_MARGIN[SYMNUM_W-1:0];
 
   // Side ring of the slot's symbol, number, channel and epoch
-  localparam integer SIDE_DEPTH = 64;
-  localparam integer SIDE_ADDR_W = 6;
   localparam integer SIDE_W = 2 * SYM_W + SYMNUM_W + CH_W + 1;
-  localparam [SIDE_ADDR_W-1:0] SIDE_LAG = 6'd11;
-  localparam [SIDE_ADDR_W-1:0] LATE_LAG = 6'd4;
 
   // Event vector fields
   localparam integer EV_TRACK = 0;
@@ -99,7 +94,15 @@ module ipk_frame_sync #(
   localparam integer EV_VERIFY_FOUND = 4;
   localparam integer EV_VERIFY_MISS = 5;
   localparam integer EV_HIT = 6;
-  localparam integer EV_W = 7;
+  localparam integer EV_MARK_WINDOW = 7;
+  localparam integer EV_MARK_LATE = 8;
+  localparam integer EV_APPLY = 9;
+  localparam integer EV_W = 10;
+
+  // Held outputs this many symbols after a unique word end set the level flag
+  localparam [SYMNUM_W-1:0] LATE_SPAN = 16'd96;
+  localparam signed [SYM_W-1:0] SYM_MAX = 12'sd2047;
+  localparam signed [SYM_W-1:0] SYM_MIN = -12'sd2048;
 
   // Fields carried from the configuration register to the state window
   localparam integer LATE_MOD = 0;
@@ -108,7 +111,7 @@ module ipk_frame_sync #(
   localparam integer LATE_FLEN = 8;
   localparam integer LATE_NLEN = 21;
   localparam integer LATE_W = 28;
-  localparam integer LATE_RING_W = SYMNUM_W + 1 + LATE_W;
+  localparam integer LATE_RING_W = SYMNUM_W + 3 + LATE_W;
 
   // Fields carried from the state window to the release stage
   localparam integer REL_MOD = 0;
@@ -126,17 +129,19 @@ module ipk_frame_sync #(
   // number to cycle 4, the epoch to cycle 10 and the channel to cycle 14. The
   // late ring returns the number in cycle 9 and the side ring returns the
   // symbol, number, channel and epoch in cycle 15.
-  reg                           valid_reg        [ 1:DEPTH-1];
-  reg         [       CH_W-1:0] ch_reg           [ 1:DEPTH-2];
-  reg                           epoch_reg        [      1:10];
-  reg         [   SYMNUM_W-1:0] symnum_reg       [       1:4];
+  reg                           valid_reg       [ 1:DEPTH-1];
+  reg         [       CH_W-1:0] ch_reg          [ 1:DEPTH-2];
+  reg                           epoch_reg       [      1:10];
+  reg         [   SYMNUM_W-1:0] symnum_reg      [       1:4];
   wire        [   SYMNUM_W-1:0] symnum9;
-  reg                           acq_reg          [       1:4];
+  reg                           acq_reg         [       1:4];
   wire                          acq9;
-  reg signed  [      SYM_W-1:0] sym_i_reg        [       1:3];
-  reg signed  [      SYM_W-1:0] sym_q_reg        [       1:3];
-  reg         [SIDE_ADDR_W-1:0] side_wr_addr_reg;
-  wire        [SIDE_ADDR_W-1:0] side_rd_addr;
+  reg                           hold_reg        [       1:4];
+  reg                           saturated4_reg;
+  wire                          hold9;
+  wire                          saturated9;
+  reg signed  [      SYM_W-1:0] sym_i_reg       [       1:3];
+  reg signed  [      SYM_W-1:0] sym_q_reg       [       1:3];
   wire        [     SIDE_W-1:0] side_wr_data;
   wire        [     SIDE_W-1:0] side_rd_data;
   wire        [       CH_W-1:0] ch15;
@@ -147,6 +152,7 @@ module ipk_frame_sync #(
   wire                          slot2_bank;
   wire                          slot3_apply;
   wire                          slot9_apply;
+  wire                          slot9_held;
 
   // Configuration row and its carried fields
   wire        [     UW_MAX-1:0] pattern3;
@@ -162,9 +168,11 @@ module ipk_frame_sync #(
   wire        [LATE_RING_W-1:0] late_wr_data;
   wire        [LATE_RING_W-1:0] late_rd_data;
   wire        [     LATE_W-1:0] late9;
-  reg         [      REL_W-1:0] rel_reg          [10:DEPTH-1];
+  reg         [      REL_W-1:0] rel_reg         [10:DEPTH-1];
   wire        [            6:0] uw_len9;
   wire        [    FRAME_W-1:0] frame_len9;
+  reg         [            6:0] uw_len_reg      [     10:15];
+  reg         [    FRAME_W-1:0] frame_len_reg   [     10:15];
 
   // Accumulation window
   wire        [     UW_MAX-1:0] hist_i_new;
@@ -191,9 +199,11 @@ module ipk_frame_sync #(
   wire signed [           15:0] lock_phase;
   wire                          lock_post;
   wire                          slip;
+  wire                          jumped;
   wire        [           15:0] amp;
   wire        [           15:0] noise;
   reg                           locked5_reg;
+  wire signed [           15:0] corr_phase;
 
   // State window
   wire        [            1:0] state_old;
@@ -208,28 +218,22 @@ module ipk_frame_sync #(
   wire                          ev_verify_miss;
   wire                          ev_hit;
   wire        [   SYMNUM_W-1:0] frame_offset;
+  wire                          miss_confirmed;
+  wire                          move_valid;
+  wire        [            2:0] move_shift;
   wire                          payload;
+  wire                          mark_window9;
+  wire                          mark_late9;
   reg         [            1:0] state10_reg;
-  reg         [       EV_W-1:0] event_reg        [10:DEPTH-1];
+  reg         [       EV_W-1:0] event_reg       [10:DEPTH-1];
   wire        [       EV_W-1:0] ev15;
   reg         [   2*NUM_CH-1:0] state_vec_reg;
   wire                          live9;
   wire                          live10;
   wire                          live15;
 
-  // Posts and estimates of the last unique word
-  wire                          row_wr_valid;
-  wire        [      ROW_W-1:0] row_wr_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        [           15:0] step_rot_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire        [      ROW_W-1:0] row_rd_data;
-  wire                          unused_row_fresh;
-  wire                          row_slip;
-  wire        [      ROT_W-1:0] row_rot;
-  wire        [           15:0] row_amp;
-  wire        [           15:0] row_noise;
-  wire                          amp_update;
+  // Release stage
+  wire        [     NUM_CH-1:0] whole_vec;
 
   // Register the slot; only on-time outputs are seen here
   always @(posedge clk) begin
@@ -250,6 +254,7 @@ module ipk_frame_sync #(
     epoch_reg[1]  <= s_sy_epoch;
     symnum_reg[1] <= s_sy_symnum;
     acq_reg[1]    <= s_sy_acq;
+    hold_reg[1]   <= s_sy_hold;
     sym_i_reg[1]  <= s_sy_i;
     sym_q_reg[1]  <= s_sy_q;
     for (stage = 2; stage <= 3; stage = stage + 1) begin
@@ -259,6 +264,7 @@ module ipk_frame_sync #(
     for (stage = 2; stage <= 4; stage = stage + 1) begin
       symnum_reg[stage] <= symnum_reg[stage-1];
       acq_reg[stage]    <= acq_reg[stage-1];
+      hold_reg[stage]   <= hold_reg[stage-1];
     end
     for (stage = 2; stage <= 10; stage = stage + 1) begin
       epoch_reg[stage] <= epoch_reg[stage-1];
@@ -268,34 +274,8 @@ module ipk_frame_sync #(
     end
   end
 
-  // Write the cycle-3 slot into the side ring and read it back 11 cycles
-  // later. Both ports run in every cycle, so the read address never meets the
-  // write address and the data equals a 12-stage delay.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      side_wr_addr_reg <= {SIDE_ADDR_W{1'b0}};
-    end else begin
-      side_wr_addr_reg <= side_wr_addr_reg + 1'b1;
-    end
-  end
-
-  assign side_rd_addr = side_wr_addr_reg - SIDE_LAG;
+  // Carry the cycle-3 slot to cycle 15 in the side ring
   assign side_wr_data = {epoch_reg[3], ch_reg[3], symnum_reg[3], sym_q_reg[3], sym_i_reg[3]};
-
-  ipk_ram_1r1w #(
-      .WIDTH (SIDE_W),
-      .DEPTH (SIDE_DEPTH),
-      .ADDR_W(SIDE_ADDR_W)
-  ) u_side (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(side_rd_addr),
-      .rd_data(side_rd_data),
-      .wr_en  (1'b1),
-      .wr_addr(side_wr_addr_reg),
-      .wr_mask({SIDE_W{1'b1}}),
-      .wr_data(side_wr_data)
-  );
 
   assign {epoch15, ch15, symnum15, sym_q15, sym_i15} = side_rd_data;
 
@@ -329,26 +309,29 @@ module ipk_frame_sync #(
     verify_th4_reg <= verify_th3;
   end
 
-  // Carry the number, the acquired mark and the fields that the state window
-  // uses from cycle 4 to cycle 9 in the late ring, which runs like the side ring
-  assign late_wr_data = {symnum_reg[4], acq_reg[4], late4_reg};
+  // Mark an output with a component at either limit of its range
+  always @(posedge clk) begin
+    saturated4_reg <= (sym_i_reg[3] == SYM_MAX) || (sym_i_reg[3] == SYM_MIN) ||
+        (sym_q_reg[3] == SYM_MAX) || (sym_q_reg[3] == SYM_MIN);
+  end
 
-  ipk_ram_1r1w #(
-      .WIDTH (LATE_RING_W),
-      .DEPTH (SIDE_DEPTH),
-      .ADDR_W(SIDE_ADDR_W)
-  ) u_late (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(side_wr_addr_reg - LATE_LAG),
-      .rd_data(late_rd_data),
-      .wr_en  (1'b1),
-      .wr_addr(side_wr_addr_reg),
-      .wr_mask({LATE_RING_W{1'b1}}),
-      .wr_data(late_wr_data)
+  // Carry the number, the acquired mark, the level marks and the fields that
+  // the state window uses from cycle 4 to cycle 9 in the late ring
+  assign late_wr_data = {symnum_reg[4], acq_reg[4], hold_reg[4], saturated4_reg, late4_reg};
+
+  ipk_frame_sync_rings #(
+      .SIDE_W(SIDE_W),
+      .LATE_W(LATE_RING_W)
+  ) u_rings (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .side_wr_data(side_wr_data),
+      .side_rd_data(side_rd_data),
+      .late_wr_data(late_wr_data),
+      .late_rd_data(late_rd_data)
   );
 
-  assign {symnum9, acq9, late9} = late_rd_data;
+  assign {symnum9, acq9, hold9, saturated9, late9} = late_rd_data;
   assign uw_len9 = late9[LATE_NLEN+:7];
   assign frame_len9 = late9[LATE_FLEN+:FRAME_W];
 
@@ -410,7 +393,7 @@ module ipk_frame_sync #(
       .restart_ch   (restart_ch)
   );
 
-  assign note_post = live9 && ev_hit;
+  assign note_post = live9 && (ev_hit || move_valid);
   assign note_post_data = {uw_end_new, symnum9[NOTE_TAG_W-1:0]};
 
   // Search the hard decisions and evaluate the soft correlation. The search
@@ -447,9 +430,11 @@ module ipk_frame_sync #(
       .found           (found),
       .verify_phase    (verify_phase),
       .verify_freq     (verify_freq),
+      .corr_phase      (corr_phase),
       .lock_phase      (lock_phase),
       .lock_post       (lock_post),
       .slip            (slip),
+      .jumped          (jumped),
       .amp             (amp),
       .noise           (noise)
   );
@@ -461,9 +446,11 @@ module ipk_frame_sync #(
 
   // Read the lock state for the quarter selection ahead of the state window.
   // At a unique word end it equals the state window's, because the state last
-  // changed a whole frame earlier and a restart makes the slot stale.
+  // changed a whole frame earlier and a restart makes the slot stale. The
+  // handover takes all four quarters in its hold stages.
   always @(posedge clk) begin
-    locked5_reg <= (state_vec_reg[2*ch_reg[4][IDX_W-1:0]+:2] == FS_LOCK);
+    locked5_reg <= (state_vec_reg[2*ch_reg[4][IDX_W-1:0]+:2] == FS_LOCK) &&
+        !whole_vec[ch_reg[4][IDX_W-1:0]];
   end
 
   // Run the lock state machine of each channel
@@ -486,6 +473,9 @@ module ipk_frame_sync #(
       .miss_limit     (late9[LATE_MISS+:4]),
       .hit            (hit_reg),
       .found          (found_d9_reg),
+      .miss_release   (miss_confirmed),
+      .move_valid     (move_valid),
+      .move_shift     (move_shift),
       .state_old      (state_old),
       .uw_end_old     (uw_end_old),
       .state_new      (state_new),
@@ -499,6 +489,28 @@ module ipk_frame_sync #(
       .ev_hit         (ev_hit),
       .frame_offset   (frame_offset),
       .payload        (payload)
+  );
+
+  // Test the neighbours of a unique word missed in LOCK
+  ipk_frame_sync_realign #(
+      .NUM_CH(NUM_CH)
+  ) u_realign (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .restart_valid (restart_valid),
+      .restart_ch    (restart_ch),
+      .slot8_valid   (valid_reg[8]),
+      .slot8_ch      (ch_reg[8]),
+      .slot9_live    (live9),
+      .slot9_ch      (ch_reg[9]),
+      .locked        (state_old == FS_LOCK),
+      .hit           (hit_reg),
+      .lock_miss     (ev_lock_miss),
+      .commit_held   (slot9_held),
+      .uw_len        (uw_len9),
+      .miss_confirmed(miss_confirmed),
+      .move_valid    (move_valid),
+      .move_shift    (move_shift)
   );
 
   // Hold commits and choose their apply points
@@ -529,6 +541,7 @@ module ipk_frame_sync #(
       .slot2_bank   (slot2_bank),
       .slot3_apply  (slot3_apply),
       .slot9_apply  (slot9_apply),
+      .slot9_held   (slot9_held),
       .apost_valid  (apost_valid),
       .apost_ch     (apost_ch),
       .apost_symnum (apost_symnum),
@@ -536,6 +549,12 @@ module ipk_frame_sync #(
       .applied_valid(applied_valid),
       .applied_ch   (applied_ch)
   );
+
+  // Mark held or saturated outputs of an expected unique word, and held
+  // outputs just after a unique word end
+  assign mark_window9 = (state_old != FS_SEARCH) && (hold9 || saturated9) &&
+      ((uw_end_old - symnum9) < {9'd0, uw_len9});
+  assign mark_late9 = hold9 && (frame_offset != 16'd0) && (frame_offset <= LATE_SPAN);
 
   // Carry the events and release fields to the release stage
   always @(posedge clk) begin
@@ -548,6 +567,11 @@ module ipk_frame_sync #(
     event_reg[10][EV_VERIFY_FOUND] <= ev_verify_found;
     event_reg[10][EV_VERIFY_MISS] <= ev_verify_miss;
     event_reg[10][EV_HIT] <= ev_hit;
+    event_reg[10][EV_MARK_WINDOW] <= mark_window9;
+    event_reg[10][EV_MARK_LATE] <= mark_late9;
+    event_reg[10][EV_APPLY] <= slot9_apply;
+    uw_len_reg[10] <= uw_len9;
+    frame_len_reg[10] <= frame_len9;
     rel_reg[10] <= {
       frame_offset < {11'd0, STEP_MARGIN[4:0]},
       frame_offset == 16'd1,
@@ -556,8 +580,10 @@ module ipk_frame_sync #(
       late9[LATE_MOD+:2]
     };
     for (stage = 11; stage < DEPTH; stage = stage + 1) begin
-      event_reg[stage] <= event_reg[stage-1];
-      rel_reg[stage]   <= rel_reg[stage-1];
+      event_reg[stage]     <= event_reg[stage-1];
+      rel_reg[stage]       <= rel_reg[stage-1];
+      uw_len_reg[stage]    <= uw_len_reg[stage-1];
+      frame_len_reg[stage] <= frame_len_reg[stage-1];
     end
   end
 
@@ -583,116 +609,87 @@ module ipk_frame_sync #(
 
   assign fs_state_vec = state_vec_reg;
 
-  // Post phase steps, mode changes and timing gears for S = E + 24. A hit
-  // posts hold for j + 24; the next mode post of the channel comes at the end
-  // of VERIFY, a whole frame later, so the hold has taken effect by then.
   assign ev15 = event_reg[15];
-  assign amp_update = ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cstep_valid <= 1'b0;
-      cmode_valid <= 1'b0;
-      tgear_valid <= 1'b0;
-    end else begin
-      cstep_valid <= live15 && (ev15[EV_VERIFY_FOUND] || (ev15[EV_LOCK_FOUND] && lock_post) ||
-                                ev15[EV_LOSS]);
-      cmode_valid <= live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOSS] || ev15[EV_TRACK] ||
-                                ev15[EV_VERIFY_MISS] || ev15[EV_HIT]);
-      tgear_valid <= live15 && (ev15[EV_LOSS] || ev15[EV_TRACK]);
-    end
-  end
-
-  assign step_rot_full = lock_phase + 16'd32;
-
-  always @(posedge clk) begin
-    cstep_ch <= ch15;
-    cstep_symnum <= symnum15 + STEP_OFFSET;
-    cstep_phase <= ev15[EV_VERIFY_FOUND] ? verify_phase : (ev15[EV_LOSS] ? 16'd0 : lock_phase);
-    cstep_freq <= ev15[EV_VERIFY_FOUND] ? verify_freq : 24'd0;
-    cstep_clear <= ev15[EV_LOSS];
-    cmode_ch <= ch15;
-    cmode_symnum <= symnum15 + STEP_OFFSET;
-    if (ev15[EV_VERIFY_FOUND]) begin
-      cmode_mode <= CMODE_PHASE_ACQ;
-    end else if (ev15[EV_TRACK]) begin
-      cmode_mode <= CMODE_PHASE_TRACK;
-    end else if (ev15[EV_HIT]) begin
-      cmode_mode <= CMODE_HOLD;
-    end else begin
-      cmode_mode <= CMODE_FREQ;
-    end
-    cmode_clear <= ev15[EV_LOSS];
-    tgear_ch <= ch15;
-    tgear_symnum <= symnum15 + STEP_OFFSET;
-    tgear_acq <= ev15[EV_LOSS];
-  end
-
-  // Write the estimates back in the release cycle
-  assign row_wr_valid = live15 && (ev15[EV_VERIFY_FOUND] || ev15[EV_LOCK_FOUND] ||
-                                   ev15[EV_LOCK_MISS] || ev15[EV_LOSS]);
-  assign row_wr_data = {
-    ev15[EV_LOCK_FOUND] && slip,
-    (ev15[EV_LOCK_FOUND] && lock_post) ? step_rot_full[15:6] : {ROT_W{1'b0}},
-    amp_update ? amp : row_amp,
-    amp_update ? noise : row_noise
-  };
-
-  // Report unique-word events and the new noise estimate for the registers
-  assign event_valid = row_wr_valid;
-  assign event_ch = ch15;
-  assign event_lock = ev15[EV_VERIFY_FOUND];
-  assign event_loss = ev15[EV_LOSS];
-  assign event_slip = ev15[EV_LOCK_FOUND] && slip;
-  assign event_miss = ev15[EV_LOCK_MISS] || ev15[EV_LOSS];
-  assign noise_valid = amp_update;
-  assign noise_value = noise;
-
-  // Rotation, slip flag and estimates of the last unique word
-  ipk_ctx_pipe #(
-      .WIDTH  (ROW_W),
-      .NUM_CH (NUM_CH),
-      .CH_W   (CH_W),
-      .FORWARD(0)
-  ) u_est_ctx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_valid     (valid_reg[14]),
-      .rd_ch        (ch_reg[14]),
-      .rd_data      (row_rd_data),
-      .rd_fresh     (unused_row_fresh),
-      .wr_valid     (row_wr_valid),
-      .wr_ch        (ch15),
-      .wr_data      (row_wr_data),
-      .restart_valid(restart_valid),
-      .restart_ch   (restart_ch)
+  // Confirm, hand over, post and release from cycle 15
+  ipk_frame_sync_release #(
+      .NUM_CH(NUM_CH)
+  ) u_release (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .epoch_vec       (epoch_vec),
+      .restart_valid   (restart_valid),
+      .restart_ch      (restart_ch),
+      .slot12_frame_len(frame_len_reg[12]),
+      .slot14_valid    (valid_reg[14]),
+      .slot14_ch       (ch_reg[14]),
+      .slot15_live     (live15),
+      .slot15_ch       (ch15),
+      .slot15_epoch    (epoch15),
+      .slot15_symnum   (symnum15),
+      .sym15_i         (sym_i15),
+      .sym15_q         (sym_q15),
+      .ev_track        (ev15[EV_TRACK]),
+      .ev_loss         (ev15[EV_LOSS]),
+      .ev_lock_miss    (ev15[EV_LOCK_MISS]),
+      .ev_lock_found   (ev15[EV_LOCK_FOUND]),
+      .ev_verify_found (ev15[EV_VERIFY_FOUND]),
+      .ev_verify_miss  (ev15[EV_VERIFY_MISS]),
+      .ev_hit          (ev15[EV_HIT]),
+      .ev_apply        (ev15[EV_APPLY]),
+      .mark_window     (ev15[EV_MARK_WINDOW]),
+      .mark_late       (ev15[EV_MARK_LATE]),
+      .mod             (rel_reg[15][REL_MOD+:2]),
+      .llr_shift       (rel_reg[15][REL_LLR+:2]),
+      .payload         (rel_reg[15][REL_PAYLOAD]),
+      .sof             (rel_reg[15][REL_SOF]),
+      .rot_valid       (rel_reg[15][REL_ROT]),
+      .uw_len          (uw_len_reg[15]),
+      .frame_len       (frame_len_reg[15]),
+      .verify_phase    (verify_phase),
+      .verify_freq     (verify_freq),
+      .corr_phase      (corr_phase),
+      .lock_phase      (lock_phase),
+      .lock_post       (lock_post),
+      .slip            (slip),
+      .jumped          (jumped),
+      .amp             (amp),
+      .noise           (noise),
+      .cstep_valid     (cstep_valid),
+      .cstep_ch        (cstep_ch),
+      .cstep_symnum    (cstep_symnum),
+      .cstep_phase     (cstep_phase),
+      .cstep_freq      (cstep_freq),
+      .cstep_clear     (cstep_clear),
+      .cmode_valid     (cmode_valid),
+      .cmode_ch        (cmode_ch),
+      .cmode_symnum    (cmode_symnum),
+      .cmode_mode      (cmode_mode),
+      .cmode_clear     (cmode_clear),
+      .tgear_valid     (tgear_valid),
+      .tgear_ch        (tgear_ch),
+      .tgear_symnum    (tgear_symnum),
+      .tgear_acq       (tgear_acq),
+      .whole_vec       (whole_vec),
+      .m_fs_valid      (m_fs_valid),
+      .m_fs_ch         (m_fs_ch),
+      .m_fs_epoch      (m_fs_epoch),
+      .m_fs_i          (m_fs_i),
+      .m_fs_q          (m_fs_q),
+      .m_fs_mod        (m_fs_mod),
+      .m_fs_sof        (m_fs_sof),
+      .m_fs_slip       (m_fs_slip),
+      .m_fs_rot        (m_fs_rot),
+      .m_fs_amp        (m_fs_amp),
+      .m_fs_noise      (m_fs_noise),
+      .m_fs_llr_shift  (m_fs_llr_shift),
+      .event_valid     (event_valid),
+      .event_ch        (event_ch),
+      .event_lock      (event_lock),
+      .event_loss      (event_loss),
+      .event_slip      (event_slip),
+      .event_miss      (event_miss),
+      .noise_valid     (noise_valid),
+      .noise_value     (noise_value)
   );
-
-  assign row_slip  = row_rd_data[ROW_W-1];
-  assign row_rot   = row_rd_data[ROW_W-2-:ROT_W];
-  assign row_amp   = row_rd_data[31:16];
-  assign row_noise = row_rd_data[15:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_fs_valid <= 1'b0;
-    end else begin
-      m_fs_valid <= live15 && rel_reg[15][REL_PAYLOAD];
-    end
-  end
-
-  always @(posedge clk) begin
-    m_fs_ch        <= ch15;
-    m_fs_epoch     <= epoch15;
-    m_fs_i         <= sym_i15;
-    m_fs_q         <= sym_q15;
-    m_fs_mod       <= rel_reg[15][REL_MOD+:2];
-    m_fs_llr_shift <= rel_reg[15][REL_LLR+:2];
-    m_fs_sof       <= rel_reg[15][REL_SOF];
-    m_fs_slip      <= rel_reg[15][REL_SOF] && row_slip;
-    m_fs_rot       <= rel_reg[15][REL_ROT] ? row_rot : {ROT_W{1'b0}};
-    m_fs_amp       <= row_amp;
-    m_fs_noise     <= row_noise;
-  end
 
 endmodule

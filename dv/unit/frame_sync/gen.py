@@ -41,7 +41,11 @@ MF_DELAY = 8
 # SEARCH and after an armed decision and a VERIFY miss. Channel 2 commits the
 # same fields with MISS_LIMIT 1, decides in LOCK and loses lock at the unique
 # word it was armed on. The unique word hit before the apply symbol must lock a
-# frame of the old length later in every case.
+# frame of the old length later in every case. Channel 3 commits a longer frame
+# that applies right after its VERIFY unique word, in the first hold stage of
+# the carrier handover, so its refinement starts again at the next unique word.
+# Channel 4 commits a frame beyond the refinement limits in Track, and two
+# slips in a row after it must not restart the refinement.
 HELD_SEED = 808
 HELD_SYMBOLS = 1500
 HELD_CASES = {
@@ -53,22 +57,103 @@ HELD_CASES = {
     2: dict(frame=256, new_frame=256, miss_limit=1, ends=[100, 356, 652, 908, 1164, 1420],
             decide=602, apply=869,
             states=[(100, VERIFY), (356, LOCK), (612, SEARCH), (652, VERIFY), (908, LOCK)]),
+    3: dict(frame=128, new_frame=160, miss_limit=3,
+            ends=[100, 228, 388, 548, 708, 868, 1028, 1188, 1348],
+            decide=150, apply=229, states=[(100, VERIFY), (228, LOCK)],
+            handover=["verify", "apply", "restart", "first", "refine"]),
+    4: dict(frame=128, new_frame=512, miss_limit=3,
+            ends=[100, 228, 356, 484, 612, 740, 1252, 1764, 2276],
+            decide=700, apply=741, states=[(100, VERIFY), (228, LOCK)],
+            handover=["verify", "first", "refine"], slips=[1242, 1754], symbols=2300),
 }
+
+# One-symbol shifts of the framing in LOCK, each on its own channel of a fourth
+# instance, all placed at the unique word that ends at 1892, late enough for
+# the carrier loops to track. Channel 0 drops a symbol before that word, so
+# the frame sync misses it and moves early. Channel 1 adds a symbol and moves
+# late. Channel 2 sends no unique word there, so that frame is withheld and
+# nothing moves. Channel 3 shifts early while a held commit waits for its
+# apply symbol 2149, a frame later, so the move waits for the next miss at
+# 2148. Channel 7 shifts two symbols early with a held commit applied at 1893,
+# which no longer holds the move back at 1894. Channel 4 has
+# MISS_LIMIT 1 and loses lock at the first miss instead. Channel 5 shifts early
+# with a unique word of 16 symbols, too short to trust the hard decisions, so
+# every missed frame is withheld and nothing moves, even the one after a word
+# that a half-cycle carrier jump in its middle makes a miss while its hard
+# decisions still hit. Channel 6 drops a symbol 20 symbols into the word. The
+# word is still found, its last quarters look like a phase jump, and the jump
+# is not confirmed because those quarters no longer correlate, so neither that
+# frame nor the next is released and no slip is counted. It runs at the reset VERIFY_TH, at which the word is still found.
+SHIFT_SEED = 909
+SHIFT_SYMBOLS = 2800
+SHIFT_AT = 7
+
+
+def shift_ends(delta, missing=False):
+    """Unique word ends of frames of 256 symbols, moved by delta from the shift on."""
+    ends = [100 + 256 * k + (delta if k >= SHIFT_AT else 0) for k in range(11)]
+    return [e for k, e in enumerate(ends) if not (missing and k == SHIFT_AT)]
+
+
+SHIFT_CASES = {
+    0: dict(ends=shift_ends(-1), moves=[(1894, -1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)]),
+    1: dict(ends=shift_ends(1), moves=[(1894, 1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)]),
+    2: dict(ends=shift_ends(0, missing=True), moves=[], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)]),
+    3: dict(ends=shift_ends(-1), moves=[(2150, -1)], miss_limit=3,
+            states=[(100, VERIFY), (356, LOCK)], decide=1880, apply=2149),
+    4: dict(ends=shift_ends(-1), moves=[], miss_limit=1,
+            states=[(100, VERIFY), (356, LOCK), (1892, SEARCH), (2147, VERIFY), (2403, LOCK)]),
+    5: dict(ends=shift_ends(-1), moves=[], miss_limit=15, n=16, search_th=0xD0,
+            slips=[(1629, 0.5)], states=[(100, VERIFY), (356, LOCK)]),
+    6: dict(ends=shift_ends(0), drop=1881, moves=[(2150, -1)], miss_limit=3, verify_th=0x40,
+            states=[(100, VERIFY), (356, LOCK)], unconfirmed=[1892]),
+    7: dict(ends=shift_ends(-2), moves=[(1894, -2)], miss_limit=2,
+            states=[(100, VERIFY), (356, LOCK)], decide=1854, apply=1893),
+}
+SHIFT_WITHHELD = {0: [1892], 1: [1892], 2: [1892], 3: [1892, 2148], 4: [],
+                  5: [1636, 1892, 2148, 2404, 2660], 6: [2148], 7: [1892]}
 
 # Slips as (frame, position in the frame, turn in cycles, unique word that must
 # count it as (frame, J, k)), a negative position lying in the frame before.
+# Counted slips lie at least four unique words apart, so that none of them
+# restarts the carrier refinement.
 # The QPSK slip at the middle of the unique word takes |C|^2 below the found
 # threshold, so that unique word is a miss and the next one counts the slip.
 SLIP_PLAN = {
-    3: [(5, -12, 0.125, (5, 0, 1)), (8, 32, -0.125, (8, 2, 7)), (11, 40, 0.125, (11, 3, 1)),
-        (14, 70, -0.125, (15, 0, 7))],
-    4: [(5, -12, 0.25, (5, 0, 1)), (8, 16, -0.25, (8, 1, 3)), (11, 32, 0.25, (12, 0, 1)),
-        (14, 52, -0.25, (14, 3, 3)), (17, 70, 0.25, (18, 0, 1))],
+    3: [(5, -12, 0.125, (5, 0, 1)), (9, 32, -0.125, (9, 2, 7)), (13, 40, 0.125, (13, 3, 1)),
+        (17, 70, -0.125, (18, 0, 7))],
+    4: [(5, -12, 0.25, (5, 0, 1)), (9, 16, -0.25, (9, 1, 3)), (13, 32, 0.25, (14, 0, 1)),
+        (18, 52, -0.25, (18, 3, 3)), (22, 70, 0.25, (23, 0, 1))],
 }
+
+
+# Carrier handover stages
+HOLD1, HOLD2, WAIT, PULLIN, TRACK = "hold1", "hold2", "wait", "pullin", "track"
+HOLD_STAGES = (HOLD1, HOLD2, WAIT)
+# Largest FRAME_LEN with the refined handover per UW_LEN, for BPSK and QPSK and for 8PSK
+REFINE_LIMITS = {
+    16: (0, 200), 20: (0, 272), 24: (160, 360), 28: (208, 456), 32: (256, 560),
+    36: (304, 664), 40: (352, 776), 44: (408, 904), 48: (464, 1024), 52: (520, 1160),
+    56: (584, 1296), 60: (648, 1432), 64: (720, 1576),
+}
+LATE_SPAN = 96
 
 
 def wrap(x):
     return (x + 0.5) % 1.0 - 0.5
+
+
+def leading8(value):
+    drop = max(int(value).bit_length() - 8, 0)
+    return (int(value) >> drop) << drop
+
+
+def quarter_estimate(p, n):
+    d = sum(p[m] * np.conj(p[m - 1]) for m in range(1, 4))
+    return np.angle(d) / (2 * np.pi * n / 4)
 
 
 def tail_quarters(p, m):
@@ -96,12 +181,25 @@ class Stream:
         self.missing = set()     # frame indices sent without their unique word
         self.change = None       # (first symbol, frame length) of a new frame format
         self.ends = None         # unique word ends that replace the framing
+        self.drop = None         # first symbol after one that is not sent
+        self.holds = []          # (first, last) symbols that carry the level hold
+        self.gains = []          # (first, last, gain) of a level step at the output
+        self.ramps = []          # (first symbol, cycles per symbol) that the phase loop misses
+
+    def hold(self, j):
+        return any(a <= j <= b for a, b in self.holds)
+
+    def gain(self, j):
+        return next((g for a, b, g in self.gains if a <= j <= b), 1.0)
 
     def true_phase(self, j):
         extra = sum(c for s, c in self.slips if j >= s)
+        extra += sum(f * (j - s) for s, f in self.ramps if j >= s)
         return self.phase + self.freq * j + extra, extra
 
     def symbol(self, j):
+        if self.drop is not None and j >= self.drop:
+            j += 1
         if self.ends is not None:
             pos = next((j - e + self.n_uw - 1 for e in self.ends if e - self.n_uw < j <= e), None)
             if pos is not None:
@@ -133,6 +231,7 @@ class Model:
     def __init__(self, stream, ch, sess, th_search=TH_SEARCH):
         self.st, self.ch, self.sess = stream, ch, sess
         self.th_search, self.peak = th_search, 0
+        self.th_verify = TH_VERIFY
         self.n, self.frame, self.m = stream.n_uw, stream.frame, stream.mod
         self.state, self.end, self.miss, self.tracked = SEARCH, 0, 0, False
         self.hist = []
@@ -147,6 +246,29 @@ class Model:
         self.tails = []
         self.apply, self.armed, self.new_frame = None, False, None
         self.miss_limit = MISS_LIMIT
+        self.shift_test = None
+        self.moves = []
+        self.withheld = []
+        self.unconfirmed = []
+        # Carrier handover
+        self.stage, self.refined, self.flag, self.window = None, False, False, False
+        self.late_armed, self.slips_before, self.centre, self.first = False, [], 0, None
+        self.drifts = []
+        self.handover = []
+
+    def hard_hit(self, back=0):
+        """Search hit of the n hard decisions that end back symbols ago."""
+        n, q = self.n, self.n // 4
+        if len(self.hist) < n + back:
+            return False
+        h = self.hist[len(self.hist) - n - back:len(self.hist) - back]
+        u = self.st.uw
+        lam2 = 0
+        for m in range(4):
+            pm = sum(u[i] * h[i] for i in range(m * q, (m + 1) * q))
+            a, b = abs(pm.real), abs(pm.imag)
+            lam2 += int(2 * max(a, b) + min(a, b))
+        return lam2 * 256 >= 3 * n * self.th_search
 
     def front(self, j):
         true, extra = self.st.true_phase(j)
@@ -168,7 +290,7 @@ class Model:
         # An ideal phase loop follows the transmitter up to the posted ambiguity
         rot = true - extra + self.ambiguity if self.tracking else self.theta
         sig, noise = self.st.symbol(j)
-        y = sig * np.exp(2j * np.pi * (true - rot)) + noise
+        y = (sig * np.exp(2j * np.pi * (true - rot)) + noise) * self.st.gain(j)
         yi = int(np.clip(np.round(y.real), -2048, 2047))
         yq = int(np.clip(np.round(y.imag), -2048, 2047))
         self.theta += self.f_off
@@ -191,11 +313,39 @@ class Model:
         self.post(j, "apost", sym=(a + MF_DELAY) & 0xFFFF, bank=1)
         return a
 
-    def step(self, j, yi, yq, acquired=True):
+    def restart_word(self, j, c, word_level, carrier_phase_mode):
+        """Handle a unique word like the VERIFY unique word and choose the handover."""
+        n, s = self.n, j + STEP
+        df = quarter_estimate(self.p, n)
+        ph = np.angle(c) / (2 * np.pi) + df * (n - 1) / 2
+        self.post(j, "cstep", sym=s, phase=wrap(ph + STEP * df), freq=df, clear=0)
+        self.pending.append((s, "step", (ph + STEP * df, df, False)))
+        limit = REFINE_LIMITS.get(n, (0, 0))[1 if self.m == 8 else 0]
+        self.refined, self.slips_before, self.drifts = self.frame <= limit, [], []
+        if self.refined:
+            self.stage, self.flag, self.late_armed = HOLD1, word_level, True
+            self.centre = j - n // 2
+            if carrier_phase_mode:
+                self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
+                self.pending.append((s, "mode", (CM_HOLD,)))
+            self.handover.append((j, "restart"))
+        else:
+            self.post(j, "cmode", sym=s, mode=CM_ACQ, clear=0)
+            self.pending.append((s, "mode", (CM_ACQ,)))
+            self.stage = PULLIN
+            self.handover.append((j, "direct"))
+
+    def step(self, j, yi, yq, acquired=True, hold=False):
         n, q = self.n, self.n // 4
+        # A held commit decided by now keeps the frame timing where it is
+        commit_held = self.apply is not None and self.armed
         if self.apply is not None and j == self.apply:
-            # The frame from the apply symbol on has the committed length
+            # The frame from the apply symbol on has the committed length, and
+            # a refinement in progress starts again
             self.frame = self.new_frame
+            if self.state == LOCK and self.stage in (HOLD1, HOLD2):
+                self.stage = WAIT
+                self.handover.append((j, "apply"))
             if self.armed and self.state == LOCK:
                 self.end = j - 1 + self.frame
             self.post(j, "applied")
@@ -203,6 +353,7 @@ class Model:
         y = complex(yi, yq)
         self.hist.append(complex(1 if yi >= 0 else -1, 1 if yq >= 0 else -1))
         u = self.st.uw
+        saturated = yi in (-2048, 2047) or yq in (-2048, 2047)
         if self.state != SEARCH:
             off = j - (self.end - n + 1)
             if 0 <= off < n:
@@ -211,7 +362,22 @@ class Model:
                     self.w = 0.0
                 self.p[off // q] += u[off] * y
                 self.w += yi * yi + yq * yq
+                self.window |= hold or saturated
+        if self.late_armed and hold and 1 <= j - self.desc[0] <= LATE_SPAN:
+            self.flag = True
         old_state = self.state
+
+        # Move the frame timing when exactly one offset of -2 to +2 from a
+        # missed end hits, deciding two symbols after the end
+        if self.shift_test is not None:
+            self.shift_test.append(self.hard_hit())
+            if len(self.shift_test) == 4:
+                hits = self.shift_test
+                self.shift_test = None
+                if self.state == LOCK and not commit_held and sum(hits) == 1:
+                    shift = (-2, -1, 1, 2)[hits.index(True)]
+                    self.end += shift
+                    self.moves.append((j, shift))
         if self.state == SEARCH:
             if len(self.hist) >= n:
                 h = self.hist[-n:]
@@ -222,27 +388,34 @@ class Model:
                     lam2 += int(2 * max(a, b) + min(a, b))
                 self.peak = max(self.peak, lam2)
                 if lam2 * 256 >= 3 * n * self.th_search and acquired:
+                    self.window = False
                     self.state, self.end = VERIFY, j + self.frame
                     self.post(j, "cmode", sym=j + STEP, mode=CM_HOLD, clear=0)
                     self.pending.append((j + STEP, "mode", (CM_HOLD,)))
         elif j == self.end:
             c = self.p.sum()
-            found = abs(c) ** 2 >= TH_VERIFY * self.w * n / 256
+            found = abs(c) ** 2 >= self.th_verify * self.w * n / 256
             s = j + STEP
-            last = tail_quarters(self.p, self.m) if self.state == LOCK else 0
+            word_level, self.window, self.late_armed = self.window, False, False
+            whole = self.stage in HOLD_STAGES or (self.stage == PULLIN and self.refined and self.flag)
+            last = tail_quarters(self.p, self.m) if self.state == LOCK and not whole else 0
             c_tail = self.p[last:].sum()
+            # A jump in LOCK counts only while the quarters after it keep three
+            # quarters of the last amplitude
+            confirmed = True
             if found:
                 a = abs(c_tail) / ((4 - last) * q)
                 sig2 = max(self.w / n - a * a, a * a / 1024)
-                self.est = (a, sig2)
+                confirmed = self.state != LOCK or last == 0 or 4 * a >= 3 * self.est[0]
+                if confirmed:
+                    self.est = (a, sig2)
+                else:
+                    self.unconfirmed.append(j)
             if self.state == VERIFY:
                 if found:
-                    d = sum(self.p[m] * np.conj(self.p[m - 1]) for m in range(1, 4))
-                    df = np.angle(d) / (2 * np.pi * n / 4)
-                    ph = np.angle(c) / (2 * np.pi) + df * (n - 1) / 2
-                    self.post(j, "cstep", sym=s, phase=wrap(ph + STEP * df), freq=df, clear=0)
-                    self.post(j, "cmode", sym=s, mode=CM_ACQ, clear=0)
-                    self.pending += [(s, "step", (ph + STEP * df, df, False)), (s, "mode", (CM_ACQ,))]
+                    self.restart_word(j, c, word_level, False)
+                    if self.refined:
+                        self.handover[-1] = (j, "verify")
                     self.state, self.end, self.miss, self.tracked = LOCK, j + self.frame, 0, False
                     self.desc = (j, False, False, 0)
                 else:
@@ -252,21 +425,12 @@ class Model:
                     self.armed = False
             else:
                 if found:
-                    ph = np.angle(c_tail) / (2 * np.pi)
-                    k = int(np.round(ph * self.m)) % self.m
-                    self.tails.append((j, last, k))
-                    rot = 0.0
-                    if self.m == 8 or k != 0:
-                        rot = ph if self.m == 8 else wrap(k / self.m)
-                        self.post(j, "cstep", sym=s, phase=rot, freq=0.0, clear=0)
-                        self.pending.append((s, "step", (rot, 0.0, False)))
-                    if not self.tracked:
-                        self.post(j, "cmode", sym=s, mode=CM_TRACK, clear=0)
-                        self.post(j, "tgear", sym=s, acq=0)
-                        self.tracked = True
                     self.miss = 0
                     self.end = j + self.frame
-                    self.desc = (j, True, k != 0, rot)
+                    if not self.tracked:
+                        self.post(j, "tgear", sym=s, acq=0)
+                        self.tracked = True
+                    self.lock_found(j, c, c_tail, last, word_level, confirmed)
                 else:
                     self.miss += 1
                     if self.miss >= self.miss_limit:
@@ -278,8 +442,25 @@ class Model:
                         self.desc = (j, False, False, 0)
                         self.armed = False
                     else:
+                        # Release only a frame whose hard decisions still hit here,
+                        # and trust them only on words of 32 symbols or more
+                        centre = self.hard_hit() and n >= 32
                         self.end = j + self.frame
-                        self.desc = (j, True, False, 0)
+                        held = self.stage in HOLD_STAGES
+                        if held:
+                            self.stage = WAIT
+                            self.handover.append((j, "miss"))
+                        elif self.stage == PULLIN and self.refined and self.flag:
+                            held = True
+                            self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
+                            self.pending.append((s, "mode", (CM_HOLD,)))
+                            self.stage = WAIT
+                            self.handover.append((j, "flagmiss"))
+                        self.desc = (j, centre and not held, False, 0)
+                        if not centre:
+                            self.withheld.append(j)
+                            if n >= 32:
+                                self.shift_test = [self.hard_hit(2), self.hard_hit(1)]
         if self.state != old_state:
             self.post(j, "state", value=self.state)
         e, rel, slip, rot = self.desc
@@ -288,6 +469,71 @@ class Model:
             a, sig2 = self.est
             self.post(j, "rel", i=yi, q=yq, sof=int(off == 1), slip=int(off == 1 and slip),
                       rot=rot if off < STEP else 0.0, amp=a * 16, noise=sig2 / 64)
+
+
+def lock_found(self, j, c, c_tail, last, word_level, confirmed=True):
+    """Act on a unique word found in LOCK by the stage of the carrier handover."""
+    n, s = self.n, j + STEP
+    if self.stage == HOLD1:
+        self.first = (quarter_estimate(self.p, n), np.angle(c) / (2 * np.pi), j - n // 2 - self.centre)
+        self.stage, self.flag, self.late_armed = HOLD2, self.flag or word_level, True
+        self.handover.append((j, "first"))
+        self.desc = (j, False, False, 0)
+        return
+    if self.stage == HOLD2 and (self.flag or word_level):
+        self.stage = WAIT
+        self.handover.append((j, "flag"))
+        self.desc = (j, False, False, 0)
+        return
+    if self.stage == WAIT or (self.stage == PULLIN and self.refined and self.flag):
+        self.restart_word(j, c, word_level, self.stage == PULLIN)
+        self.desc = (j, False, False, 0)
+        return
+    if self.stage == HOLD2:
+        df2, ph2, span = self.first
+        fc = (df2 + quarter_estimate(self.p, n)) / 3
+        turns = np.floor(span * fc - ph2 + 0.5)
+        dfr = (ph2 + turns) / leading8(span)
+        ph3 = np.angle(c) / (2 * np.pi)
+        phase = ph3 + dfr * ((n - 1) / 2 + STEP)
+        self.post(j, "cstep", sym=s, phase=wrap(phase), freq=dfr, clear=0)
+        self.post(j, "cmode", sym=s, mode=CM_ACQ, clear=0)
+        self.pending += [(s, "step", (phase, dfr, False)), (s, "mode", (CM_ACQ,))]
+        self.stage, self.late_armed = PULLIN, True
+        self.handover.append((j, "refine", int(turns), dfr))
+        self.desc = (j, False, False, 0)
+        return
+    # A jump that is not confirmed posts no step and counts no slip
+    ph = np.angle(c_tail) / (2 * np.pi) if confirmed else 0.0
+    k = int(np.round(ph * self.m)) % self.m
+    if confirmed:
+        self.tails.append((j, last, k))
+    rot = 0.0
+    if confirmed and (self.m == 8 or k != 0):
+        rot = ph if self.m == 8 else wrap(k / self.m)
+        self.post(j, "cstep", sym=s, phase=rot, freq=0.0, clear=0)
+        self.pending.append((s, "step", (rot, 0.0, False)))
+    released = True
+    dq = quarter_estimate(self.p, n)
+    drift = (abs(dq) > 0.75 / leading8(self.frame), dq < 0)
+    drift_thrice = drift[0] and len(self.drifts) >= 2 and all(
+        d == (True, drift[1]) for d in self.drifts[-2:])
+    self.drifts.append(drift)
+    if self.stage == PULLIN:
+        self.post(j, "cmode", sym=s, mode=CM_TRACK, clear=0)
+        self.pending.append((s, "mode", (CM_TRACK,)))
+        self.stage = TRACK
+    elif self.refined and self.frame <= REFINE_LIMITS.get(n, (0, 0))[1 if self.m == 8 else 0] and (
+            (k != 0 and any(self.slips_before[-3:])) or drift_thrice):
+        self.post(j, "cmode", sym=s, mode=CM_HOLD, clear=0)
+        self.pending.append((s, "mode", (CM_HOLD,)))
+        self.stage, released = WAIT, False
+        self.handover.append((j, "wait"))
+    self.slips_before.append(k != 0)
+    self.desc = (j, released and confirmed, k != 0, rot)
+
+
+Model.lock_found = lock_found
 
 
 def frame_word(n, frame):
@@ -394,6 +640,7 @@ def held_cases(out):
         stream = Stream(32, case["frame"], 16, 0.0008 * (ch + 1), 0.1 + 0.2 * ch, 0,
                         rng=np.random.default_rng(HELD_SEED + 1 + ch))
         stream.ends = case["ends"]
+        stream.slips = [(j, 0.25) for j in case.get("slips", [])]
         model = Model(stream, ch, 0)
         model.new_frame = case["new_frame"]
         model.miss_limit = case["miss_limit"]
@@ -409,7 +656,8 @@ def held_cases(out):
     notice_at, apply_at = {}, {}
     last_ch = None
     cyc = 0
-    while min(symnum.values()) < HELD_SYMBOLS or len(rows) < START:
+    limits = {ch: case.get("symbols", HELD_SYMBOLS) for ch, case in HELD_CASES.items()}
+    while any(symnum[ch] < limits[ch] for ch in HELD_CASES) or len(rows) < START:
         row = blank_row()
         if cyc < len(cfg):
             c = cfg[cyc]
@@ -420,7 +668,7 @@ def held_cases(out):
         for ch in noticed:
             row.update(nv=1, nch=ch)
         ch = int(held_rng.integers(0, len(HELD_CASES) + 1)) if cyc >= START else None
-        if ch not in HELD_CASES or ch == last_ch or symnum[ch] >= HELD_SYMBOLS:
+        if ch not in HELD_CASES or ch == last_ch or symnum[ch] >= limits[ch]:
             ch = None
         if ch is not None:
             row.update(valid=1, ch=ch)
@@ -459,6 +707,204 @@ def held_cases(out):
             ch, states, case["decide"], apply_at.get(ch), model.gap))
         if apply_at.get(ch) != case["apply"] or states != case["states"]:
             sys.exit("frame_sync gen: held ch %d does not follow its planned path" % ch)
+        steps = [h[1] for h in model.handover]
+        if "handover" in case and steps[:len(case["handover"])] != case["handover"]:
+            sys.exit("frame_sync gen: held ch %d took handover steps %s" % (ch, steps))
+        counted = [j for j, last, k in model.tails if k]
+        if "slips" in case and (counted != [e for e in case["ends"] if any(
+                e - 32 < j <= e for j in case["slips"])] or "wait" in steps):
+            sys.exit("frame_sync gen: held ch %d counted slips at %s, steps %s" % (ch, counted, steps))
+
+
+# Carrier handover cases, each on its own channel of a fourth instance: a
+# missed first refinement word and two slips two unique words apart in Track,
+# the level hold in the second refinement word, a hold just after it,
+# saturated outputs in the VERIFY unique word, a hold between the words that
+# must not count and a frequency ramp that the phase loop misses, the direct
+# handover outside the range, 8PSK with a long frame inside its range, and a
+# phase jump inside the VERIFY unique word that leaves a whole turn to resolve.
+# Each case lists the handover steps that its channel must take first.
+HANDOVER_SEED = 909
+HANDOVER_CASES = {
+    0: dict(n=32, frame=128, mod=4, freq=0.003, symbols=3300,
+            plan=["verify", "miss", "restart", "first", "refine", "wait", "restart", "first",
+                  "refine"]),
+    1: dict(n=32, frame=128, mod=4, freq=-0.004, symbols=2200,
+            plan=["verify", "first", "flag", "restart", "first", "refine"]),
+    2: dict(n=32, frame=128, mod=4, freq=0.002, symbols=2200,
+            plan=["verify", "first", "refine", "restart", "first", "refine", "flagmiss", "restart",
+                  "first", "refine"]),
+    3: dict(n=32, frame=128, mod=4, freq=0.0035, symbols=2200,
+            plan=["verify", "first", "flag", "restart", "first", "flag", "restart", "first",
+                  "refine"]),
+    4: dict(n=32, frame=256, mod=4, freq=-0.003, symbols=3200,
+            plan=["verify", "first", "refine", "wait", "restart", "first"]),
+    5: dict(n=32, frame=512, mod=4, freq=0.001, symbols=3600, plan=["direct"]),
+    6: dict(n=32, frame=512, mod=8, freq=-0.0015, symbols=3600, plan=["verify", "first", "refine"]),
+    7: dict(n=32, frame=128, mod=4, freq=0.001, symbols=2200, plan=["verify", "first", "refine"],
+            turns=-1),
+}
+HANDOVER_START = 20
+
+
+def handover_cases(out):
+    """Write the slots and events of the handover instance."""
+    rng = np.random.default_rng(HANDOVER_SEED)
+    models, cfg = {}, []
+    for ch, case in HANDOVER_CASES.items():
+        stream = Stream(case["n"], case["frame"], 16, case["freq"], 0.1 + 0.11 * ch, HANDOVER_START,
+                        mod=case["mod"], rng=np.random.default_rng(HANDOVER_SEED + 1 + ch))
+        models[ch] = Model(stream, ch, 0)
+        mode = 0x3300 | {2: 0, 4: 1, 8: 2}[case["mod"]]
+        cfg += [(ch, 1, mode), (ch, 3, frame_word(case["n"], case["frame"])), (ch, 4, 0xD4F208B8),
+                (ch, 5, 0x7A687E0E), (ch, 10, (TH_VERIFY << 8) | TH_SEARCH)]
+    # Plan each case on the unique word ends of the framing, the first one
+    # that a hit after ACQ_FROM can verify being frame 1 or later
+    frames = {ch: HANDOVER_START + case["n"] - 1 + case["frame"] * np.arange(40)
+              for ch, case in HANDOVER_CASES.items()}
+    models[0].st.missing = {3}
+    models[0].st.slips = [(frames[0][8] - 10, 0.25), (frames[0][10] - 10, 0.25)]
+    models[1].st.holds = [(frames[1][4] - 5, frames[1][4] - 3)]
+    models[2].st.holds = [(frames[2][4] + 60, frames[2][4] + 61), (frames[2][7] + 60, frames[2][7] + 60)]
+    models[2].st.missing = {8}
+    models[3].st.gains = [(frames[3][2] - 8, frames[3][2] - 2, 5.0)]
+    models[3].st.holds = [(frames[3][5] - 20, frames[3][5] - 20)]
+    models[4].st.holds = [(frames[4][2] + 130, frames[4][2] + 140)]
+    models[4].st.ramps = [(frames[4][5] + 10, 1 / 256)]
+    models[7].st.slips = [(frames[7][2] - 7, 0.25)]
+
+    rows = []
+    symnum = {ch: 0 for ch in HANDOVER_CASES}
+    last_ch, cyc = None, 0
+    while any(symnum[ch] < case["symbols"] for ch, case in HANDOVER_CASES.items()):
+        row = blank_row()
+        if cyc < len(cfg):
+            c = cfg[cyc]
+            row.update(cv=1, cch=c[0], cw=c[1], cd=c[2])
+        ch = int(rng.integers(0, 9)) if cyc >= START else None
+        if ch not in HANDOVER_CASES or ch == last_ch or symnum[ch] >= HANDOVER_CASES[ch]["symbols"]:
+            ch = None
+        if ch is not None:
+            model, j = models[ch], symnum[ch]
+            yi, yq = model.front(j)
+            acquired = j >= ACQ_FROM
+            hold = model.st.hold(j)
+            model.step(j, yi, yq, acquired, hold)
+            row.update(valid=1, ch=ch, ontime=1 + 2 * int(acquired) + 4 * int(hold), i=yi, q=yq,
+                       sym=j & 0xFFFF)
+            symnum[ch] += 1
+        last_ch = ch
+        rows.append(row)
+        cyc += 1
+    rows += [blank_row() for _ in range(60)]
+
+    write_slots(f"{out}/handover_slots.txt", rows)
+    counts, modes = write_expect(f"{out}/handover_expect.txt", models.values(),
+                                 lambda model, j, kind: True)
+    print("frame_sync gen: handover instance, cycles %d, expected %s" % (len(rows), counts))
+    print("  mode posts by mode %s" % dict(sorted(modes.items())))
+
+    # Require each case to take the handover steps it was planned for
+    for ch, case in HANDOVER_CASES.items():
+        model = models[ch]
+        steps = [h[1] for h in model.handover]
+        print("  handover ch %d: %s" % (ch, model.handover))
+        if steps[:len(case["plan"])] != case["plan"]:
+            sys.exit("frame_sync gen: handover ch %d took %s, planned %s" % (ch, steps, case["plan"]))
+        turns = [h[2] for h in model.handover if h[1] == "refine"]
+        if "turns" in case and turns[0] != case["turns"]:
+            sys.exit("frame_sync gen: handover ch %d turned %d, planned %d" % (ch, turns[0], case["turns"]))
+    return len(rows)
+
+
+def shift_cases(out):
+    """Write the slots and events of the framing shift instance."""
+    shift_rng = np.random.default_rng(SHIFT_SEED)
+    models = {}
+    cfg = []
+    for ch, case in SHIFT_CASES.items():
+        n, th = case.get("n", 32), case.get("search_th", TH_SEARCH)
+        th_verify = case.get("verify_th", TH_VERIFY)
+        stream = Stream(n, 256, 16, 0.0005 * (ch + 1), 0.15 + 0.2 * ch, 0,
+                        rng=np.random.default_rng(SHIFT_SEED + 1 + ch))
+        stream.ends = case["ends"]
+        stream.drop = case.get("drop")
+        stream.slips = case.get("slips", [])
+        model = Model(stream, ch, 0, th_search=th)
+        model.th_verify = th_verify
+        model.new_frame = 256
+        model.miss_limit = case["miss_limit"]
+        models[ch] = model
+        mode = (case["miss_limit"] << 12) | 0x301
+        for bank in (0, 1):
+            cfg += [(ch, 1, mode, bank), (ch, 3, frame_word(n, 256), bank),
+                    (ch, 4, 0xD4F208B8, bank), (ch, 5, 0x7A687E0E, bank),
+                    (ch, 10, (th_verify << 8) | th, bank)]
+
+    rows = []
+    symnum = {ch: 0 for ch in SHIFT_CASES}
+    notice_at, apply_at = {}, {}
+    last_ch = None
+    cyc = 0
+    while min(symnum.values()) < SHIFT_SYMBOLS or len(rows) < START:
+        row = blank_row()
+        if cyc < len(cfg):
+            c = cfg[cyc]
+            row.update(cv=1, cch=c[0], cw=c[1], cd=c[2], cb=c[3])
+        noticed = [ch for ch, at in notice_at.items() if cyc == at]
+        for ch in noticed:
+            row.update(nv=1, nch=ch)
+        ch = int(shift_rng.integers(0, len(SHIFT_CASES) + 1)) if cyc >= START else None
+        if ch not in SHIFT_CASES or ch == last_ch or symnum[ch] >= SHIFT_SYMBOLS:
+            ch = None
+        if ch is not None:
+            row.update(valid=1, ch=ch)
+            if shift_rng.random() < 0.12:
+                row.update(i=int(shift_rng.integers(-900, 900)), q=int(shift_rng.integers(-900, 900)),
+                           sym=symnum[ch] & 0xFFFF)
+            else:
+                model, j, case = models[ch], symnum[ch], SHIFT_CASES[ch]
+                if ch in notice_at and cyc > notice_at[ch] and ch not in apply_at:
+                    apply_at[ch] = model.decide(j)
+                    if j != case["decide"]:
+                        sys.exit("frame_sync gen: shift ch %d decided at %d" % (ch, j))
+                yi, yq = model.front(j)
+                acquired = j >= ACQ_FROM
+                model.step(j, yi, yq, acquired)
+                row.update(ontime=1 + 2 * int(acquired), i=yi, q=yq, sym=j & 0xFFFF)
+                if ch in apply_at:
+                    row.update(bank=int(j >= apply_at[ch]), apply=int(j == apply_at[ch]))
+                if "decide" in case and j == case["decide"] - 1:
+                    notice_at[ch] = cyc + 1
+                symnum[ch] += 1
+        last_ch = ch
+        rows.append(row)
+        cyc += 1
+    rows += [blank_row() for _ in range(60)]
+
+    write_slots(f"{out}/shift_slots.txt", rows)
+    counts, _ = write_expect(f"{out}/shift_expect.txt", models.values(), lambda model, j, kind: True)
+    print("frame_sync gen: framing shift instance, cycles %d, expected %s" % (len(rows), counts))
+
+    # Require each case to take exactly its planned path
+    for ch, case in SHIFT_CASES.items():
+        model = models[ch]
+        states = [(j, kw["value"]) for j, kind, kw in model.events if kind == "state"]
+        starts = [j - 1 for j, kind, kw in model.events if kind == "rel" and kw["sof"]]
+        slips = [t for t in model.tails if t[2] != 0]
+        print("  shift ch %d states %s, moves %s, frame starts %s, withheld after %s, "
+              "unconfirmed %s, slips %s" % (ch, states, model.moves, starts, model.withheld,
+                                            model.unconfirmed, slips))
+        if model.unconfirmed != case.get("unconfirmed", []) or slips:
+            sys.exit("frame_sync gen: shift ch %d confirms the wrong jumps" % ch)
+        if states != case["states"] or model.moves != case["moves"]:
+            sys.exit("frame_sync gen: shift ch %d does not follow its planned path" % ch)
+        if model.withheld != SHIFT_WITHHELD[ch]:
+            sys.exit("frame_sync gen: shift ch %d withholds after %s, planned %s" % (
+                ch, model.withheld, SHIFT_WITHHELD[ch]))
+    for ch in (3, 7):
+        if apply_at.get(ch) != SHIFT_CASES[ch]["apply"]:
+            sys.exit("frame_sync gen: shift ch %d applies at %s" % (ch, apply_at.get(ch)))
 
 
 def main():
@@ -643,7 +1089,7 @@ def main():
         sys.exit("frame_sync gen: schedule lacks hold posts or a VERIFY miss")
     for ch, model in models.items():
         st = [kw["value"] for _, k, kw in model.events if k == "state"]
-        print("  ch %d states %s" % (ch, st))
+        print("  ch %d states %s, handover %s" % (ch, st, [h[:2] for h in model.handover]))
     st = [kw["value"] for _, k, kw in second_model.events if k == "state"]
     print("  ch %d session 1 states %s" % (restart_ch, st))
     if len(apply_at) != len(notice_at) or counts.get("applied", 0) != len(notice_at):
@@ -669,6 +1115,8 @@ def main():
             sys.exit("frame_sync gen: ch %d flags %d slips, planned %d" % (ch, flags, len(planned)))
 
     held_cases(OUT)
+    handover_cases(OUT)
+    shift_cases(OUT)
 
 
 if __name__ == "__main__":
