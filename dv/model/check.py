@@ -254,6 +254,15 @@ def lock_delay(truth, meta, frame):
     return (truth.centres[min(uw_end, len(truth.centres) - 1)] - start_beat) / meta["sps"]
 
 
+def withheld_frames(truth, meta, model_first, model_lock):
+    """Frames between the model's lock word and the word before its first released frame."""
+    if model_first is None or model_lock is None or model_first < 1:
+        return 0
+    candidates = range(max(model_first - 16, 0), model_first)
+    lock_frame = min(candidates, key=lambda frame: abs(lock_delay(truth, meta, frame) - model_lock))
+    return model_first - 1 - lock_frame
+
+
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
                   stall=None, overflow=False, lock_by=None, ser_skip=(), drops=None,
                   frame_llr=False, cut_prediction=None, parted_gaps=None, parted_acquisition=False):
@@ -380,8 +389,12 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         if rtl_first is None or rtl_first < 1:
             reasons.append(f"RTL lock not seen, bound {lock_by}")
         else:
-            delay = lock_delay(truth, meta, rtl_first - 1)
+            # the handover withholds frames after the lock word, as many in the RTL as in
+            # the model, so step back from the first frame by the model's own count
+            withheld = withheld_frames(truth, meta, model_first, model_lock)
+            delay = lock_delay(truth, meta, max(rtl_first - 1 - withheld, 0))
             info["rtl_lock"] = delay
+            info["withheld_after_lock"] = withheld
             if delay > lock_by:
                 reasons.append(f"RTL lock about symbol {delay:.0f}, bound {lock_by}")
 
