@@ -257,7 +257,10 @@ Top-level tests
        for 60,000 cycles
      - As ``qpsk_sps4``, lock within 3,000 symbols of the session start, and
        ``AGC_GAIN`` read at the end within 8 steps of the model (the bounds of
-       the specification for the input level)
+       the specification for the input level). The RTL's lock is the unique
+       word that lies as many frames before its first released frame as the
+       model's lock word lies before the model's, because the carrier
+       handover withholds the same frames in both
    * - ``input_step_30db``
      - ``qpsk_sps4`` at -35 dBFS, stepped to -5 dBFS at cycle 40,000 and back
        at cycle 80,000
