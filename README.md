@@ -93,8 +93,9 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 
 Results are listed only where they were measured, with the command that
 measured them. Target 2 is missed at one of its 24 points with one of three
-seeds, target 3 in two of its trial sets of the reference model, and a locked
-channel at the target 3 conditions can still slip (see the known issues).
+seeds. The RTL meets target 3 in its three acceptance sets, while the
+reference model misses the condition after lock in one of them and in ten of
+its 15 older sets (see the known issues).
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
@@ -127,9 +128,11 @@ channel at the target 3 conditions can still slip (see the known issues).
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), forwarding of the pipes without a forward path under the input rule taken as an assumption, isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
-| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Every point within 0.5 dB of theory at seeds 2 and 3 of the 2.8 points (table below). At seed 1 the BPSK channel at 2.8 loses lock twice and misses with 2.72 dB. The points other than 2.8 ran before the held commits, the switch beat and the level hold were added | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`, and `make ber BUILD=large SCEN=scen/ser_sps28.txt` for seed 1) |
+| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Every point within 0.5 dB of theory at seeds 2 and 3 of the 2.8 points (table below), run again on the RTL with the carrier handover and the frame-position move: 0.46, 0.31 and 0.33 dB at seed 2 and 0.49, 0.33 and 0.30 dB at seed 3 for BPSK, QPSK and 8PSK. At seed 1 the BPSK channel at 2.8 loses lock once and misses with 1.15 dB over 146,496 symbols (2.72 dB with two losses of lock before the move). The points other than 2.8 ran before the held commits, the switch beat, the level hold and the carrier handover were added | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`, and `make ber BUILD=large SCEN=scen/ser_sps28.txt` for seed 1) |
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
-| Target 3, QPSK at 6 dB, offsets over plus and minus 5%, random timing, 100 trials | Reference model with the level hold of the loops: 94 to 99 of 100 lock within 3,000 symbols on the nine of the 15 seed sets run again, so one set at -45 dBFS misses the target, and 93 to 99 on nine further sets, of which one at -20 dBFS misses it (see the known issues). RTL, before the input rule and the restart changes: 98 of 100 | `python3 -m dv.model.acq --trials 100`, `make ber BUILD=large SCEN=scen/acq50.txt` and the same with `--seed 2` through `python3 dv/run.py ber` |
+| Target 3 on the RTL with the carrier handover, QPSK at 6 dB, offsets over plus and minus 5%, random timing, three acceptance sets of 100 trials at seeds drawn after the design was frozen, each run on to 20 frames after a lock at symbol 3,000 | -20 dBFS: 100 of 100 lock within 3,000 symbols, none slips or loses lock after lock. -45 dBFS: 99 lock (one at symbol 3,602), one slips once after lock on a wrong turn of the refinement and releases two rotated frames, none loses lock. -3 dBFS: 98 lock (two at symbol 3,350), none slips or loses lock. `SLIPS` and `LOSSES` read 0 on every channel of three of the six runs | `python3 dv/run.py ber --build large --scen scen/acq50_mid.txt --seed 448001` (and 448051), `acq50_low.txt` at 448101 and 448151, `acq50_high.txt` at 448201 and 448251, counted by `python3 -m dv.model.acq_rtl --dir <run folder>` |
+| Target 3 in the reference model with the carrier handover, the same conditions, 20 frames after lock | Acceptance sets: 97, 99 and 99 of 100 lock at -20, -45 and -3 dBFS. At -20 dBFS 2 trials slip and 1 loses lock after lock, so that set misses the condition after lock. The 15 older sets lock 96 to 100 of 100, and the five from seed 101 meet the condition after lock | `python3 -m dv.model.acq --trials 100 --seed 448001` (and `--seed 448101 --level -45`, `--seed 448201 --level -3`), `python3 -m dv.model.acq --trials 100 --sets 3 --seed 1` at each level |
+| Target 4 on the RTL with the carrier handover | rms phase error 2.05, 0.62 and 0.68 degrees and rms timing error 1.10%, 1.10% and 1.16% for BPSK, QPSK and 8PSK (model 2.08, 0.68 and 0.65 degrees), all within target 4. The window of the report starts two frames after lock and now holds the last frame of the handover. Measured from three frames after lock, outside the make target, the same runs give 0.28, 0.29 and 0.39 degrees | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Target 4, Es/N0 20 dB, BLT 0.002, on the RTL before the input rule and the restart changes | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.16% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.137% of a symbol and 0.019 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Synthesis of the large build at 333 MHz, units kept as modules | 368,721 cells (24,884 flip-flops), 112 register-file tiles with 67.0% of their bits used, area 73,178 um2, worst setup slack +764.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 | Synthesis of the small build at 333 MHz, units kept as modules | 383,052 cells (30,169 flip-flops), 52 register-file tiles with 18.1% of their bits used, area 60,762 um2, worst setup slack +678.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair, in 28 minutes with 1.5 GB | `bash scripts/synth.sh small` (run by `make xreset` and `make gate`) |
@@ -226,10 +229,12 @@ laid out yet (see the known issues).
 This block is not yet release 1.0. Every feature of the requirements is built
 and runs at the top level, but these items stand between it and a release:
 
-- A locked QPSK channel at Es/N0 6 dB can still slip after lock, and target 3
-  is missed in two trial sets of the reference model.
-- After a timing slip of one symbol in LOCK, frames can be released with their
-  payload shifted by one symbol until the channel loses lock.
+- A wrong turn of the carrier refinement is caught only after a slip, and the
+  frames released before the restart carry rotated symbols. The reference
+  model misses the condition of target 3 after lock in one of its three
+  acceptance sets.
+- A timing slip inside a payload, or late in a unique word, still releases one
+  frame shifted by a symbol.
 - Only the demapper and the output unit have a clean layout. The other units
   have not been laid out.
 
