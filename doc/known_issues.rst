@@ -54,19 +54,23 @@ Missed targets
 
    * - Target and best figure
      - Reason
-   * - A locked channel at the target 3 conditions must not slip. In the
-       reference model without the carrier handover 36 of 100 trials slip
-       after lock and 2 lose lock within 20 frames (``python3 -m dv.model.acq
-       --trials 100 --seed 1``). In a version of the model with the handover
-       and the frame-position move for timing slips, 2 trials slip and 2
-       lose lock with the same command.
-     - Without the handover, the frequency step taken in VERIFY from quarters
-       of the unique word leaves 0.001 to 0.003 cycles per symbol, more than
-       the QPSK decision-directed loop pulls in at 6 dB without a slip. With
-       it, the two slipping trials are wrong turns of the refinement (about
-       ``1 / FRAME_LEN`` left), each caught after one slip and one restart
-       with two frames released wrong. The causes of the two losses of lock
-       were not traced in that run.
+   * - A locked channel at the target 3 conditions must not slip: at most 1
+       of 100 trials slips and none loses lock within 20 frames after lock.
+       The RTL meets this in its three acceptance sets (0, 1 and 0 slipping
+       trials, none losing lock, see the README). The reference model misses
+       it in the acceptance set at -20 dBFS (2 slipping, 1 losing lock,
+       ``python3 -m dv.model.acq --trials 100 --seed 448001``) and in ten of
+       its 15 older sets, for example 2 slipping and 2 losing lock from seed 1
+       (``python3 -m dv.model.acq --trials 100 --seed 1``). Without the
+       carrier handover the model had 36 slipping trials there.
+     - The slipping trials are wrong turns of the refinement (about ``1 /
+       FRAME_LEN`` left, 3 of 297 refinements against 0.52% in the symbol-level
+       budget), each caught after one slip and a restart, with two to seven
+       frames released rotated. In the one traced loss of lock (seed 48) the
+       timing loop's integrator sits at 2,000 to 8,000 ppm after its switch to
+       tracking gains and the frame drifts by 8 symbols, as it also does in
+       the model without the handover. Two design attempts at the handover
+       have been made, and this is the best figure.
    * - A locked channel must not slip also outside the refinement limits of
        the carrier handover. In the reference model with the handover, QPSK
        at 6 dB with ``UW_LEN`` 32 and ``FRAME_LEN`` 512 slips after lock in
@@ -76,20 +80,24 @@ Missed targets
        first unique word lies beyond the pull-in range of the phase loop in
        74% of sessions at ``UW_LEN`` 32 (``python3 scripts/refine_budget.py``).
        A refinement over a shorter baseline than a frame is not designed.
-   * - Target 3, 95 of 100 trials locked within 3,000 symbols. The reference
-       model locks 93 to 99 in 18 sets, with 94 at -45 dBFS from seed 1 and 93
-       at -20 dBFS from seed 5101 (``python3 -m dv.model.acq --trials 100
-       --seed 5101``). The RTL, before the input rule and the restart changes,
-       locked 98 of the 100 channels of ``acq50.txt``
-       (``make ber BUILD=large SCEN=scen/acq50.txt``).
-     - The margin is small, and any small change of the loops moves trials
-       near the limit to either side. Some misses lock in time and then lose
-       lock, as in the row above.
-   * - Target 2 at 2.8 samples per symbol, seed 1: BPSK loses lock twice and
-       loses 2.72 dB (``make ber BUILD=large SCEN=scen/ser_sps28.txt``). Seeds
-       2 and 3 meet the target.
-     - The model loses lock at the same points. The other 21 points were
-       measured before the held commits, the switch beat and the level hold
+   * - Target 3, 95 of 100 trials locked within 3,000 symbols, is met with a
+       small margin. The RTL locks 100, 99 and 98 of 100 in its acceptance
+       sets at -20, -45 and -3 dBFS, and the reference model with the carrier
+       handover 97, 99 and 99, and 96 to 100 in its 15 older sets. The three
+       sets of the model from seeds 5001 to 5201, one of which locked 93
+       before the handover, were not run again.
+     - The late trials lock between symbols 3,350 and 3,861, one or two
+       frames after the deadline. Their causes were not traced.
+   * - Target 2 at 2.8 samples per symbol, seed 1: BPSK loses lock once and
+       loses 1.15 dB over 146,496 symbols, fewer than the 200,000 that a point
+       needs (``make ber BUILD=large SCEN=scen/ser_sps28.txt``). Seeds 2 and 3
+       meet the target on the same RTL, BPSK at 0.46 and 0.49 dB.
+     - The timing loop of the BPSK channel slips by one symbol in LOCK twice.
+       The frame-position move keeps the lock at the first slip. At the
+       second, the move is followed by two more missed unique words and the
+       loss of lock, which was not traced further. The model (1.61 dB) loses
+       lock at the same point. The other 21 points were measured before the held
+       commits, the switch beat, the level hold and the carrier handover
        were added, and were not run again.
    * - Flip-flop budget of 20,000 for the large build. 24,884 after synthesis
        (``make synth``).
@@ -145,26 +153,14 @@ XFAIL and do not fail ``make test``.
        after each, which points to a timing slip in the model that the RTL
        does not make. The RTL and the model part after the step, as they did
        before the timing slip rule.
-   * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``. Channel 0 (BPSK, 4.32
-       dB) releases five frames that match no transmitted frame.
-     - The RTL and the model both lose lock at the same points. In the model,
-       a timing loop slips by one symbol in LOCK, the unique words at the old
-       positions are missed, and the frames released after those misses carry
-       the payload shifted by one symbol (85% to 99% agreement with the
-       transmitted frame at that shift). The frame sync now withholds those
-       frames and moves the frame timing (see the specification, Frame sync),
-       and passes the ``frame_sync`` unit test with it. The reference model
-       has the rule as well, but the run was not repeated. One frame,
-       the one in whose payload the slip falls, will still match no
-       transmitted frame.
-   * - ``level_high`` (``make sim BUILD=large TEST=level_high SEED=3``) fails
-       its lock bound. The check puts the RTL lock at symbol 3115 against the
-       bound of 3000, while the model locks at symbol 2094 and the released
-       frames agree with it.
-     - The check takes the RTL lock from the unique word before the first
-       released frame. The carrier handover withholds at least the three
-       frames after the VERIFY unique word, so that estimate lies at least
-       three frames after the lock. The check, not the RTL, must change.
+   * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt`` (seed 1) fails its
+       comparison on channel 0 (BPSK, 4.32 dB). One released frame, frame 356,
+       matches no transmitted frame (2,615 errors against a frame bound of
+       2,200.1), and the point misses target 2 as listed above.
+     - The timing loop slips by one symbol inside the payload of that frame,
+       which is released shifted from the slip on (see the weaknesses). The
+       frames after the missed unique words, five in this run before the
+       frame-position move, are now withheld.
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 releases
        its first frame three frames after the model, and channel 18 exceeds
        its error bound.
