@@ -879,6 +879,55 @@ estimate kept), a unique word wiped by an Es/N0 dip (withheld, no move) and
 the loss of lock instead of a move at ``MISS_LIMIT`` 1. It takes about ten
 seconds and is outside the list as well.
 
+Acquisition acceptance
+======================
+
+The carrier handover and the frame-position move for timing slips are
+accepted on target 3 trial sets whose seeds were drawn after the design of
+both was frozen. None of these seeds was run while either was tuned. The seed
+base is taken from the freeze time HH:MM in UTC as S = (100 HH + MM) x 1000,
+which gives 448000. Every seed lies above 100,000, and no earlier acquisition
+run of the project used a seed above 6,000.
+
+The reference model runs one set of 100 trials per level with ``python3 -m
+dv.model.acq --trials 100 --seed S+1 --level L`` and the seeds below. On the RTL
+each level is two runs of the 50 channels of ``acq50.txt``, at the first seed
+of each half of the model's set, for example ``python3 dv/run.py ber --build
+large --scen scen/acq50_low.txt --seed 448101``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Model trials from seed
+     - RTL scenario
+     - RTL seeds
+   * - -20 dBFS
+     - 448001
+     - ``acq50_mid.txt``
+     - 448001, 448051
+   * - -45 dBFS
+     - 448101
+     - ``acq50_low.txt``
+     - 448101, 448151
+   * - -3 dBFS
+     - 448201
+     - ``acq50_high.txt``
+     - 448201, 448251
+
+The three scenarios run 1,700,000 cycles, so every channel, which takes one
+slot in 50, receives about 8,470 symbols. That covers 20 frames of 256 symbols
+after a lock at symbol 3,000. ``ber`` and the comparison do not count the
+channels that slip or lose lock after lock, so ``python3 -m dv.model.acq_rtl
+--dir <run folder>`` counts them from the run folder. It takes the lock symbol
+and every later exit from LOCK from the frame sync state in ``track.txt``, the
+slips from the slip flags of the released frames, and counts the released
+frames that match no transmitted frame, as the model's trials do. A last frame
+that the end of the input cuts to fewer than 32 symbols is listed apart,
+because the aligner cannot match so few symbols. A slip that the carrier
+handover counts while it withholds frames carries no flag, so ``SLIPS`` can be
+higher than the flags show.
+
 Netlist checks
 ==============
 
