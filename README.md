@@ -130,7 +130,7 @@ its 15 older sets (see the known issues).
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
 | Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Every point within 0.5 dB of theory at seeds 2 and 3 of the 2.8 points (table below), run again on the RTL with the carrier handover and the frame-position move: 0.46, 0.31 and 0.33 dB at seed 2 and 0.49, 0.33 and 0.30 dB at seed 3 for BPSK, QPSK and 8PSK. At seed 1 the BPSK channel at 2.8 loses lock once and misses with 1.15 dB over 146,496 symbols (2.72 dB with two losses of lock before the move). The points other than 2.8 ran before the held commits, the switch beat, the level hold and the carrier handover were added | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`, and `make ber BUILD=large SCEN=scen/ser_sps28.txt` for seed 1) |
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
-| Target 3 on the RTL with the carrier handover, QPSK at 6 dB, offsets over plus and minus 5%, random timing, three acceptance sets of 100 trials at seeds drawn after the design was frozen, each run on to 20 frames after a lock at symbol 3,000 | -20 dBFS: 100 of 100 lock within 3,000 symbols, none slips or loses lock after lock. -45 dBFS: 99 lock (one at symbol 3,602), one slips once after lock on a wrong turn of the refinement and releases two rotated frames, none loses lock. -3 dBFS: 98 lock (two at symbol 3,350), none slips or loses lock. `SLIPS` and `LOSSES` read 0 on every channel of three of the six runs | `python3 dv/run.py ber --build large --scen scen/acq50_mid.txt --seed 448001` (and 448051), `acq50_low.txt` at 448101 and 448151, `acq50_high.txt` at 448201 and 448251, counted by `python3 -m dv.model.acq_rtl --dir <run folder>` |
+| Target 3 on the RTL with the carrier handover, QPSK at 6 dB, offsets over plus and minus 5%, random timing, three acceptance sets of 100 trials at seeds drawn after the design was frozen, each run on to 20 frames after a lock at symbol 3,000 | -20 dBFS: 100 of 100 lock within 3,000 symbols, none slips or loses lock after lock. -45 dBFS: 99 lock (one at symbol 3,602), one slips once after lock on a wrong turn of the refinement and releases two rotated frames, none loses lock. -3 dBFS: 98 lock (two at symbol 3,350), none slips or loses lock. A second run of each stimulus with reads of `SLIPS` and `LOSSES` gave the same output and the same counts. Every run fails its comparison with the model (see the known issues) | `python3 dv/run.py ber --build large --scen scen/acq50_mid.txt --seed 448001` (and 448051), `acq50_low.txt` at 448101 and 448151, `acq50_high.txt` at 448201 and 448251, counted by `python3 -m dv.model.acq_rtl --dir <run folder>` |
 | Target 3 in the reference model with the carrier handover, the same conditions, 20 frames after lock | Acceptance sets: 97, 99 and 99 of 100 lock at -20, -45 and -3 dBFS. At -20 dBFS 2 trials slip and 1 loses lock after lock, so that set misses the condition after lock. The 15 older sets lock 96 to 100 of 100, and the five from seed 101 meet the condition after lock | `python3 -m dv.model.acq --trials 100 --seed 448001` (and `--seed 448101 --level -45`, `--seed 448201 --level -3`), `python3 -m dv.model.acq --trials 100 --sets 3 --seed 1` at each level |
 | Target 4 on the RTL with the carrier handover | rms phase error 2.05, 0.62 and 0.68 degrees and rms timing error 1.10%, 1.10% and 1.16% for BPSK, QPSK and 8PSK (model 2.08, 0.68 and 0.65 degrees), all within target 4. The window of the report starts two frames after lock and now holds the last frame of the handover. Measured from three frames after lock, outside the make target, the same runs give 0.28, 0.29 and 0.39 degrees | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Target 4, Es/N0 20 dB, BLT 0.002, on the RTL before the input rule and the restart changes | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.16% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.137% of a symbol and 0.019 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
@@ -214,15 +214,20 @@ and BC the fast corner, and a positive worst slack is shown as it is.
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
 | demapper | 7242a94 | 24,750 | 2,895 | 46.0% | +968.0 | +125.3 | +1630.2 | +10.8 (0) | 0 | 0 | 35 min | 6.6 GB | Passes | `make pnr UNIT=demapper` |
 | output | 7242a94 | 14,014 | 3,740 | 45.0% | +825.1 | +148.2 | +1224.3 | +11.2 (0) | 0 | 0 | 30 min | 5.0 GB | Passes | `make pnr UNIT=output` |
+| decimator | 2eda0f7 | 57,477 | 11,497 | 48.0% | +134.7 | +102.7 | +1266.2 | +8.6 (0) | 0 | 0 | 172 min | 14.9 GB | Passes | `make pnr UNIT=decimator` |
 
-The cells are standard cells without fill, tap and the 8 register-file tiles
-of the output unit, and the area includes the tiles. Both units meet every
-condition of the layout: every net routed, no router violation, and positive
+The cells are standard cells without fill, tap and the register-file tiles
+(8 in the output unit, 21 in the decimator), and the area includes the tiles.
+The decimator's RTL is the same at the commit of this README. The three units
+meet every condition of the layout: every net routed, no router violation, and positive
 setup and hold slack at both corners. Earlier runs without the hold repair
 margin of 20 ps in `syn/config.mk` missed hold at the fast corner by 7.2 ps
 (demapper) and 18.0 ps (output unit), because the repair works on estimated
-wires and the final report on extracted ones. The other units have not been
-laid out yet (see the known issues).
+wires and the final report on extracted ones. The decimator runs with a halo
+of 5 um around its 21 tiles, because with 2 um two clock buffers found no legal
+site after clock tree synthesis. Its run shared the machine with a second
+layout and peaked at 14.9 GB in detailed routing. The other units have not
+been laid out yet (see the known issues).
 
 ## Release status
 
@@ -235,8 +240,9 @@ and runs at the top level, but these items stand between it and a release:
   acceptance sets.
 - A timing slip inside a payload, or late in a unique word, still releases one
   frame shifted by a symbol.
-- Only the demapper and the output unit have a clean layout. The other units
-  have not been laid out.
+- Only the demapper, the output unit and the decimator have a clean layout.
+  The other units have not been laid out, and the frame sync has no split
+  into parts that one layout run can take.
 
 ## Known issues
 
