@@ -14,15 +14,17 @@ Features not yet built
 
    * - Item
      - Reason
-   * - A layout of every unit but the demapper and the output unit. The timing
-       front, the matched filter's parts, the ingress, control, carrier
-       front, carrier back and frame sync have not been started. The layouts of
-       the timing back and the decimator were stopped before they finished,
-       and the decimator's first run stopped after clock tree synthesis with
-       two clock buffers that found no legal site between its 21 tiles
-       (DPL-0036), so it now runs with a halo of 5 um.
-     - One layout of 24,000 cells took about 100 minutes on the shared
-       machine, and the units that were changing were left to the end.
+   * - A layout of every unit but the demapper, the output unit and the
+       decimator. The timing front, the matched filter's parts
+       (``rrc_fold``, ``rrc_rail``, ``symbol_gain``), the ingress, control,
+       carrier front, carrier back and frame sync have not been laid out. The
+       timing back's layout has not finished: one run was stopped with the
+       session, and the next was killed by the machine's out-of-memory handler
+       in detailed routing (9.3 GB) while the decimator's router held 14 GB.
+       A run of ``rrc_filter`` before its split was stopped in placement,
+       because it synthesized to 64,467 cells.
+     - A layout of 26,000 to 57,000 cells takes two to three hours on the
+       shared machine, and only two fit in its memory at once.
    * - A split of the frame sync (65,432 cells) into parts that can be laid
        out one at a time.
      - No split into the present sub-modules keeps every part below 40,000
@@ -106,9 +108,11 @@ Missed targets
    * - Cell count of about 55,000 and 70 register-file tiles expected by the
        architecture. 368,721 cells and 112 tiles (``make synth``).
      - The multipliers are not yet shared or narrowed.
-   * - Timing at 333 MHz after layout. The demapper and the output unit meet
-       it at both corners (``make pnr UNIT=demapper``, ``make pnr
-       UNIT=output``). No other unit has been laid out.
+   * - Timing at 333 MHz after layout. The demapper, the output unit and the
+       decimator meet it at both corners (``make pnr UNIT=demapper``, ``make
+       pnr UNIT=output``, ``make pnr UNIT=decimator``). No other unit has been
+       laid out, and the new frame sync paths of the carrier handover and the
+       frame-position move have not been through synthesis.
      - See the features not yet built.
 
 Failing tests
@@ -166,6 +170,24 @@ XFAIL and do not fail ``make test``.
        its error bound.
      - The run is older than the acquisition changes and the anti-alias
        filter at the code of 2.80, and was not made again.
+   * - The six target 3 acceptance runs on the RTL (``python3 dv/run.py ber
+       --build large --scen scen/acq50_mid.txt --seed 448001`` and the five
+       others of the README) and ``make ber BUILD=large SCEN=scen/acq50.txt``
+       fail their comparison with the model, with and without the rule for
+       acquisitions that part. On 3 to 5 channels per run the RTL and the
+       model lock at different symbols (448001 channel 9 at 2,576 against
+       789), on two channels the same lock gives a different first released
+       frame or a frame withheld by one side only (448001 channel 14, 448201
+       channel 27), the RTL locks much later than the model on two channels
+       (448151 channel 19 at 3,602 against 2,066, 448201 channel 4 at 3,350
+       against 2,070), and 12 channels end with a stub of about 7 symbols that
+       the input's end cuts off. On 448251 channel 14 the model takes a wrong
+       turn and releases 20 rotated frames, where the RTL tracks cleanly.
+     - Not analysed. The acquisitions of the RTL and the model part on noise
+       near the search threshold, which the parted-acquisition rule allows
+       for, but its lock estimate and its frame rules do not cover every case
+       above. The checker has no rule for a frame cut by the end of the
+       input.
 
 Weaknesses
 ==========
@@ -175,6 +197,25 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - The target 4 window of ``make ber`` starts two frames after lock, which
+       with the carrier handover still holds its last frame. The rms phase
+       error of ``track_bpsk`` rises from 0.28 to 2.05 degrees in that window.
+     - The window was not moved to the entry into phase tracking. The figures
+       of three frames after lock come from a scratch measurement.
+   * - ``make ber`` does not count slips and losses of lock after lock, and
+       ``python3 -m dv.model.acq_rtl`` counts only slips that flag a released
+       frame.
+     - A slip counted while the handover withholds frames shows only in
+       ``SLIPS``, which the acceptance runs read in a second run of each
+       stimulus outside the make targets.
+   * - The top-level check allows the RTL two frames more than the model at
+       the start of a session, so an RTL that releases up to two frames that
+       the carrier handover withholds passes the comparison. With the RTL
+       before the handover, ``uw_slip`` passes against the model with the
+       handover while releasing 12 frames where the model releases 10.
+     - The slack covers two acquisitions that lock a frame apart. The rule
+       for parted acquisitions now covers that case, but the slack was not
+       tightened.
    * - A QPSK channel at 2.00 samples per symbol, +200 ppm, offset +0.002,
        Es/N0 12 dB, unique word 32 and frame 128 slipped at every unique word
        in the reference model (scenario of ``input_spacing``, seed 91,
