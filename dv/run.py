@@ -390,16 +390,25 @@ def output_watchdog(test_dir, slots_path):
             words = line.split()
             if words and words[0] == "1":
                 beats[words[1]] = beats.get(words[1], 0) + 1
-    first_output = -1
     quiet = 0
     for ch, info in channels.items():
-        locks = [session["lock_cycle"] for session in info.get("sessions", [])
-                 if session.get("lock_cycle") is not None]
-        if locks and (first_output < 0 or min(locks) < first_output):
-            first_output = min(locks)
         if beats.get(ch):
             frame_cycles = info["frame"] * info["sps"] * cycles / beats[ch]
             quiet = max(quiet, int(QUIET_FRAMES * frame_cycles) + QUIET_MARGIN)
+
+    # count from the model's first output beat, and allow the longest gap between
+    # its beats, since the carrier handover withholds frames after each lock
+    first_output = -1
+    model_path = os.path.join(ROOT, test_dir, "model.npz")
+    if os.path.exists(model_path):
+        import numpy as np
+        model = np.load(model_path)
+        columns = [str(name) for name in model["columns"]]
+        out_cycles = np.sort(model["table"][:, columns.index("cycle")])
+        if len(out_cycles):
+            first_output = int(out_cycles[0])
+            if len(out_cycles) > 1:
+                quiet = max(quiet, int(np.max(np.diff(out_cycles))) + QUIET_MARGIN)
     return first_output, quiet
 
 
