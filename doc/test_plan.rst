@@ -530,9 +530,11 @@ Top-level tests
        ``SYMBOLS_OUT`` equals the beats of the channel seen at the port, drops
        are 0, and ``CH_IRQ_STATUS`` holds exactly the model's events
    * - ``reset_traffic``
-     - A global reset while three locked channels have symbols waiting behind
-       a stalled output, with a beat and a read of ``CTRL`` in the first cycle
-       after it, then every channel configured and enabled again
+     - A global reset while three channels are locked and two of them have
+       symbols waiting behind a stalled output, with a beat and a read of
+       ``CTRL`` in the first cycle after it, then every channel configured and
+       enabled again. The channels use frames of 256 symbols, so that the
+       frames withheld by the carrier handover end before the reset
      - ``CTRL``, ``MODE`` and ``IN_ACCEPTED`` read their reset values, the
        frames before the reset are delivered in full except the one that the
        reset cuts, the new sessions pass the comparison with the model and full
