@@ -100,8 +100,8 @@ its 15 older sets (see the known issues).
 | Result | Figure | Measured by |
 | --- | --- | --- |
 | Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
-| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 112 register-file tiles, small build 52 | `make elab` |
-| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 61 top-level tests pass | `make test` |
+| Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 114 register-file tiles, small build 52 | `make elab` |
+| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 64 of 66 top-level tests pass, and `handover_step_frame` and `handover_step_word` fail as listed in the known issues (XFAIL) | `make test` |
 | Coverage of the unit tests and the small build's top-level tests | 100% of 377 statement blocks and 97.0% of 623 branch arms of `rtl/`; 27 of 27 cover points hit | `make coverage` after `make test` |
 | One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.36e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.11 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
 | The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 46 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.18 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
@@ -134,7 +134,7 @@ its 15 older sets (see the known issues).
 | Target 3 in the reference model with the carrier handover, the same conditions, 20 frames after lock | Acceptance sets: 97, 99 and 99 of 100 lock at -20, -45 and -3 dBFS. At -20 dBFS 2 trials slip and 1 loses lock after lock, so that set misses the condition after lock. The 15 older sets lock 96 to 100 of 100, and the five from seed 101 meet the condition after lock | `python3 -m dv.model.acq --trials 100 --seed 448001` (and `--seed 448101 --level -45`, `--seed 448201 --level -3`), `python3 -m dv.model.acq --trials 100 --sets 3 --seed 1` at each level |
 | Target 4 on the RTL with the carrier handover | rms phase error 2.05, 0.62 and 0.68 degrees and rms timing error 1.10%, 1.10% and 1.16% for BPSK, QPSK and 8PSK (model 2.08, 0.68 and 0.65 degrees), all within target 4. The window of the report starts two frames after lock and now holds the last frame of the handover. Measured from three frames after lock, outside the make target, the same runs give 0.28, 0.29 and 0.39 degrees | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Target 4, Es/N0 20 dB, BLT 0.002, on the RTL before the input rule and the restart changes | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.16% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.137% of a symbol and 0.019 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
-| Synthesis of the large build at 333 MHz, units kept as modules | 368,721 cells (24,884 flip-flops), 112 register-file tiles with 67.0% of their bits used, area 73,178 um2, worst setup slack +764.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
+| Synthesis of the large build at 333 MHz, units kept as modules, on the RTL before the carrier handover, the frame-position move and the splits of the frame sync, the RRC filter, the carrier back's configuration row and the control unit's shadow rows | 368,721 cells (24,884 flip-flops), 112 register-file tiles with 67.0% of their bits used, area 73,178 um2, worst setup slack +764.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 | Synthesis of the small build at 333 MHz, units kept as modules | 383,052 cells (30,169 flip-flops), 52 register-file tiles with 18.1% of their bits used, area 60,762 um2, worst setup slack +678.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair, in 28 minutes with 1.5 GB | `bash scripts/synth.sh small` (run by `make xreset` and `make gate`) |
 | `restart_post` seed 19 on the small build's netlist (the synthesis of the row above) | Passes as on the RTL: all 8,000 symbols of both channels delivered with 100% bit agreement, the same two output signatures as `make sim BUILD=small TEST=restart_post SEED=19`, and channel 0 after its second restart bit-identical to its run alone. The Yosys flattening takes 3 minutes (5.3 GB), Verilator 7 minutes (5.0 GB), the C++ build 4 minutes (4.1 GB) and the two test runs 3 and 2 minutes | `make gate` |
 | Reset from X, small build's netlist (the synthesis of the row above), 16 reset cycles with idle inputs | `m_axis_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq` known from the first reset edge and in all 83 cycles after reset, all 778 control-state flip-flops known, 9 register reads from the first cycle after reset as specified. 21,069 of the other 29,391 flip-flops are still X in the first cycle after reset. 1.5 minutes with 4.2 GB | `make xreset` |
