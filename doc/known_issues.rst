@@ -260,6 +260,10 @@ Weaknesses
      - What remains is mostly the wiring of the sub-blocks and the slot
        pipeline. ``make synth`` has not been run since the shift test was
        added.
+   * - ``rtl/ipk_demod.v`` holds 645 lines of logic, past the house limit of
+       about 600.
+     - It is the top level and holds only the unit instances and the wiring
+       between them.
    * - A true cycle slip part-way through the last quarter of the unique word
        can fail the amplitude test of a jump. Its frame is then withheld and
        the slip is counted and flagged one frame late.
