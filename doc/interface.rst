@@ -170,7 +170,9 @@ payload symbol of a frame, and ``m_axis_tuser[9]`` marks the first payload
 symbol of the first frame after a cycle slip was corrected. Within a channel,
 symbols leave in the order in which they were received. Across channels the
 order is free. The arbiter serves the channels with waiting symbols in
-round-robin order, one symbol per turn.
+round-robin order, one symbol per turn. It fills a queue of four beats, the
+first of which is on ``m_axis``. Beats in the queue keep the order in which
+they were chosen and do not count toward their channel's 16 FIFO entries.
 
 Modulations and bit mapping
 ===========================
@@ -200,7 +202,8 @@ Gray code of ``g``, ``b0`` being the most significant bit. ``LLR0`` belongs to
      - ``g * 45`` degrees
      - ``g = 0 .. 7`` carry ``000, 001, 011, 010, 110, 111, 101, 100``
 
-Code 3 is reserved and behaves as QPSK. Unused LLR fields are zero.
+Code 3 is reserved. It behaves as QPSK and shows as 3 in
+``m_axis_tuser[7:6]``. Unused LLR fields are zero.
 
 Frames
 ======
@@ -210,6 +213,7 @@ by ``FRAME_LEN - UW_LEN`` payload symbols. UW symbol ``i`` is ``+1`` when bit
 ``i`` of the UW pattern is 0 and ``-1`` when it is 1. Both points exist in every
 modulation, so the unique word looks the same whatever the modulation.
 ``UW_LEN`` is a multiple of 4 from 16 to 64, and ``FRAME_LEN`` is 128 to 8191.
+Other values of ``UW_LEN`` and ``FRAME_LEN`` are not allowed.
 
 Soft decisions
 ==============
@@ -410,10 +414,13 @@ sample ``m`` is centred on sample ``m - 16``, so it belongs to symbol
 Every output is multiplied by the channel's symbol gain ``2^Gs``, with ``Gs`` in
 log2 units, resolution 1/64, starting at 0 and held between -8 and +8, and is
 rounded to 12 bits with saturation. The symbol gain works in blocks of
-32 on-time outputs, numbered from 0 at the session start. A mid output takes
-the gain of the block of the on-time output before it, so the mid output just
-before the first on-time output of a block still takes the old block's gain. From the mean power
-``Ps`` of block ``c`` after the gain, the gain for block ``c + 2`` is::
+32 on-time outputs, numbered from 0 at the session start. On-time output ``n``
+is the output computed when on-time sample ``n`` arrives, and it belongs to
+symbol ``n - 8`` (``y_{n-8}`` where outputs are named by symbol). A mid output
+takes the gain of the block of the on-time output before it, so the mid output
+just before the first on-time output of a block still takes the old block's
+gain. From the mean power ``Ps`` of block ``c`` after the gain, the gain for
+block ``c + 2`` is::
 
    Gs(c+2) = Gs(c+1) + (log2(A_ref^2) - log2(Ps)) / 4
 
@@ -428,13 +435,13 @@ correction, ``Gs(11) = Gs(10) + (log2(A_ref^2) - log2(Ps)) / 2``, and the
 update from block 10 leaves ``Gs`` unchanged. The rule above applies from
 block 11 on.
 
-Every on-time output from on-time output 352 of the session on (block 11 on)
-is marked as acquired. The mark travels with the output to the timing back,
-the carrier back and the frame sync, which ignore outputs without it as stated
-in their sections. Mid outputs carry no mark. Before the mark, the level of
-the outputs can be off by the whole input range, and the frequency
-discriminator, whose gain grows with the eighth power of the amplitude for
-QPSK, would throw the carrier loop far beyond its range.
+Every on-time output from on-time output 352 of the session on, that is from
+block 11 and symbol 344, is marked as acquired. The mark travels with the
+output to the timing back, the carrier back and the frame sync, which ignore
+outputs without it as stated in their sections. Mid outputs carry no mark.
+Before the mark, the level of the outputs can be off by the whole input range,
+and the frequency discriminator, whose gain grows with the eighth power of the
+amplitude for QPSK, would throw the carrier loop far beyond its range.
 
 Every on-time output also carries a level hold, which the timing back and the
 carrier back obey. The frame sync uses it, with saturated outputs, only to
@@ -719,7 +726,9 @@ that at 0.20 (7.4% against 3.3% of a symbol at ``BLT`` 0.005 and Es/N0 8.22
 dB, ``python3 scripts/gardner_rolloff.py``). At ``BLT`` 0.002 it is 4.3%.
 
 Both loops must be stable with the 16-symbol loop delay for ``BLT`` up to 0.01,
-with the gains above rounded to the register fields. In the symbol index, the
+with the gains above rounded to the register fields. The gains in acquisition,
+with ``T_BOOST`` and ``C_BOOST`` applied, must also stay within those of a
+``BLT`` of 0.01. Larger settings are not allowed. In the symbol index, the
 carrier loop has the characteristic equation::
 
    z^16 (z - 1)^2 + Kd (Kp (z - 1) + Ki) = 0
@@ -855,8 +864,9 @@ step and no slip counted, and is found at the next unique word.
 When the unique word is not found, VERIFY returns to SEARCH and switches the
 carrier back to frequency mode at ``S``. In LOCK the miss is
 counted, and after ``MISS_LIMIT`` consecutive misses the channel returns to
-SEARCH. The carrier loop then restarts at ``S``: frequency mode, integrator 0,
-``f_off`` 0, acquisition gains for the timing loop.
+SEARCH. ``MISS_LIMIT`` 0 acts as 1. The carrier loop then restarts at ``S``:
+frequency mode, integrator 0, ``f_off`` 0, acquisition gains for the timing
+loop.
 
 In LOCK the payload after each expected unique word is released to the
 demapper, with the frame start flag on its first symbol. The exceptions are
@@ -1304,8 +1314,11 @@ the cycle after beat ``s_A`` for a session, whatever the order of other
 restarts and sessions, so the first beat of every new session finds its
 contexts reset.
 
-Clearing ``CTRL.ENABLE`` stops the channel's input at the ingress. Symbols
-already in the pipeline and in the output FIFO still leave.
+Clearing ``CTRL.ENABLE`` stops the channel's input at the ingress. A beat in
+the access cycle of the write (cycle ``t`` when the write also applies the
+shadow by a restart) still belongs to the session, and the channel's beats from
+the next cycle on are discarded. Symbols already in the pipeline and in the
+output FIFO still leave.
 
 A restart, commit in SEARCH or enable rise of a channel is refused when its
 access phase starts less than 256 cycles after cycle ``t`` of the previous
@@ -1429,9 +1442,9 @@ symbol ``A`` has reached the frame sync, so symbols of the new frame can leave
 on ``m_axis`` while the flag still reads 1. The ingress holds two copies of its
 fields and reads the old one up to beat ``s_A``, so a further commit must wait
 until then. While the flag reads 1, a write to the channel's shadow registers
-and a further ``COMMIT`` of the channel are refused, and the matched-filter
-sets of both the active and the committed ``RRC_SET`` count as used, even after
-``CTRL.ENABLE`` is cleared.
+and a further ``COMMIT`` of the channel without a restart or an enable rise are
+refused, and the matched-filter sets of both the active and the committed
+``RRC_SET`` count as used, even after ``CTRL.ENABLE`` is cleared.
 
 A restart or enable rise of the channel cancels a pending commit and applies
 the shadow by the restart, so the committed values take effect at once.
@@ -1453,7 +1466,11 @@ Register map
 
 All registers are 32 bits. Addresses are byte addresses. Unmapped addresses,
 writes to read-only registers and writes with a partial ``PSTRB`` are refused
-with ``PSLVERR`` and change nothing. A refused or unmapped read returns 0.
+with ``PSLVERR`` and change nothing. A refused or unmapped read returns 0. A
+write that applies the shadow by a restart, or that is held as a commit for
+the unique word, keeps ``s_apb_pready`` low as stated under Configuration.
+Every other transfer, a refused one included, completes in its first access
+cycle.
 
 Global registers
 ----------------
@@ -1550,7 +1567,7 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
      - ``SPS``
      - shadow
      - 0x10000000
-     - Samples per symbol, unsigned Q6.26, 2.0 to MAX_SPS
+     - Samples per symbol, unsigned Q6.26, 2.0 to MAX_SPS. Other values are not allowed
    * - 0x0C
      - ``FRAME``
      - shadow
@@ -1653,7 +1670,9 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
      - 0
      - ``[0]`` LOCK, ``[1]`` LOSS, ``[2]`` SLIP, ``[3]`` DROP, ``[4]`` SPACING
 
-Shadow registers read back what was written. Reserved bits read as written.
+Shadow registers read back what was written. Reserved bits of the shadow
+registers and of ``IRQ_ENABLE`` read as written, and those of every other
+register read as 0.
 
 The status registers ``STATUS``, ``FREQ``, ``NOISE`` and ``AGC_GAIN`` follow the
 channel's state with a delay of a few cycles, and a restart returns every field
@@ -1723,7 +1742,8 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - Input beat of a channel in the cycle of its restart write, or in the 16 cycles after
+   * - Input beat of a channel in cycles ``t + 1`` to ``t + 16`` of its restart (see Apply by
+       restart)
      - Discarded and counted
    * - Input beats of one channel in consecutive cycles
      - A beat that follows an accepted beat of its channel is discarded, counted and raises
@@ -1737,12 +1757,13 @@ Requests that meet
      - The beat on ``m_axis`` stays until taken; the other waiting symbols are flushed and counted
    * - Coefficient write to a set that an enabled channel selects
      - Refused with ``PSLVERR``
-   * - Shadow write or ``COMMIT`` to a channel with a commit pending
+   * - Shadow write, or ``COMMIT`` without ``RESTART`` and without an enable rise, to a
+       channel with a commit pending
      - Refused with ``PSLVERR``
    * - Shadow write or ``COMMIT`` whose setup cycle is the cycle in which a pending commit clears
      - Decided by the pending state in the setup cycle: refused exactly when a ``STATUS``
        read with the same setup cycle would read ``COMMIT_PENDING`` as 1
-   * - Restart or enable rise of a channel with a commit pending
+   * - Restart or enable rise of a channel with a commit pending, whatever ``COMMIT`` holds
      - The commit is cancelled and the shadow, which holds the committed values, is applied by
        the restart; a post or apply point of the commit still in the pipeline changes nothing
    * - Clearing ``ENABLE`` of a channel with a commit pending
@@ -1855,7 +1876,8 @@ bounds:
 
 * ``NOISE`` lies from ``2^(-6/64) s - 2`` to ``2^(6/64) s + 2``, where ``s`` is
   the model's ``sigma2`` of the same unique word in units of ``A_ref^2 /
-  2^12``;
+  2^12``. The bound does not apply to a unique word in which the on-time
+  instants of the RTL and the model part by more than 0.1 of a symbol;
 * ``FREQ`` lies within ``1.3 / UW_LEN`` cycles per symbol of the model's
   integrator ``I`` after one of the 32 symbols whose on-time outputs the timing
   front emitted up to the read.
@@ -2018,8 +2040,10 @@ COMMIT. Transmitter fields (``cfo``, ``sto``, ``esn0``, ``level``, ``phase``,
 ``at 48900 ch 0 slip=45`` is an 8PSK cycle slip of one point. A change of
 ``mod``, ``rolloff``, ``uw`` or ``frame`` takes effect in the transmitter at a
 frame start, with the first frame whose unique word ends more than ten symbols
-after ``T``. Place such an event well inside a payload, so that this frame is
-also the one at which the committed fields take effect in the receiver. A new
+after ``T``. That frame still begins with the old unique word. Its payload and
+everything after it follow the new fields. Place such an event well inside a
+payload, so that this frame is also the one at which the committed fields take
+effect in the receiver. A new
 ``sps`` takes effect one frame later, because the receiver first releases the
 start of that frame at the old rate and then starts a new session.
 
