@@ -197,6 +197,26 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - The drop check of ``dv/model/check.py`` takes an overflow as certain
+       when more than 17 symbols of a channel reach the stalled output, and
+       ``dv/model/cuts.py`` models the output as 16-entry FIFOs with no queue.
+       The specification gives each channel up to four more beats in the
+       arbiter's queue.
+     - The checks were written before the queue was specified. A correct RTL
+       can fail them, but a lost or extra drop still shows against the
+       model.
+   * - The waveform generator applies a change of ``uw``, ``rolloff`` or
+       ``frame`` to the whole frame at which it takes effect, unique word
+       included, where the specification (Scenario files) keeps the old unique
+       word in that frame.
+     - No scenario changes these fields on an ``at`` line. A modulation change
+       is not affected, because the unique word is the same in every
+       modulation.
+   * - The status checks hold every ``NOISE`` read to its bound, also over a
+       unique word in which the on-time instants of the RTL and the model part
+       by more than 0.1 of a symbol, which the specification exempts.
+     - The check is stricter than the specification, so it can fail a
+       correct RTL near a timing NCO wrap but cannot pass a wrong one.
    * - The target 4 window of ``make ber`` starts two frames after lock, which
        with the carrier handover still holds its last frame. The rms phase
        error of ``track_bpsk`` rises from 0.28 to 2.05 degrees in that window.
