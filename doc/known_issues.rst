@@ -202,9 +202,9 @@ Weaknesses
        ``dv/model/cuts.py`` models the output as 16-entry FIFOs with no queue.
        The specification gives each channel up to four more beats in the
        arbiter's queue.
-     - The checks were written before the queue was specified. A correct RTL
-       can fail them, but a lost or extra drop still shows against the
-       model.
+     - The checks were written before the queue was specified, and were not
+       changed with it. With the queue left out they can expect a drop that a
+       correct RTL does not make.
    * - The waveform generator applies a change of ``uw``, ``rolloff`` or
        ``frame`` to the whole frame at which it takes effect, unique word
        included, where the specification (Scenario files) keeps the old unique
