@@ -541,6 +541,36 @@ Top-level tests
        delivery, ``IN_ACCEPTED`` and ``IN_DISCARDED`` count only beats after
        the reset, and the outputs are the same from random, all-zero and
        all-one initial state
+   * - ``reset_held``, ``reset_held_large``
+     - Channel 5, QPSK at 2.25 samples per symbol, Es/N0 25 dB, ``UW_LEN`` 32
+       and ``FRAME_LEN`` 128 on every second slot, reset five times. Before
+       each of the first three resets a write of ``CTRL`` sets up and stays in
+       its access phase through the reset: a held commit (0x5) in LOCK with
+       the carrier held (``STATUS`` 0x302), a held commit in phase tracking
+       (0x202), and an enable rise (0x1) after the channel was switched off.
+       The resets start in access cycles 1, 14 and 6 of these writes on the
+       small build and 14, 1 and 9 on the large one. A read of ``CTRL`` sets
+       up in the last cycle of the fourth reset, and the program's first read
+       sets up in the first cycle after the fifth. Every channel is
+       configured and enabled again after each reset.
+     - Each held write completes in the first cycle after its reset with
+       ``PSLVERR``, never before the reset. ``CTRL`` and ``STATUS`` read 0
+       after it, the coefficient, shadow and enable writes that follow are
+       accepted, and the reads around the last two resets return their reset
+       values without ``PSLVERR``. Every session passes the comparison with
+       the model and full delivery, and ``IN_ACCEPTED`` and ``IN_DISCARDED``
+       are exact
+   * - ``noise_high``, ``noise_high_large``
+     - Two QPSK channels at 2.25 and 2.4 samples per symbol, roll-off 0.20,
+       carrier offsets +0.012 and -0.017, Es/N0 25 and 23 dB, ``FRAME_LEN``
+       128 with ``UW_LEN`` 32 and 64, the other registers at their reset
+       values. From six unique words after the model's lock, ``STATUS`` and
+       ``NOISE`` of each channel are read in mid-frame about every 2,500
+       cycles, at least 60 times per channel
+     - ``STATUS`` reads LOCK with phase tracking and every ``NOISE`` read
+       lies within the bound of the specification's comparison with the
+       model, taken exactly (from ``ceil(2^(-6/64) s - 2)`` to ``floor(2^(6/64)
+       s + 2)``). The run lists every read out of bound before it fails
 
 Parted loops and acquisitions
 -----------------------------
@@ -618,7 +648,9 @@ same beat of the channel and receive the same accepted samples from there on.
 The channels that send the same waveform (scenario key ``wave``) in
 ``restart_table`` and ``switch_posts`` are each compared with one clean start
 of channel 0.
-``dv.tests.status_checks`` adds the reads of ``status_run``, and
+``dv.tests.status_checks`` adds the reads of ``status_run``,
+``dv.tests.noise_checks`` those of ``noise_high`` and
+``dv.tests.reset_hold_checks`` the held writes and reads of ``reset_held``, and
 ``dv/tests/irq_timing.py``, ``dv/tests/read_carry.py`` and
 ``dv/tests/agc_limit.py`` write their own programs.
 
@@ -631,7 +663,18 @@ last transfer and at level ``L`` in every cycle from three cycles after it, and
 on. The testbench keeps ``irq`` of the last 256 cycles for these checks. The
 testbench stops at the first mismatch, and
 ``python3 dv/run.py sim --build small --test irq --seed 12 --keep-going``
-lists every mismatch of a run and fails at the end.
+lists every mismatch of a run and fails at the end. A test with
+``keep_going=True`` in the test list always runs this way.
+
+A read or write line may end in one of two words that place it against a
+reset. With ``span`` the transfer sets up in exactly its cycle and holds
+``PSEL``, ``PENABLE`` and its address and data through the reset, as a master
+outside the reset does. It must not complete before the reset and must
+complete in the first cycle after it. With ``reset_setup`` the setup phase
+lies in the last cycle of a reset and the access phase in the first cycle
+after it. The ``reset_at`` field of the test list takes one cycle or a list
+of cycles, each the start of a reset of 16 cycles, and ``dv.model.gen`` takes
+``--reset-at`` once per reset.
 
 Generator and placement checks
 ------------------------------

@@ -426,7 +426,8 @@ def simulate(binary, test, test_dir, init, log_name, track=False):
                f"+tready={test.get('tready', 'always')}", f"+cycles={budget}",
                f"+quiet={test.get('quiet', quiet)}", f"+first_output={first_output}"] + list(init[1:])
     if "reset_at" in test:
-        command.append(f"+reset_at={test['reset_at']}")
+        resets = test["reset_at"] if isinstance(test["reset_at"], list) else [test["reset_at"]]
+        command.append("+reset_at=" + ",".join(str(cycle) for cycle in resets))
     if test.get("keep_going"):
         command.append("+apb_keep_going")
     if "stall" in test:

@@ -221,10 +221,10 @@ def main(argv=None):
     parser.add_argument("--commit-probe", action="store_true",
                         help="follow every commit write at once with a shadow write and a second "
                              "commit, which must be refused while the commit is pending")
-    parser.add_argument("--reset-at", type=int,
+    parser.add_argument("--reset-at", type=int, action="append",
                         help="cycle of a 16-cycle global reset in mid-traffic, after which every "
-                             "channel is configured and enabled again. A reset at or after the end "
-                             "of the scenario only ends the run, for the check modules")
+                             "channel is configured and enabled again, once per reset. A reset at "
+                             "or after the end of the scenario only ends the run, for the check modules")
     parser.add_argument("--drop-counts", action="store_true",
                         help="read DROP_FRAMES and DROP_SYMBOLS of every channel once the output "
                              "has drained, for the checker to compare with the output")
@@ -256,11 +256,14 @@ def main(argv=None):
         f"{scen.cycles} cycles, seed {seed}, {args.build} build")
 
     # Bring the channels up again only after a reset that has traffic behind it
-    traffic_reset = args.reset_at if args.reset_at is not None and args.reset_at < scen.cycles else None
+    resets = sorted(args.reset_at or [])
+    traffic_resets = [cycle for cycle in resets if cycle < scen.cycles]
+    traffic_reset = traffic_resets[-1] if traffic_resets else None
 
     # slots and register program
     owner = schedule.build(scen)
-    program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe, traffic_reset)
+    program = registers.Program(scen, args.build, args.restart_probe, args.commit_probe,
+                                traffic_resets or None)
     log(f"schedule built, {len(program.transfers)} APB transfers")
     extra_cycles = schedule.extra_beats(owner)
     if len(extra_cycles):
@@ -396,7 +399,8 @@ def main(argv=None):
     if args.checks:
         run = {"scen": scen, "build": args.build, "program": program, "sessions": all_sessions,
                "beats": channel_beats, "truths": truths, "port_counts": port_counts,
-               "last_line": max(int(line.split()[0]) for line in lines), "reset_at": args.reset_at,
+               "last_line": max(int(line.split()[0]) for line in lines),
+               "reset_at": resets[-1] if resets else None, "resets": resets,
                "seed": seed}
         extra = []
         for name in args.checks:

@@ -303,7 +303,14 @@ class Program:
         self.build = build
         self.restart_probe = restart_probe
         self.commit_probe = commit_probe
-        self.reset_at = reset_at
+        # Take one reset cycle or a list of them
+        if reset_at is None:
+            self.resets = []
+        elif isinstance(reset_at, int):
+            self.resets = [reset_at]
+        else:
+            self.resets = sorted(reset_at)
+        self.reset_at = self.resets[-1] if self.resets else None
         self.reset_length = reset_length
         self.pending_checks = []
         self.sets = assign_sets(scen)
@@ -365,20 +372,18 @@ class Program:
             self._apply(cycle, number, CTRL_ENABLE, "enable", self.shadow[number])
             self.enabled[number] = True
 
-    def _reset(self):
+    def _reset(self, reset_at):
         """A global reset in mid-traffic, after which every channel is configured and
         enabled again."""
-        if self.next_free > self.reset_at - TRANSFER_GAP:
-            raise ProgramError(f"APB program still busy at the reset in cycle {self.reset_at}")
-        if any(event.cycle >= self.reset_at for event in self.scen.events):
-            raise ProgramError("events after the reset are not supported")
+        if self.next_free > reset_at - TRANSFER_GAP:
+            raise ProgramError(f"APB program still busy at the reset in cycle {reset_at}")
         for number in sorted(self.scen.channels):
             if self.enabled[number]:
-                self.controls.append(Control(self.reset_at - 1, number, "reset", dict(self.shadow[number])))
+                self.controls.append(Control(reset_at - 1, number, "reset", dict(self.shadow[number])))
         self.last_apply = {}
 
         # registers read their reset values in the first cycle after reset
-        first = self.reset_at + self.reset_length
+        first = reset_at + self.reset_length
         self.next_free = first
         number = min(self.scen.channels)
         self._add(first, False, channel_addr(number, "CTRL"), 0)
@@ -390,8 +395,11 @@ class Program:
         scen = self.scen
         self._bring_up(0)
 
-        # events
+        # events, with the resets in between
+        resets = list(self.resets)
         for event in scen.events:
+            while resets and resets[0] <= event.cycle:
+                self._reset(resets.pop(0))
             number = event.channel
             if event.action == "off":
                 self._add(event.cycle, True, channel_addr(number, "CTRL"), 0, note="disable")
@@ -443,8 +451,8 @@ class Program:
                         self.next_free += 4 * TRANSFER_GAP
                         self.pending_checks.append(number)
 
-        if self.reset_at is not None:
-            self._reset()
+        for reset_at in resets:
+            self._reset(reset_at)
 
         # every probed commit has been applied by the end of the stimulus
         for number in self.pending_checks:

@@ -62,6 +62,13 @@ module tb_apb_driver #(
   logic       next_irq;
   int         next_line;
 
+  // Transfers placed against a reset: an access phase held through it, or a setup
+  // phase in its last cycle
+  logic       next_span;
+  logic       next_reset_setup;
+  logic       spanned;
+  logic       last_rst_n;
+
   // Timed irq checks against a cause cycle, and irq seen high since a cycle
   logic       next_irq_timed;
   int         next_irq_bound;
@@ -105,6 +112,8 @@ module tb_apb_driver #(
       split_words(line, words);
       if (words.size() == 0 || words[0].substr(0, 0) == "#") continue;
       next_line = line_number;
+      next_span        = 1'b0;
+      next_reset_setup = 1'b0;
 
       // Interrupt level check: cycle IRQ 0|1 [BOUND [CAUSE]]. With BOUND, irq must still
       // hold the other level in the cause cycle and the given level from BOUND cycles
@@ -140,6 +149,15 @@ module tb_apb_driver #(
         continue;
       end
       next_irq_check = 1'b0;
+
+      // Take a trailing span or reset_setup word
+      if (words.size() > 5 && words[words.size()-1] == "span") begin
+        next_span = 1'b1;
+        void'(words.pop_back());
+      end else if (words.size() > 5 && words[words.size()-1] == "reset_setup") begin
+        next_reset_setup = 1'b1;
+        void'(words.pop_back());
+      end
 
       if (words.size() < 5 || words.size() > 6 || !(words[1] == "W" || words[1] == "R") ||
           !(words[4] == "ok" || words[4] == "err") || $sscanf(words[0], "%d", next_cycle) != 1)
@@ -209,6 +227,10 @@ module tb_apb_driver #(
     mismatches    = 0;
     keep_going    = $test$plusargs("apb_keep_going");
     last_done_cycle = -1;
+    spanned       = 1'b0;
+    last_rst_n    = 1'b0;
+    next_span     = 1'b0;
+    next_reset_setup = 1'b0;
     if (!$value$plusargs("dir=%s", path)) $fatal(1, "apb: +dir= not given");
     reads_path = {path, "/apb_reads.txt"};
     reads_file = $fopen(reads_path, "w");
@@ -222,8 +244,28 @@ module tb_apb_driver #(
 
   // Check the completed transfer at the edge that samples PREADY
   always @(posedge clk) begin
-    if (!rst_n && state != IDLE)
+    if (!rst_n && state != IDLE && !(next_span && state == ACCESS) &&
+        !(next_reset_setup && state == SETUP))
       $fatal(1, "apb: line %0d cycle %0d: transfer in flight at reset", next_line, cycle);
+    if (!rst_n && state == ACCESS && next_span && !spanned) begin
+      spanned = 1'b1;
+      $display("apb: line %0d cycle %0d: access phase held through the reset", next_line, cycle);
+    end
+
+    // A held transfer completes in the first cycle after the reset, never before it
+    if (rst_n && state == ACCESS && next_span) begin
+      if (pready && !spanned)
+        mismatch($sformatf("apb: line %0d cycle %0d: transfer completed before the reset it spans",
+                           next_line, cycle));
+      if (!pready && spanned && !last_rst_n)
+        mismatch($sformatf("apb: line %0d cycle %0d: no PREADY in the first cycle after the reset",
+                           next_line, cycle));
+    end
+    if (rst_n && state == ACCESS && next_reset_setup && access_cycles == 0 && last_rst_n)
+      $fatal(1, "apb: line %0d cycle %0d: setup phase not in the last cycle of a reset", next_line,
+             cycle);
+    last_rst_n = rst_n;
+
     if (rst_n && state == ACCESS) begin
       if (pready) begin
         if (pslverr !== next_error)
@@ -269,7 +311,8 @@ module tb_apb_driver #(
         transfers++;
         last_done_cycle = cycle;
         if (pslverr) refused++;
-        state = IDLE;
+        state   = IDLE;
+        spanned = 1'b0;
         load_next();
       end else begin
         access_cycles++;
@@ -324,6 +367,22 @@ module tb_apb_driver #(
   always @(negedge clk) begin
     // Keep irq of every cycle, sampled mid-cycle like every other irq check
     irq_history[cycle%IRQ_HISTORY] = irq;
+
+    // Step from setup to access and start a setup in reset, as a master outside the reset does
+    if (!rst_n && state == SETUP) begin
+      penable = 1'b1;
+      state   = ACCESS;
+    end else if (!rst_n && state == IDLE && have_next && next_reset_setup && cycle >= next_cycle) begin
+      psel          = 1'b1;
+      penable       = 1'b0;
+      pwrite        = next_write;
+      paddr         = next_addr;
+      pwdata        = next_write ? next_data : '0;
+      pstrb         = next_write ? next_strobe : 4'h0;
+      pprot         = 3'b000;
+      access_cycles = 0;
+      state         = SETUP;
+    end
     if (rst_n) begin
       idle_cycles = state == IDLE ? idle_cycles + 1 : 0;
       if (state == SETUP) begin
@@ -352,6 +411,9 @@ module tb_apb_driver #(
           load_next();
         end
       end else if (state == IDLE && have_next && cycle >= next_cycle) begin
+        if ((next_span || next_reset_setup) && cycle != next_cycle)
+          $fatal(1, "apb: line %0d: setup phase due in cycle %0d moved to cycle %0d", next_line,
+                 next_cycle, cycle);
         psel          = 1'b1;
         penable       = 1'b0;
         pwrite        = next_write;

@@ -17,6 +17,8 @@ module tb_top #(
   int          cycle;
   int          reset_at;
   int          reset_length;
+  int          resets[$];
+  string       reset_list;
 
   logic        s_axis_tvalid;
   logic [31:0] s_axis_tdata;
@@ -53,7 +55,22 @@ module tb_top #(
   always #(CLK_PERIOD / 2) clk = ~clk;
 
   initial begin
-    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    // Take one reset cycle or a comma-separated list, in increasing order
+    reset_at = -1;
+    if ($value$plusargs("reset_at=%s", reset_list)) begin
+      int from;
+      from = 0;
+      for (int i = 0; i <= reset_list.len(); i++) begin
+        if (i == reset_list.len() || reset_list[i] == ",") begin
+          resets.push_back(reset_list.substr(from, i - 1).atoi());
+          from = i + 1;
+        end
+      end
+      foreach (resets[i])
+        if (resets[i] <= 0 || (i > 0 && resets[i] <= resets[i-1] + RESET_CYCLES))
+          $fatal(1, "tb_top: bad reset list %s", reset_list);
+      reset_at = resets[$];
+    end
     if (!$value$plusargs("reset_length=%d", reset_length)) reset_length = RESET_CYCLES;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n  <= 1'b1;
@@ -63,14 +80,16 @@ module tb_top #(
   // Cycle 0 is the first cycle with rst_n high. Cycles count on through a later reset.
   always @(posedge clk) cycle <= active ? cycle + 1 : 0;
 
-  // Reset in mid-traffic for cycles reset_at to reset_at + reset_length - 1
+  // Resets in mid-traffic, each for cycles r to r + reset_length - 1
   always @(posedge clk) begin
-    if (active && reset_at > 0) begin
-      if (cycle + 1 == reset_at) begin
-        rst_n <= 1'b0;
-        $display("tb_top: reset from cycle %0d for %0d cycles", reset_at, reset_length);
+    if (active) begin
+      foreach (resets[i]) begin
+        if (cycle + 1 == resets[i]) begin
+          rst_n <= 1'b0;
+          $display("tb_top: reset from cycle %0d for %0d cycles", resets[i], reset_length);
+        end
+        if (cycle + 1 == resets[i] + reset_length) rst_n <= 1'b1;
       end
-      if (cycle + 1 == reset_at + reset_length) rst_n <= 1'b1;
     end
   end
 

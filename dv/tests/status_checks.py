@@ -88,8 +88,8 @@ def found_words(session, cfg):
 
 def noise_range(noise):
     """NOISE reads that the comparison allows for the model's sigma2 in NOISE units."""
-    low = math.floor(noise * 2.0 ** -NOISE_LOG2) - NOISE_UNITS
-    high = math.ceil(noise * 2.0 ** NOISE_LOG2) + NOISE_UNITS
+    low = math.ceil(noise * 2.0 ** -NOISE_LOG2 - NOISE_UNITS)
+    high = math.floor(noise * 2.0 ** NOISE_LOG2 + NOISE_UNITS)
     return f"{max(low, 0):08x}:{min(high, NOISE_MAX):08x}"
 
 

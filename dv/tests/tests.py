@@ -10,7 +10,8 @@
 #   seed         default seed
 #   tready       output TREADY pattern: always, random, stall or window
 #   stall        list of (first, end) cycles of TREADY low for the window pattern
-#   reset_at     cycle at which a reset in mid-traffic starts, 16 cycles long
+#   reset_at     cycle at which a reset in mid-traffic starts, 16 cycles long, or a list of them
+#   keep_going   list every APB mismatch and fail at the end, instead of stopping at the first
 #   xcheck       rerun from all-zero and all-one initial state and require the same outputs
 #   ci           part of make test
 #   known_issue  one-line reason; the test still runs and reports XFAIL
@@ -829,6 +830,60 @@ TESTS = [
         # channel's beats read them, every second cycle
         gen_args=["--port-counts"],
         check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="reset_held",
+        scen="scen/reset_held.txt",
+        build="small",
+        seed=3,
+        tready="always",
+        # A held commit in LOCK, another in phase tracking and an enable rise wait in their
+        # access phase through the first three resets. A read sets up in the last cycle of the
+        # fourth reset, and the program's first read in the first cycle after the fifth.
+        reset_at=[3160, 9400, 12000, 15000, 18000],
+        xcheck=True,
+        keep_going=True,
+        gen_args=["--port-counts", "--checks", "dv.tests.reset_hold_checks", "--reset-at", "3160",
+                  "--reset-at", "9400", "--reset-at", "12000", "--reset-at", "15000",
+                  "--reset-at", "18000"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="reset_held_large",
+        scen="scen/reset_held.txt",
+        build="large",
+        seed=3,
+        tready="always",
+        reset_at=[3160, 9400, 12000, 15000, 18000],
+        xcheck=True,
+        keep_going=True,
+        gen_args=["--port-counts", "--checks", "dv.tests.reset_hold_checks", "--reset-at", "3160",
+                  "--reset-at", "9400", "--reset-at", "12000", "--reset-at", "15000",
+                  "--reset-at", "18000"],
+        check_args=["--delivery"],
+        ci=True,
+    ),
+    dict(
+        name="noise_high",
+        scen="scen/noise_high.txt",
+        build="small",
+        seed=1,
+        tready="always",
+        # Every NOISE read out of bound is printed before the run fails
+        keep_going=True,
+        gen_args=["--checks", "dv.tests.noise_checks"],
+        ci=True,
+    ),
+    dict(
+        name="noise_high_large",
+        scen="scen/noise_high.txt",
+        build="large",
+        seed=2,
+        tready="always",
+        keep_going=True,
+        gen_args=["--checks", "dv.tests.noise_checks"],
         ci=True,
     ),
 ]
