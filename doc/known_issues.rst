@@ -118,45 +118,58 @@ Missed targets
 Failing tests
 =============
 
-Tests in the continuous-integration list that fail for a listed reason report
-XFAIL and do not fail ``make test``.
+Each test of ``dv/tests/tests.py`` in this table carries a known-issue mark
+that lists exactly the failures given here, and is judged as the test plan
+describes under Known-issue marks. The ``make ber`` and target 3 runs in the
+table are not in the test list.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Reason
-   * - ``mix64`` and ``counters64`` (not in continuous integration) fail on
-       channel 46 with 18 errors against a bound of 16.0, and ``mixmod64`` on
-       the roll-off 0.05 8PSK channels 14, 26, 38 and 50 at 18 dB (``make sim
-       BUILD=large TEST=mix64 SEED=64``, ``make sim BUILD=large TEST=mixmod64
-       SEED=65``).
-     - The model makes the same errors, so this is the algorithm at the
-       default timing ``BLT`` of 0.002 below roll-off 0.20.
-   * - ``mix64_blt`` (not in continuous integration) fails on channel 46 as
-       ``mix64`` does.
-     - Its typed ``blt_t`` of 0.002 is now the default, so it runs the same
-       loops as ``mix64``.
+   * - ``mixmod64`` (not in continuous integration, ``make sim BUILD=large
+       TEST=mixmod64 SEED=65``) fails the error bound on the roll-off 0.05
+       8PSK channels at 18 dB: channel 14 with 5 symbol errors in 3,035
+       against a bound of 4.3, channel 26 with 9 in 5,693 against 4.9 and
+       channel 50 with 9 in 4,634 against 4.7. Channel 38 passes with 4
+       errors, and every other check passes.
+     - The model makes the same number of errors on each of these channels,
+       so this is the algorithm at the default timing ``BLT`` of 0.002 below
+       roll-off 0.20.
    * - ``handover_step_frame`` (``make sim BUILD=small TEST=handover_step_frame
-       SEED=30``) fails its read of ``UW_MISSES`` on channel 2, which reads 1
-       where the model counts 2. Run with ``--keep-going`` and checked
-       afterwards, every channel releases the frames of the model, which agree
-       with it and lie within their bounds.
-     - Not analysed. After the step the model of channel 2 enters Wait at
-       symbol 1289, misses the unique words ending at symbols 1545 and 1801,
-       and moves the frame timing by one symbol after the second miss. The
-       RTL's own events were not traced.
+       SEED=30``) fails one check, its read of ``UW_MISSES`` on channel 2,
+       which reads 1 where the model counts 2. Every other read passes, and
+       every channel passes the comparison with the model and the delivery,
+       slip, frame-bound and lock checks, with all 17,604 symbols of the model
+       delivered.
+     - After the step the model of channel 2 enters Wait at symbol 1289.
+       Both timing loops then drift by one symbol, the model's faster: their
+       sampling instants lie 0.1 of a symbol apart from symbol 1489 and up to
+       0.35 apart near symbol 1700. At the unique word ending at symbol 1545
+       the model samples 0.63 of a symbol late and misses it, while the RTL
+       samples 0.47 late and finds it. Both miss the word ending at symbol
+       1801, and both release the same frames. A run with extra reads of
+       ``UW_MISSES``, outside the make targets, reads 0 after the word ending
+       at symbol 1545 and 1 after the one ending at 1801. Which loop follows
+       the specification after the step was not decided.
    * - ``handover_step_word`` (``make sim BUILD=small TEST=handover_step_word
        SEED=30``) fails its read of ``UW_MISSES`` on channel 1, which reads 0
-       where the model counts 3. Checked after a run with ``--keep-going``,
-       channel 1 releases frames from frame 9 where the model starts at frame
-       13, and two of them are frames that the model withholds. The other
-       channels pass.
-     - Not analysed. After the step the model of channel 1 misses the unique
-       words ending at symbols 1549, 1804 and 2315 and moves the frame timing
-       after each, which points to a timing slip in the model that the RTL
-       does not make. The RTL and the model part after the step, as they did
-       before the timing slip rule.
+       where the model counts 3, and two rules of the comparison of channel 1.
+       The RTL releases frames 9 to 12, which the model withholds, so its
+       first frame lies four frames ahead of the model's frame 13, and frames
+       9 and 10 lie beyond the two frames that the comparison allows ahead of
+       it. Every other read passes, channels 0, 2 and 3 pass every check, and
+       all 15,812 symbols of the model are delivered.
+     - After the step the model's sampling instant of channel 1 drifts by
+       three symbols between symbols 1400 and 2200. The model misses the
+       unique words ending at symbols 1549, 1804 and 2315 and moves the frame
+       timing after each. The RTL's instant stays within 0.42 of a symbol of
+       the transmitted symbol centres, the two lie more than 0.1 of a symbol
+       apart from symbol 1439 on, and the RTL finds every unique word
+       (``UW_MISSES`` reads 0 after each of them in a run with extra reads,
+       outside the make targets). Its refinement ends four frames before the
+       model's. The cause of the model's drift was not traced.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt`` (seed 1) fails its
        comparison on channel 0 (BPSK, 4.32 dB). One released frame, frame 356,
        matches no transmitted frame (2,615 errors against a frame bound of
@@ -309,8 +322,9 @@ Weaknesses
      - Found while the handover tests were placed, which use +0.028 on that
        channel instead. The RTL was not run on it.
    * - A 30 dB level step in the first frames after the lock can make the
-       timing loop slip by one symbol (``handover_step_frame`` channel 2,
-       ``handover_step_word`` channel 1, RTL and model).
+       timing loop slip (``handover_step_frame`` channel 2 by one symbol in
+       the RTL and the model, ``handover_step_word`` channel 1 by three
+       symbols in the model only).
      - In the model of ``handover_step_frame`` channel 2 the sampling instant
        moves by about 0.0015 of a symbol per symbol from about model symbol 1,000,
        as it does in the same run without the step, where it turns back after
@@ -318,8 +332,8 @@ Weaknesses
        about 160 symbols, and again for about 70 symbols some 250 symbols
        later, with that rate in its integrator. The instant drifts on through
        half a symbol near symbol 1,450 and settles one symbol away. The frames
-       after it are those of the ``timing_slip`` issue, and the channel loses
-       lock. The cause of the first drift was not traced.
+       after it are those of the ``timing_slip`` issue, and the frame-position
+       move keeps the lock. The cause of the first drift was not traced.
    * - The handover tests place their steps and dips from the model's lock.
      - ``dv.tests.handover_checks`` fails the generation when a change of the
        acquisition moves the lock away from the placements.
@@ -331,9 +345,9 @@ Weaknesses
    * - The checker fails a frame that matches no transmitted frame even inside
        a settling window, where the specification holds the frames to the
        model only.
-     - The alignment rule of the checker does not look at the windows. In
-       ``handover_step_word`` one such frame of channel 3 lies inside the
-       window.
+     - The alignment rule of the checker does not look at the windows. The
+       present runs of ``handover_step_frame`` and ``handover_step_word`` have
+       no such frame.
    * - ``--lock-by`` takes the RTL's lock from the unique word before its
        first released frame. When that frame comes later than one frame after
        the lock, as after a loss of lock and a new lock, the printed lock is

@@ -587,9 +587,7 @@ word does not loosen the bound of the payload behind it. Frames that overlap a
 settling window of ``--ser-skip`` are left out of the frame bound as they are
 of the error rate bound. A frame that matches no transmitted frame is also
 tried one and two symbols either way, and the checker names the frame and the
-shift that it matches. A test marked
-``known_issue`` still runs and reports XFAIL, and the known issues give its
-reason.
+shift that it matches.
 
 ``make test`` runs the unit tests and the top-level tests marked for
 continuous integration (``ci=True`` in ``dv/tests/tests.py``). ``mix64``,
@@ -629,9 +627,10 @@ last transfer and at level ``L`` in every cycle from three cycles after it, and
 ``C IRQ L 3 D`` does the same with cycle ``D`` (a discarded beat) as the cause.
 ``C IRQ_SEEN D`` requires ``irq`` high in at least one cycle from cycle ``D``
 on. The testbench keeps ``irq`` of the last 256 cycles for these checks. The
-testbench stops at the first mismatch, and
-``python3 dv/run.py sim --build small --test irq --seed 12 --keep-going``
-lists every mismatch of a run and fails at the end.
+testbench stops at the first mismatch. With ``--keep-going``
+(``python3 dv/run.py sim --build small --test irq --seed 12 --keep-going``)
+it lists every mismatch and runs to the end of its input, the checks after
+the simulation still run, and the test fails at the end.
 
 Generator and placement checks
 ------------------------------
@@ -659,6 +658,47 @@ generation of ``handover_step_frame``, ``handover_step_word`` and
 16 symbols or more after a word end and 96 or more before the next word for a
 step in a payload, inside the word for a step in a word, and over the whole
 word within 2 symbols for a dip.
+
+Known-issue marks
+-----------------
+
+A test that fails for a known reason stays in the list with a known-issue
+mark in ``dv/tests/tests.py``. ``known_issue`` gives the reason in one line,
+and ``known_failures`` lists every failure of the test at its own build and
+seed, exactly as the runner prints it. At that build and seed the runner runs
+the test as ``--keep-going`` does, so the testbench checks every APB transfer
+and runs to the end of its input, and the x-check reruns, the comparison with
+the model and the isolation comparison all run after it. The runner names each
+failure by its step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Failure as listed
+   * - APB mismatch in the testbench
+     - ``tb:``, the transfer and register, and the values, without the line
+       of ``apb.txt`` and the cycle, for example ``tb: read ch 2 UW_MISSES:
+       got 00000001, expected 00000002 under mask ffffffff``
+   * - Any other testbench failure
+     - ``tb:`` and the message of the assertion, watchdog, APB time-out or
+       exit
+   * - Comparison with the model
+     - ``check:`` and each line that ``dv.model.check`` lists after its FAIL
+       line, for example ``check: ch 1: session 0: first frame 9, model 13``
+   * - X-check, error rate report, isolation
+     - The message of the step
+
+The test reports XFAIL only when every listed failure occurs, as often as it
+is listed, and no other failure occurs. Any other failure makes it FAIL. So
+does a failure that ends the run before its checks (a failed generation or
+build, an assertion, the watchdog, a missing PREADY, a crash or a time-out),
+even when it is listed, because the checks after it did not run. When a listed
+failure no longer occurs and nothing else fails, the test reports XPASS.
+``make test`` fails on FAIL and on XPASS and passes on XFAIL, so that a mark is
+corrected or removed as soon as its failure changes. ``make sim`` judges a
+test in the same way and exits with 0 on PASS and XFAIL. At another build or
+seed the mark does not apply, and the test passes or fails like any other.
 
 Error rate against theory
 =========================
@@ -805,9 +845,10 @@ together again, so the comparison is made over the tracking windows only.
 anti-alias filter, and two of which start a second session. They are within
 0.03 degrees and 0.22% of a symbol of the model's, except on channel 18 (2.0
 samples per symbol, roll-off 0.05), where the model gives 0.89 degrees and
-6.74% and the RTL 0.98 degrees and 5.17%. That run fails the comparison on
-channel 46 (roll-off 0.05, see the known issues on ``mix64``). The trace of
-its 2 million cycles holds 601,188 lines (20 MB).
+6.74% and the RTL 0.98 degrees and 5.17%. That run failed the comparison on
+channel 46 (roll-off 0.05) with 18 symbol errors against a bound of 16.0,
+where ``make sim BUILD=large TEST=mix64 SEED=64`` now passes with 5. The
+trace of its 2 million cycles holds 601,188 lines (20 MB).
 
 Coverage
 ========
@@ -821,7 +862,8 @@ takes many times longer to compile. It shares every RTL line with the small
 build, and the third halfband stage, which only the large build instantiates,
 is covered by the ``decimator`` unit test.
 
-``make coverage`` then merges the data of that run and fails when fewer than
+``make coverage`` then merges the data of that run, without the tests that
+reported XFAIL, and fails when fewer than
 90% of the statement blocks or of the branch arms of ``rtl/`` are hit, or when
 a cover point of the checkers is never hit. The cover points of this plan are
 those ``cover property`` statements: handshake stalls and back-to-back
@@ -1021,6 +1063,17 @@ mismatch each), ``NOISE`` expected from the previous unique word's ``sigma2``
 integrator (22 of 22 fail), and the output with the first two frames of the second session
 removed (the first-frame rule fails) or one frame inside it removed (the
 missing-frame and delivery checks fail).
+
+The known-issue marks of ``handover_step_frame`` and ``handover_step_word``
+were each tried on copies of their seed 30 runs with a fault planted in the
+expected reads of ``apb.txt`` or in the output ``out.txt`` handed to the check,
+outside the make targets. A second wrong read (``UW_MISSES`` of channel 0
+expected at 1) and the LLR signs of 224 output symbols of one channel negated
+(channel 3 and channel 2) each made the test FAIL next to its listed failures.
+A watchdog budget of 60,000 cycles made ``handover_step_frame`` FAIL before
+its checks. The listed read expected at the value that the RTL returns made
+each test report XPASS, and the listed read of ``handover_step_frame``
+expected at 4 made it FAIL.
 
 ``python3 scripts/bypass.py run`` removes one unit's function or opens one loop
 in a copy of the RTL and runs ``qpsk_sps4`` and ``qpsk_sps37`` on it. Each

@@ -2,6 +2,7 @@
 # Demodulator test runner
 
 import argparse
+import collections
 import concurrent.futures
 import glob
 import hashlib
@@ -19,6 +20,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "tests"))
 
 import tests as test_list  # noqa: E402
+
+TESTS_BY_NAME = {test["name"]: test for test in test_list.TESTS}
 
 BUILDS = {
     "large": {"NUM_CH": 64, "MAX_SPS": 32},
@@ -57,7 +60,25 @@ QUIET_MARGIN = 2000
 
 
 class StepFailed(Exception):
-    pass
+    """A failed step. Its items name each failure as a known-issue mark lists it,
+    and a step without items is one failure named by its message."""
+
+    def __init__(self, message, items=None):
+        super().__init__(message)
+        self.items = list(items) if items else [message]
+
+
+# Register names of APB mismatches, by address and by offset in a channel's block
+GLOBAL_REGISTERS = {0x0000: "ID", 0x0004: "BUILD", 0x0008: "IRQ_STATUS", 0x000C: "IRQ_ENABLE",
+                    0x0010: "IN_ACCEPTED", 0x0014: "IN_DISCARDED", 0x0018: "OUT_SYMBOLS",
+                    0x001C: "IRQ_CHANNELS0", 0x0020: "IRQ_CHANNELS1"}
+CHANNEL_BASE = 0x2000
+CHANNEL_STRIDE = 0x80
+CHANNEL_REGISTERS = {0x00: "CTRL", 0x04: "MODE", 0x08: "SPS", 0x0C: "FRAME", 0x10: "UW0", 0x14: "UW1",
+                     0x18: "TLOOP", 0x1C: "CLOOP", 0x20: "ACQ", 0x24: "AGC", 0x28: "THRESH",
+                     0x40: "STATUS", 0x44: "FREQ", 0x48: "NOISE", 0x4C: "AGC_GAIN", 0x50: "DROP_FRAMES",
+                     0x54: "DROP_SYMBOLS", 0x58: "SLIPS", 0x5C: "UW_MISSES", 0x60: "LOSSES",
+                     0x64: "SYMBOLS_OUT", 0x68: "CH_IRQ_STATUS", 0x6C: "CH_IRQ_ENABLE"}
 
 
 # Collect line and branch coverage in a separate build and test tree. The large
@@ -412,8 +433,33 @@ def output_watchdog(test_dir, slots_path):
     return first_output, quiet
 
 
+def register_name(address):
+    if address >= CHANNEL_BASE:
+        channel, offset = divmod(address - CHANNEL_BASE, CHANNEL_STRIDE)
+        return f"ch {channel} {CHANNEL_REGISTERS.get(offset, f'offset {offset:02x}')}"
+    return GLOBAL_REGISTERS.get(address, f"{address:04x}")
+
+
+def apb_failure(text):
+    """Name an APB mismatch by its register, without the apb.txt line and cycle,
+    which move whenever a generator adds a transfer."""
+    text = re.sub(r"^apb: line \d+ cycle \d+:? ", "", text)
+    access = re.match(r"(read|write) ([0-9a-f]{4})\b", text)
+    if access:
+        text = f"{access[1]} {register_name(int(access[2], 16))}" + text[access.end():]
+    return "tb: " + text
+
+
+def simulator_failure(line):
+    """Message of a %Error or %Fatal line, without the time and source position."""
+    text = re.sub(r"^.*?%(Error|Fatal): ", "", line.strip())
+    return "tb: " + re.sub(r"^[\w./-]+:\d+: ", "", text)
+
+
 def simulate(binary, test, test_dir, init, log_name, track=False):
-    """Run tb_top on a test directory and require a clean finish."""
+    """Run tb_top on a test directory and return its output signature and its APB
+    mismatches. Mismatches end a run only with keep_going unset, and any other
+    failure raises."""
     slots = os.path.join(ROOT, test_dir, "slots.txt")
     apb = os.path.join(ROOT, test_dir, "apb.txt")
     for path in (slots, apb):
@@ -436,127 +482,244 @@ def simulate(binary, test, test_dir, init, log_name, track=False):
     if covered(test["build"]):
         command.append("+verilator+coverage+file+" + os.path.join(ROOT, test_dir, f"coverage_{init[0]}.dat"))
     log_path = os.path.join(ROOT, test_dir, log_name)
+    where = os.path.relpath(log_path, ROOT)
     say(f"  tb: {stimulus_cycles} stimulus cycles, budget {budget}, {init[0]} initial state")
     start = time.time()
     code = run_logged(command, log_path, test.get("sim_timeout", SIM_TIMEOUT))
-    passed = any(line.startswith("TB PASS") for line in tail(log_path))
     with open(log_path) as handle:
-        errors = sum(1 for line in handle if "%Error" in line or "%Fatal" in line)
-    if code != 0 or not passed or errors:
-        raise StepFailed(f"testbench failed (exit {code}), see {os.path.relpath(log_path, ROOT)}")
-    say(f"  tb: done in {time.time() - start:.0f} s")
-    for line in tail(log_path):
-        if line.startswith("tb_top: output signature"):
-            return line.split()[-1]
-    raise StepFailed(f"no output signature in {os.path.relpath(log_path, ROOT)}")
+        lines = handle.read().splitlines()
+
+    # Sort the log into mismatches, simulator errors and the closing line
+    mismatches = [apb_failure(line[len("MISMATCH "):]) for line in lines if line.startswith("MISMATCH ")]
+    errors = [line for line in lines if "%Error" in line or "%Fatal" in line]
+    closing = [line for line in lines if line.startswith(("TB PASS", "TB FAIL"))]
+    expected_closing = f"TB FAIL: {len(mismatches)} APB mismatches" if mismatches else "TB PASS"
+    if code != 0 or errors or closing != [expected_closing]:
+        if errors:
+            item = simulator_failure(errors[0])
+        elif code == 124:
+            item = "tb: time-out"
+        elif closing:
+            item = f"tb: closing line '{closing[-1]}' with {len(mismatches)} mismatches listed"
+        else:
+            item = f"tb: exit {code} without a closing line"
+        raise StepFailed(f"testbench failed (exit {code}), see {where}", mismatches + [item])
+    signatures = [line.split()[-1] for line in lines if line.startswith("tb_top: output signature")]
+    if not signatures:
+        raise StepFailed(f"no output signature in {where}")
+    say(f"  tb: done in {time.time() - start:.0f} s, {len(mismatches)} APB mismatches")
+    return signatures[-1], mismatches
+
+
+def check_failures(log_path):
+    """Failures that dv.model.check lists after its FAIL line."""
+    items = []
+    listing = False
+    with open(log_path) as handle:
+        for line in handle:
+            if line.rstrip() == "FAIL":
+                listing = True
+            elif listing and line.startswith("  "):
+                items.append("check: " + line.strip())
+    return items
+
+
+def model_check(test, test_dir):
+    try:
+        python_step("check", ["dv.model.check", "--dir", test_dir] + test.get("check_args", []), test_dir)
+    except StepFailed as error:
+        raise StepFailed(str(error), check_failures(os.path.join(ROOT, test_dir, "check.log")))
+
+
+def known_failures(test):
+    """Failures that the test's known-issue mark lists, or None when the test has no
+    mark or runs at another build or seed than the one the mark was taken at."""
+    if "known_issue" not in test:
+        return None
+    listed = TESTS_BY_NAME.get(test["name"], {})
+    if (test["build"], test["seed"]) != (listed.get("build"), listed.get("seed")):
+        say(f"  known issue: not applied, its failures were listed at build {listed.get('build')} "
+            f"seed {listed.get('seed')}")
+        return None
+    return list(test.get("known_failures", []))
+
+
+def judge(test, listed, failures, stopped):
+    """Result of a run from its failures and the test's known-issue mark. XFAIL needs
+    every listed failure, each as often as listed, and no other failure."""
+    if listed is None:
+        return ("FAIL", stopped or "; ".join(failures)) if failures else ("PASS", "")
+    if not listed:
+        return "FAIL", "the known issue lists no failure"
+    seen = collections.Counter(failures)
+    unlisted = list((seen - collections.Counter(listed)).elements())
+    missing = list((collections.Counter(listed) - seen).elements())
+    for item in listed:
+        say(f"  known issue: {'seen' if item in seen else 'NOT seen'}: {item}")
+    for item in unlisted:
+        say(f"  known issue: not listed: {item}")
+    if stopped:
+        return "FAIL", f"{stopped}, and the steps after it did not run"
+    if unlisted:
+        return "FAIL", "not listed as known: " + "; ".join(unlisted)
+    if missing:
+        return "XPASS", "listed as known and not seen: " + "; ".join(missing)
+    return "XFAIL", test["known_issue"]
 
 
 def run_test(test, build, seed, ber=False):
-    """Generate, simulate and check one test; return (result, reason, seconds)."""
+    """Generate, simulate and check one test, and judge it against its known-issue
+    mark; return (result, reason, seconds). A test with a mark that applies runs
+    with keep_going, so that every step runs and every failure is listed."""
     test = dict(test, build=build, seed=seed)
     tag = f"{test['name']}_{build}_s{seed}"
     test_dir = os.path.join(build_root(build), "tests", tag)
     say(f"test {tag}")
     start = time.time()
+    listed = known_failures(test)
+    if listed is not None:
+        test["keep_going"] = True
+    failures = []
+    stopped = None
     try:
-        shutil.rmtree(os.path.join(ROOT, test_dir), ignore_errors=True)
-        os.makedirs(os.path.join(ROOT, test_dir))
-
-        # Stimulus
-        if "scen" in test:
-            scen = scenario_path(test["scen"])
-            if not os.path.exists(os.path.join(ROOT, scen)):
-                raise StepFailed(f"missing scenario {scen}")
-            python_step("gen", ["dv.model.gen", "--scen", scen, "--seed", str(seed),
-                                "--build", build, "--out", test_dir] + test.get("gen_args", []),
-                        test_dir)
-        elif "program" in test:
-            python_step("program", [test["program"], "--build", build, "--seed", str(seed),
-                                    "--out", test_dir], test_dir)
-        else:
-            case_dir = os.path.join(ROOT, CASES, test["case"])
-            for name in ("slots.txt", "apb.txt"):
-                source = os.path.join(case_dir, name)
-                per_build = os.path.join(case_dir, name.replace(".txt", f"_{build}.txt"))
-                if os.path.exists(per_build):
-                    source = per_build
-                if not os.path.exists(source):
-                    raise StepFailed(f"missing {os.path.relpath(source, ROOT)}")
-                shutil.copy(source, os.path.join(ROOT, test_dir, name))
-
-        # Simulation, repeated from all-zero and all-one initial state for an X check
-        track = ber or bool(test.get("track"))
-        binary = build_tb(build)
-        signature = simulate(binary, test, test_dir, MAIN_INIT, "tb.log", track=track)
-        out_path = os.path.join(ROOT, test_dir, "out.txt")
-        if test.get("xcheck"):
-            main_out = os.path.join(ROOT, test_dir, "out_random.txt")
-            os.replace(out_path, main_out)
-            with open(main_out) as handle:
-                expected_out = handle.read()
-            for init in XCHECK_INITS:
-                if simulate(binary, test, test_dir, init, f"tb_{init[0]}.log") != signature:
-                    raise StepFailed(f"outputs from the {init[0]} initial state differ from the random one")
-                with open(out_path) as handle:
-                    if handle.read() != expected_out:
-                        raise StepFailed(f"out.txt from the {init[0]} initial state differs from out_random.txt")
-            os.replace(main_out, out_path)
-            say("  x-check: same outputs from random, all-zero and all-one initial state")
-
-        # Comparison, with the error rate report run even when the comparison fails
-        if "scen" in test:
-            try:
-                python_step("check", ["dv.model.check", "--dir", test_dir] + test.get("check_args", []),
-                            test_dir)
-            finally:
-                if ber or "ber_args" in test:
-                    python_step("ber", ["dv.model.ber", "--dir", test_dir] + test.get("ber_args", []),
-                                test_dir)
-        else:
-            beats = count_lines(os.path.join(ROOT, test_dir, "out.txt"))
-            expected = test.get("out_beats", 0)
-            if beats != expected:
-                raise StepFailed(f"{beats} output beats, expected {expected}")
-            say(f"  check: {beats} output beats as expected")
-
-        # Same channel alone, which must give the same output beats
-        if "alone" in test:
-            alone = {key: value for key, value in test.items() if key not in ("alone", "known_issue")}
-            alone.update(name=test["name"] + "_alone", scen=test["alone"])
-            if "alone_gen_args" in test:
-                alone["gen_args"] = test["alone_gen_args"]
-            result, reason, _ = run_test(alone, build, seed)
-            if result != "PASS":
-                raise StepFailed(f"run alone failed: {reason}")
-            alone_dir = os.path.join(build_root(build), "tests", f"{alone['name']}_{build}_s{seed}")
-            session_args = ["--session", str(test["session"])] if "session" in test else []
-            if test.get("whole"):
-                session_args.append("--whole")
-            if "alone_channel" in test:
-                session_args += ["--alone-channel", str(test["alone_channel"])]
-            if "channels" not in test:
-                python_step("isolation", ["dv.isolation", "--channel", str(test["channel"])]
-                            + session_args + [test_dir, alone_dir], test_dir)
-
-            # Compare every listed channel before reporting the ones that differ
-            differ = []
-            for number in test.get("channels", []):
-                try:
-                    python_step(f"isolation_ch{number}", ["dv.isolation", "--channel", str(number)]
-                                + session_args + [test_dir, alone_dir], test_dir)
-                except StepFailed:
-                    differ.append(number)
-            if differ:
-                raise StepFailed(f"isolation failed for ch {', '.join(map(str, differ))}, see "
-                                 f"{os.path.relpath(os.path.join(ROOT, test_dir), ROOT)}/isolation_ch*.log")
-        result, reason = "PASS", ""
+        run_steps(test, build, seed, ber, test_dir, failures)
     except StepFailed as error:
-        result, reason = "FAIL", str(error)
+        failures += error.items
+        stopped = str(error)
     except Exception as error:  # noqa: BLE001
-        result, reason = "FAIL", f"runner error: {error!r}"
+        stopped = f"runner error: {error!r}"
+        failures.append(stopped)
+    result, reason = judge(test, listed, failures, stopped)
     elapsed = time.time() - start
     say(f"test {tag}: {result} in {elapsed:.0f} s{(' (' + reason + ')') if reason else ''}")
     return result, reason, elapsed
+
+
+def run_steps(test, build, seed, ber, test_dir, failures):
+    """Run the steps of one test. A failed step raises, or with keep_going adds its
+    failures to the list when the steps after it can still run."""
+
+    def attempt(action, *args):
+        try:
+            return action(*args)
+        except StepFailed as error:
+            if not test.get("keep_going"):
+                raise
+            failures.extend(error.items)
+            say(f"  failed: {error}")
+            return None
+
+    shutil.rmtree(os.path.join(ROOT, test_dir), ignore_errors=True)
+    os.makedirs(os.path.join(ROOT, test_dir))
+
+    # Stimulus
+    if "scen" in test:
+        scen = scenario_path(test["scen"])
+        if not os.path.exists(os.path.join(ROOT, scen)):
+            raise StepFailed(f"missing scenario {scen}")
+        python_step("gen", ["dv.model.gen", "--scen", scen, "--seed", str(seed),
+                            "--build", build, "--out", test_dir] + test.get("gen_args", []),
+                    test_dir)
+    elif "program" in test:
+        python_step("program", [test["program"], "--build", build, "--seed", str(seed),
+                                "--out", test_dir], test_dir)
+    else:
+        case_dir = os.path.join(ROOT, CASES, test["case"])
+        for name in ("slots.txt", "apb.txt"):
+            source = os.path.join(case_dir, name)
+            per_build = os.path.join(case_dir, name.replace(".txt", f"_{build}.txt"))
+            if os.path.exists(per_build):
+                source = per_build
+            if not os.path.exists(source):
+                raise StepFailed(f"missing {os.path.relpath(source, ROOT)}")
+            shutil.copy(source, os.path.join(ROOT, test_dir, name))
+
+    # Simulation, repeated from all-zero and all-one initial state for an X check
+    track = ber or bool(test.get("track"))
+    binary = build_tb(build)
+    signature, mismatches = simulate(binary, test, test_dir, MAIN_INIT, "tb.log", track=track)
+    for item in mismatches:
+        say(f"  {item}")
+    failures.extend(mismatches)
+    if test.get("xcheck"):
+        attempt(xcheck, binary, test, test_dir, signature, mismatches)
+
+    # Comparison, with the error rate report run even when the comparison fails
+    if "scen" in test:
+        try:
+            attempt(model_check, test, test_dir)
+        finally:
+            if ber or "ber_args" in test:
+                attempt(python_step, "ber", ["dv.model.ber", "--dir", test_dir] + test.get("ber_args", []),
+                        test_dir)
+    else:
+        attempt(beat_count, test, test_dir)
+
+    # Same channel alone, which must give the same output beats
+    if "alone" in test:
+        attempt(isolation, test, build, seed, test_dir)
+
+
+def beat_count(test, test_dir):
+    beats = count_lines(os.path.join(ROOT, test_dir, "out.txt"))
+    expected = test.get("out_beats", 0)
+    if beats != expected:
+        raise StepFailed(f"{beats} output beats, expected {expected}")
+    say(f"  check: {beats} output beats as expected")
+
+
+def xcheck(binary, test, test_dir, signature, mismatches):
+    out_path = os.path.join(ROOT, test_dir, "out.txt")
+    main_out = os.path.join(ROOT, test_dir, "out_random.txt")
+    os.replace(out_path, main_out)
+    try:
+        with open(main_out) as handle:
+            expected_out = handle.read()
+        for init in XCHECK_INITS:
+            other, other_mismatches = simulate(binary, test, test_dir, init, f"tb_{init[0]}.log")
+            if other != signature:
+                raise StepFailed(f"outputs from the {init[0]} initial state differ from the random one")
+            if other_mismatches != mismatches:
+                raise StepFailed(f"APB mismatches from the {init[0]} initial state differ from the "
+                                 f"random one")
+            with open(out_path) as handle:
+                if handle.read() != expected_out:
+                    raise StepFailed(f"out.txt from the {init[0]} initial state differs from out_random.txt")
+    finally:
+        os.replace(main_out, out_path)
+    say("  x-check: same outputs from random, all-zero and all-one initial state")
+
+
+def isolation(test, build, seed, test_dir):
+    alone = {key: value for key, value in test.items()
+             if key not in ("alone", "known_issue", "known_failures")}
+    alone.update(name=test["name"] + "_alone", scen=test["alone"])
+    if "alone_gen_args" in test:
+        alone["gen_args"] = test["alone_gen_args"]
+    result, reason, _ = run_test(alone, build, seed)
+    if result != "PASS":
+        raise StepFailed(f"run alone failed: {reason}")
+    alone_dir = os.path.join(build_root(build), "tests", f"{alone['name']}_{build}_s{seed}")
+    session_args = ["--session", str(test["session"])] if "session" in test else []
+    if test.get("whole"):
+        session_args.append("--whole")
+    if "alone_channel" in test:
+        session_args += ["--alone-channel", str(test["alone_channel"])]
+    if "channels" not in test:
+        python_step("isolation", ["dv.isolation", "--channel", str(test["channel"])]
+                    + session_args + [test_dir, alone_dir], test_dir)
+
+    # Compare every listed channel before reporting the ones that differ
+    differ = []
+    for number in test.get("channels", []):
+        try:
+            python_step(f"isolation_ch{number}", ["dv.isolation", "--channel", str(number)]
+                        + session_args + [test_dir, alone_dir], test_dir)
+        except StepFailed:
+            differ.append(number)
+    if differ:
+        raise StepFailed(f"isolation failed for ch {', '.join(map(str, differ))}, see "
+                         f"{os.path.relpath(os.path.join(ROOT, test_dir), ROOT)}/isolation_ch*.log")
 
 
 # Unit tests
@@ -606,7 +769,8 @@ def print_summary(rows):
         counts[row[3]] = counts.get(row[3], 0) + 1
     say("-" * 78)
     say(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
-    say(f"{counts.get('PASS', 0) + counts.get('XPASS', 0)} passed, {counts.get('FAIL', 0)} failed")
+    say(f"{counts.get('PASS', 0)} passed, {counts.get('XFAIL', 0)} failed as listed in the known issues, "
+        f"{counts.get('FAIL', 0)} failed, {counts.get('XPASS', 0)} passed although listed as failing")
 
 
 def run_job(job):
@@ -619,11 +783,6 @@ def run_job(job):
         row = (f"unit/{item}", "-", "-", result, elapsed, reason)
     else:
         result, reason, elapsed = run_test(item, item["build"], item["seed"])
-        issue = item.get("known_issue")
-        if issue and result == "FAIL":
-            result, reason = "XFAIL", issue
-        elif issue:
-            result, reason = "XPASS", "listed as known issue: " + issue
         row = (item["name"], item["build"], item["seed"], result, elapsed, reason)
     lines, BUFFER = BUFFER, None
     return row, lines
@@ -660,13 +819,14 @@ def command_test(args):
         results = {row[0]: row[3] for row in rows}
         write_manifest(units, [test for test in tests if results.get(test["name"]) != "XFAIL"],
                        [test["name"] for test in tests if results.get(test["name"]) == "XFAIL"])
-    return 1 if any(row[3] == "FAIL" for row in rows) else 0
+    # An XPASS fails too, so that the mark of a failure that went away is removed
+    return 1 if any(row[3] in ("FAIL", "XPASS") for row in rows) else 0
 
 
 def write_manifest(units, tests, failing):
     """List the coverage data that make coverage must read, the main run of each test at least.
-    A known-issue test that failed may have stopped before it wrote its data, so it is
-    listed as left out."""
+    A test that failed as a known issue is listed as left out, because only passing runs
+    count towards coverage."""
     paths = [f"# left out, failed as a known issue: {name}" for name in failing]
     for name in units:
         for init in ("zeros", "random"):
@@ -700,7 +860,7 @@ def command_sim(args):
     if args.keep_going:
         test["keep_going"] = True
     result, _, _ = run_test(test, args.build, args.seed)
-    return 0 if result == "PASS" else 1
+    return 0 if result in ("PASS", "XFAIL") else 1
 
 
 def command_ber(args):
@@ -727,7 +887,7 @@ def command_gate(args):
     say(f"gate: {os.path.relpath(NETLIST, ROOT)} in place of the RTL, bound checkers left out")
     test["sim_timeout"] = GATE_SIM_TIMEOUT
     result, _, _ = run_test(test, "small", args.seed)
-    return 0 if result == "PASS" else 1
+    return 0 if result in ("PASS", "XFAIL") else 1
 
 
 def main():
@@ -742,7 +902,8 @@ def main():
     sim.add_argument("--test", required=True)
     sim.add_argument("--seed", type=int, default=1)
     sim.add_argument("--keep-going", action="store_true",
-                     help="list every APB mismatch and fail at the end, instead of stopping at the first")
+                     help="run every check after an APB mismatch or a failed check, list every "
+                          "failure and fail at the end, instead of stopping at the first")
     ber = commands.add_parser("ber", help="run a scenario and measure error rates")
     ber.add_argument("--build", choices=sorted(BUILDS), default="large")
     ber.add_argument("--scen", required=True)

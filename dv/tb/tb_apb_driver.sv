@@ -23,7 +23,8 @@ module tb_apb_driver #(
     input  longint      channel_beats[64],
     output logic        done,
     output int          transfers,
-    output int          refused
+    output int          refused,
+    output int          mismatches
 );
 
   typedef enum {
@@ -41,7 +42,6 @@ module tb_apb_driver #(
   int         access_cycles;
   int         idle_cycles;
   logic       keep_going;
-  int         mismatches;
 
   // Next transfer from apb.txt
   logic       have_next;
@@ -87,10 +87,11 @@ module tb_apb_driver #(
     if (word.len() > 0) words.push_back(word);
   endfunction
 
-  // Stop at the first mismatch, or with +apb_keep_going list them all and fail at the end
+  // Stop at the first mismatch, or with +apb_keep_going list them all and let tb_top fail at
+  // the end of the run, so that the output drains and every later check still runs
   task automatic mismatch(input string text);
     if (!keep_going) $fatal(1, "%s", text);
-    $display("%s", text);
+    $display("MISMATCH %s", text);
     mismatches++;
   endtask
 
@@ -367,8 +368,8 @@ module tb_apb_driver #(
         if (!have_next && !done) begin
           done = 1'b1;
           $fclose(file);
-          $display("apb: %0d transfers, %0d refused, done at cycle %0d", transfers, refused, cycle);
-          if (mismatches > 0) $fatal(1, "apb: %0d mismatches", mismatches);
+          $display("apb: %0d transfers, %0d refused, %0d mismatches, done at cycle %0d", transfers,
+                   refused, mismatches, cycle);
         end
       end
     end

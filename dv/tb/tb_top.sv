@@ -45,6 +45,7 @@ module tb_top #(
   int          last_beat_cycle;
   int          apb_transfers;
   int          apb_refused;
+  int          apb_mismatches;
   int          drain;
   int          idle_cycles;
   logic [63:0] signature;
@@ -130,7 +131,8 @@ module tb_top #(
       .channel_beats(channel_beats_out),
       .done         (apb_done),
       .transfers    (apb_transfers),
-      .refused      (apb_refused)
+      .refused      (apb_refused),
+      .mismatches   (apb_mismatches)
   );
 
   tb_out_monitor u_out_monitor (
@@ -188,7 +190,9 @@ module tb_top #(
                  beats_in, beats_out, apb_transfers, apb_refused, cycle);
         $display("tb_top: last output beat in cycle %0d", last_beat_cycle);
         $display("tb_top: output signature %016h", signature);
-        $display("TB PASS");
+        // End a run with APB mismatches through $finish too, so that its output files are complete
+        if (apb_mismatches > 0) $display("TB FAIL: %0d APB mismatches", apb_mismatches);
+        else $display("TB PASS");
         $finish;
       end
     end

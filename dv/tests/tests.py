@@ -13,7 +13,9 @@
 #   reset_at     cycle at which a reset in mid-traffic starts, 16 cycles long
 #   xcheck       rerun from all-zero and all-one initial state and require the same outputs
 #   ci           part of make test
-#   known_issue  one-line reason; the test still runs and reports XFAIL
+#   known_issue  one-line reason of a listed failure
+#   known_failures  every failure of the known issue at the test's own build and seed, named
+#                as the runner prints them; the test reports XFAIL only when exactly these occur
 #   gen_args     extra options of dv.model.gen (--port-counts)
 #   check_args   extra options of dv.model.check (--delivery)
 #   alone        scenario with one channel of the test alone or among other
@@ -174,7 +176,6 @@ TESTS = [
         gen_args=["--port-counts", "--checks", "dv.tests.counters"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 channel 46 exceeds the SER bound with 18 errors against 16.0, as the model's 19 do",
     ),
     dict(
         name="reset_mid",
@@ -418,7 +419,6 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 channel 46 exceeds the SER bound with 18 errors against 16.0, as the model's 19 do",
     ),
     dict(
         name="mix64_blt",
@@ -430,7 +430,6 @@ TESTS = [
         # The typed BLT of the roll-off 0.05 channels is now their default, so this run equals mix64
         check_args=["--delivery", "--parted-acquisition", "--lock-by", "3000", "--self-test"],
         ci=False,
-        known_issue="as mix64, the roll-off 0.05 channel 46 exceeds the SER bound with 18 errors against 16.0, as the model's 19 do",
     ),
     dict(
         name="mixmod64",
@@ -441,7 +440,11 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 8PSK channels 14, 26, 38 and 50 at 18 dB exceed the SER bound, as the model's errors do",
+        known_issue="the roll-off 0.05 8PSK channels 14, 26 and 50 at 18 dB exceed the SER bound with "
+                    "the same errors as the model",
+        known_failures=["check: ch 14: 5 symbol errors in 3035 symbols, bound 4.3",
+                        "check: ch 26: 9 symbol errors in 5693 symbols, bound 4.9",
+                        "check: ch 50: 9 symbol errors in 4634 symbols, bound 4.7"],
     ),
     dict(
         name="full64",
@@ -662,8 +665,9 @@ TESTS = [
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
                     "--ser-skip", "13700-35500"],
         ci=True,
-        known_issue="after the step channel 2 reads UW_MISSES 1 where the model counts 2, with "
-                    "the same frames released",
+        known_issue="after the step the RTL finds the unique word of channel 2 ending at symbol 1545, "
+                    "which the model misses, so UW_MISSES reads 1 where the model counts 2",
+        known_failures=["tb: read ch 2 UW_MISSES: got 00000001, expected 00000002 under mask ffffffff"],
     ),
     dict(
         name="handover_step_word",
@@ -679,8 +683,12 @@ TESTS = [
         check_args=["--delivery", "--slips", "--frame-bound", "--lock-by", "3000",
                     "--ser-skip", "16600-38000"],
         ci=True,
-        known_issue="after the step the model misses three unique words of channel 1 and moves "
-                    "its frame timing, where the RTL misses none and releases two more frames",
+        known_issue="after the step the model's timing loop of channel 1 slips by three symbols and "
+                    "misses three unique words, where the RTL misses none and releases frames 9 to 12, "
+                    "which the model withholds",
+        known_failures=["tb: read ch 1 UW_MISSES: got 00000000, expected 00000003 under mask ffffffff",
+                        "check: ch 1: 2 frames released by the RTL and not by the model, first 9",
+                        "check: ch 1: session 0: first frame 9, model 13"],
     ),
     dict(
         name="handover_dip",
