@@ -74,7 +74,9 @@ RAM. Both runs must pass, print the same results and write the same files.
        beyond twice ``A_ref``
    * - ``frame_sync``
      - SEARCH, VERIFY and LOCK on framed noisy QPSK and 8PSK, posted steps,
-       released frames, loss of lock, no search hit before the acquired mark,
+       released frames with the amplitude within one step of 1/16 LSB and the
+       noise estimate within 2 units of the model's estimates from the same
+       symbols, loss of lock, no search hit before the acquired mark,
        every search-hit note taken on the fourth symbol after the hit
        (assertion), 8PSK and QPSK cycle slips before, inside (at a quarter
        boundary, inside a quarter and in the last quarter) and after the unique

@@ -140,6 +140,8 @@ REFINE_LIMITS = {
     56: (584, 1296), 60: (648, 1432), 64: (720, 1576),
 }
 LATE_SPAN = 96
+# Amplitude and noise are written in sixteenths of their output steps
+EST_FRAC = 16
 
 
 def wrap(x):
@@ -607,7 +609,8 @@ def write_expect(path, models, keep):
                 if kind == "rel":
                     vals = [kw["i"], kw["q"], kw["sof"], kw["slip"],
                             int(np.round(kw["rot"] * 1024)) % 1024,
-                            int(np.round(kw["amp"])), int(np.round(kw["noise"]))]
+                            int(np.round(kw["amp"] * EST_FRAC)),
+                            int(np.round(kw["noise"] * EST_FRAC))]
                 elif kind == "cstep":
                     vals = [kw["sym"] & 0xFFFF, int(np.round(kw["phase"] * 65536)) % 65536,
                             int(np.round(kw["freq"] * 2 ** 24)), kw["clear"], 0, 0, 0]

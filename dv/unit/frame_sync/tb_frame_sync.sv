@@ -15,6 +15,13 @@ module tb_frame_sync;
   localparam int PHASE_TOL = 200;
   localparam int FREQ_TOL = 600;
   localparam int ROT_TOL = 3;
+  // Amplitude and noise are expected in sixteenths of their output steps. The
+  // symbols are the model's own, so NOISE must lie within the 2 units of its
+  // bound (interface specification, Comparison with the reference model), and
+  // the amplitude within one step of its 1/16 LSB format.
+  localparam int EST_FRAC = 16;
+  localparam int AMP_TOL = EST_FRAC;
+  localparam int NOISE_TOL = 2 * EST_FRAC;
   localparam int MAIN = 0;
   localparam int ALONE = 1;
   localparam int HELD = 2;
@@ -166,6 +173,8 @@ module tb_frame_sync;
   int handover_released[NUM_CH];
   int errors;
   int cycle;
+  int amp_error_max;
+  int noise_error_max;
   string out_dir;
 
   function automatic int abs_int(int v);
@@ -196,6 +205,8 @@ module tb_frame_sync;
     rec_t want;
     string what;
     bit bad;
+    int amp_error;
+    int noise_error;
     if (expect_q[d][ch][kind].size() == 0) begin
       fail($sformatf("instance %0d ch %0d kind %0d: unexpected event %p", d, ch, kind, got));
       return;
@@ -207,8 +218,12 @@ module tb_frame_sync;
         bad |= (got[0] != want.f[0]) || (got[1] != want.f[1]) || (got[2] != want.f[2]) ||
                (got[3] != want.f[3]);
         bad |= abs_int(wrap_diff(int'(got[4]), int'(want.f[4]), 1024)) > ROT_TOL;
-        bad |= abs_int(int'(got[5]) - int'(want.f[5])) > 8 + int'(want.f[5]) / 50;
-        bad |= abs_int(int'(got[6]) - int'(want.f[6])) > 4 + int'(want.f[6]) / 8;
+        amp_error   = int'(got[5]) * EST_FRAC - int'(want.f[5]);
+        noise_error = int'(got[6]) * EST_FRAC - int'(want.f[6]);
+        bad |= abs_int(amp_error) > AMP_TOL;
+        bad |= abs_int(noise_error) > NOISE_TOL;
+        if (abs_int(amp_error) > abs_int(amp_error_max)) amp_error_max = amp_error;
+        if (abs_int(noise_error) > abs_int(noise_error_max)) noise_error_max = noise_error;
       end
       K_STEP: begin
         bad |= (got[0] != want.f[0]) || (got[3] != want.f[3]);
@@ -544,6 +559,8 @@ module tb_frame_sync;
     $display("frame_sync: framing shifts, checked rel %0d state %0d apply posts %0d applied %0d",
              checked[SHIFT][K_REL], checked[SHIFT][K_STATE], checked[SHIFT][K_POST],
              checked[SHIFT][K_APPLIED]);
+    $display("frame_sync: largest amplitude error %0d/%0d step, largest NOISE error %0d/%0d unit",
+             amp_error_max, EST_FRAC, noise_error_max, EST_FRAC);
     if (errors != 0) $fatal(1, "frame_sync: %0d errors", errors);
     if (checked[MAIN][K_REL] < 1000 || checked[MAIN][K_STEP] < 10 || checked[MAIN][K_MODE] < 15 ||
         checked[MAIN][K_STATE] < 10 || checked[MAIN][K_POST] != 3 || checked[MAIN][K_APPLIED] != 3)
