@@ -1606,7 +1606,7 @@ Channel ``c`` occupies 0x2000 + 0x80 c to 0x207C + 0x80 c. Channels at or beyond
      - ``NOISE``
      - RO
      - 0
-     - Noise variance ``sigma2`` of the last unique word found, unsigned, ``[15:0]`` in units of ``A_ref^2`` / 2^12, held at 0xFFFF above its range
+     - Noise variance ``sigma2`` of the last unique word found, unsigned, ``[15:0]`` in units of ``A_ref^2`` / 2^12 (rounded to the nearest unit), held at 0xFFFF above its range
    * - 0x4C
      - ``AGC_GAIN``
      - RO
@@ -1865,8 +1865,8 @@ square of the symbol gain, and the RTL and the model each round ``Gs`` to 1/64
 on their own. A rounding that differs by one step at an update passes through
 the gain loop, whose response to it sums to 10/3 steps, so the two gains can
 differ by up to 3 steps, which is a factor of ``2^(6/64)`` (6.7%) in power.
-The 2 units cover the truncation of ``NOISE`` and the floating point of the
-model.
+The 2 units cover the rounding of ``NOISE`` and the fixed-point arithmetic of
+the RTL against the floating point of the model.
 
 The ``FREQ`` bound allows for the split of the frequency between ``f_off`` and
 ``I``. In LOCK the phase loop holds ``f_off + I`` at the carrier frequency in

@@ -40,7 +40,8 @@ Features not yet built
        products and their pair sums, synthesized alone from a copy cut out for
        the purpose, come to 23,839 cells, so a cut of the evaluation there
        leaves about 27,000 cells for its rest. All three syntheses ran through
-       the flow outside the make targets. A split needs the evaluation divided
+       the flow outside the make targets, on the RTL before the amplitude and
+       noise estimate were widened. A split needs the evaluation divided
        into two modules in the RTL and the frame sync's own logic moved into a
        sub-module, so that its top holds only instances, as the matched
        filter's does.

@@ -1,16 +1,16 @@
 // Vectoring CORDIC for magnitude and angle
 
 module ipk_frame_sync_cordic #(
-    parameter integer IN_W = 18
+    parameter integer IN_W  = 18,
+    parameter integer GUARD = 2
 ) (
-    input  wire                   clk,
-    input  wire signed [IN_W-1:0] in_x,
-    input  wire signed [IN_W-1:0] in_y,
-    output wire signed [    15:0] angle,
-    output wire        [  IN_W:0] mag
+    input  wire                       clk,
+    input  wire signed [    IN_W-1:0] in_x,
+    input  wire signed [    IN_W-1:0] in_y,
+    output wire signed [        15:0] angle,
+    output wire        [IN_W+GUARD:0] mag
 );
 
-  localparam integer GUARD = 2;
   localparam integer DATA_W = IN_W + 2 + GUARD;
   localparam integer ANG_W = 20;
   localparam integer STAGES = 7;
@@ -114,8 +114,9 @@ module ipk_frame_sync_cordic #(
   endgenerate
 
   // Take the rounded angle in 2^-16 cycles; the magnitude keeps the CORDIC gain
+  // and the guard bits
   assign z_last = z_reg[STAGES-1];
   assign angle = z_last[ANG_W-1:ANG_W-16];
-  assign mag = x_reg[STAGES-1][DATA_W-2:GUARD];
+  assign mag = x_reg[STAGES-1][DATA_W-2:0];
 
 endmodule

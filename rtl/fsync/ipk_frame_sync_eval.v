@@ -35,18 +35,43 @@ module ipk_frame_sync_eval (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CORDIC_W = 18;
+  localparam integer CORR_W = 19;
+  localparam integer CORR_GUARD = 4;
+  localparam integer MAG_W = CORR_W + 1 + CORR_GUARD;
+  localparam integer TABLE_W = 18;
+  localparam integer AMP_PROD_W = MAG_W + TABLE_W;
+  localparam integer AMP_SHIFT = 20;
+  localparam integer FINE_W = 18;
+  localparam integer POWER_DROP = 8;
+  localparam integer POWER_IN_W = 30 - POWER_DROP + 1;
+  localparam integer POWER_SUM_W = POWER_IN_W + POWER_DROP;
+  localparam integer NORM_PROD_W = POWER_IN_W + TABLE_W;
+  localparam integer POWER_SHIFT = 15;
+  localparam integer NORM_W = NORM_PROD_W - POWER_SHIFT;
+  localparam integer SQUARE_W = 2 * FINE_W;
+  localparam integer SQUARE_FRAC = 18;
+  localparam integer NOISE_FRAC = 4;
+  localparam integer FLOOR_SHIFT = SQUARE_FRAC + 10;
+  localparam integer FLOOR_W = SQUARE_W - FLOOR_SHIFT + 1;
+  localparam [AMP_PROD_W-1:0] AMP_ROUND = 1 << (AMP_SHIFT - 1);
+  localparam [POWER_SUM_W-1:0] POWER_ROUND = 1 << (POWER_DROP - 1);
+  // Half a unit of NOISE rides on the scaled power, so the difference below
+  // rounds to the nearest unit when its fraction bits are dropped
+  localparam [NORM_PROD_W-1:0] POWER_NORM_ROUND = (1 << (POWER_SHIFT - 1)) +
+      (1 << (POWER_SHIFT + NOISE_FRAC - 1));
+  localparam [SQUARE_W-1:0] FLOOR_ROUND = 1 << (FLOOR_SHIFT - 1);
   localparam integer PROD_W = 32;
   localparam integer PAIR_W = PROD_W + 1;
   localparam integer DSUM_W = 35;
   localparam integer DSCALE = 10;
   localparam signed [DSUM_W-DSCALE-1:0] D_MAX = 25'sd131071;
   localparam signed [DSUM_W-DSCALE-1:0] D_MIN = -25'sd131072;
-  localparam integer NOISE_SUM_W = 23;
+  localparam integer NOISE_SUM_W = NORM_W + SQUARE_FRAC - NOISE_FRAC + 1;
+  localparam integer NOISE_INT_W = NOISE_SUM_W - SQUARE_FRAC;
 
   integer                         stage;
 
   // Shortened quarter sums for the frequency products
-  wire                            unused_power_bits;
   wire signed [             15:0] q0_re;
   wire signed [             15:0] q0_im;
   wire signed [             15:0] q1_re;
@@ -70,35 +95,37 @@ module ipk_frame_sync_eval (
   wire signed [             34:0] jump_im           [ 1:3];
   wire        [              3:1] jump;
   reg         [              1:0] tail;
-  // The CORDIC drops the lowest bit of the selected sum
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [             18:0] part_re;
-  reg signed  [             18:0] part_im;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [             17:0] part_re_reg;
-  reg signed  [             17:0] part_im_reg;
+  reg signed  [       CORR_W-1:0] part_re;
+  reg signed  [       CORR_W-1:0] part_im;
+  reg signed  [       CORR_W-1:0] part_re_reg;
+  reg signed  [       CORR_W-1:0] part_im_reg;
   reg         [              1:0] tail_reg          [ 2:9];
   reg signed  [       PROD_W-1:0] prod              [0:11];
   reg signed  [       PAIR_W-1:0] pair_re_reg       [ 0:2];
   reg signed  [       PAIR_W-1:0] pair_im_reg       [ 0:2];
   reg         [             14:0] vtn_reg;
   reg         [             16:0] power13_reg;
-  reg         [             17:0] power12_reg;
+  // Rounding drops the low power bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [  POWER_SUM_W-1:0] power_round;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg         [   POWER_IN_W-1:0] power_reg;
+  reg         [   POWER_IN_W-1:0] power_hold_reg;
+  reg         [              4:0] power_quarter_reg;
   reg         [              1:0] mod_reg           [ 6:9];
 
   reg         [              4:0] quarter_len_reg   [ 6:9];
-  wire        [             15:0] power_scale;
-  wire        [             15:0] amp_scale;
-  wire        [             15:0] amp3_scale;
-  reg         [             15:0] amp_sel;
-  reg         [             15:0] amp_next;
+  wire        [      TABLE_W-1:0] power_scale;
+  wire        [      TABLE_W-1:0] amp_scale;
+  wire        [      TABLE_W-1:0] amp3_scale;
+  reg         [      TABLE_W-1:0] amp_sel_reg;
+  reg         [       FINE_W-1:0] amp_fine_next;
   wire        [             15:0] freq_scale;
   wire        [             15:0] phase_scale;
   // Each table copy serves only some of its columns
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [             15:0] unused_power_copy [ 0:3];
-  wire        [             15:0] unused_amp_copy   [ 0:2];
-  wire        [             15:0] unused_freq_copy  [ 0:2];
+  wire        [      TABLE_W-1:0] unused_scale_copy [ 0:5];
+  wire        [             15:0] unused_freq_copy  [ 0:3];
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire signed [             15:0] cf_re;
@@ -112,9 +139,9 @@ module ipk_frame_sync_eval (
   reg signed  [       DSUM_W-1:0] d_im_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  reg         [             33:0] power_norm_prod;
+  reg         [  NORM_PROD_W-1:0] power_norm_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [             23:0] power_norm_reg    [2:11];
+  reg         [       NORM_W-1:0] power_norm_reg    [3:11];
   /* verilator lint_off UNUSEDSIGNAL */
   reg         [             31:0] c_pow_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -124,13 +151,11 @@ module ipk_frame_sync_eval (
   reg signed  [     CORDIC_W-1:0] d_im_reg;
 
   wire signed [             15:0] c_angle;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        [       CORDIC_W:0] c_mag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire        [        MAG_W-1:0] c_mag;
   wire signed [             15:0] d_angle;
-  // The top magnitude bit of the frequency vector is never needed
+  // The magnitude of the frequency vector is never needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [       CORDIC_W:0] d_mag;
+  wire        [     CORDIC_W+2:0] d_mag;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg         [              1:0] log2m;
@@ -140,20 +165,30 @@ module ipk_frame_sync_eval (
   /* verilator lint_on UNUSEDSIGNAL */
   reg         [              2:0] ambiguity;
   reg         [             15:0] step_phase;
+  // Rounding drops the low product bits
   /* verilator lint_off UNUSEDSIGNAL */
-  reg         [             31:0] amp_prod;
+  reg         [   AMP_PROD_W-1:0] amp_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [             15:0] amp_reg;
+  reg         [       FINE_W-1:0] amp_fine_reg;
+  reg                             amp_up_reg;
+  wire                            amp_tie_down;
+  wire        [         FINE_W:0] amp_sum;
   reg                             jumped_reg;
   reg signed  [             15:0] c_angle_reg;
   reg signed  [             15:0] lock_phase_reg;
   reg                             lock_post_reg;
   reg                             slip_reg;
+  reg         [     SQUARE_W-1:0] amp_sq_reg;
+  // The floor keeps only its rounded top bits
   /* verilator lint_off UNUSEDSIGNAL */
-  reg         [             31:0] amp_sq_reg;
+  wire        [       SQUARE_W:0] floor_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  // The fraction bits of the difference carry no information after the rounding
+  /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [  NOISE_SUM_W-1:0] noise_diff;
-  wire        [              7:0] noise_floor;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed  [  NOISE_INT_W-1:0] noise_round;
+  wire        [      FLOOR_W-1:0] noise_floor;
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [             31:0] freq_prod;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -163,7 +198,6 @@ module ipk_frame_sync_eval (
   reg signed  [             15:0] phase_term_reg;
   reg signed  [             15:0] c_angle_d11_reg;
 
-  assign unused_power_bits = &{1'b0, power[11:0]};
   assign q0_re = p0_re[16:1];
   assign q0_im = p0_im[16:1];
   assign q1_re = p1_re[16:1];
@@ -199,6 +233,9 @@ module ipk_frame_sync_eval (
                {{2{pair_im_reg[2][PAIR_W-1]}}, pair_im_reg[2]};
   end
 
+  // Round the power to 2^8 LSB^2
+  assign power_round = {1'b0, power} + POWER_ROUND;
+
   // Sum the quarters and combine each product pair
   always @(posedge clk) begin
     c_re_reg     <= ({{2{p0_re[16]}}, p0_re} + {{2{p1_re[16]}}, p1_re}) +
@@ -220,7 +257,8 @@ module ipk_frame_sync_eval (
     jump_mod_reg <= mod;
     vtn_reg <= uw_len * verify_th;
     power13_reg <= power[29:13];
-    power12_reg <= power[29:12];
+    power_reg <= power_round[POWER_SUM_W-1:POWER_DROP];
+    power_quarter_reg <= uw_len[6:2];
   end
 
   // Test each quarter boundary for a turn beyond atan(2^-s)
@@ -243,7 +281,9 @@ module ipk_frame_sync_eval (
     end
   endgenerate
 
-  // Keep the quarters after the last jump; VERIFY always takes all four
+  // Keep the quarters after the last jump; VERIFY always takes all four. Two
+  // quarters are doubled and one is quadrupled, so that every kept sum but
+  // that of three quarters scales like the whole word.
   always @(*) begin
     if (!locked) begin
       tail = 2'd0;
@@ -262,12 +302,12 @@ module ipk_frame_sync_eval (
         part_im = tail1_im_reg;
       end
       2'd2: begin
-        part_re = {tail2_re_reg[17], tail2_re_reg};
-        part_im = {tail2_im_reg[17], tail2_im_reg};
+        part_re = {tail2_re_reg, 1'b0};
+        part_im = {tail2_im_reg, 1'b0};
       end
       2'd3: begin
-        part_re = {{2{tail3_re_reg[16]}}, tail3_re_reg};
-        part_im = {{2{tail3_im_reg[16]}}, tail3_im_reg};
+        part_re = {tail3_re_reg, 2'b00};
+        part_im = {tail3_im_reg, 2'b00};
       end
       default: begin
         part_re = c_re_reg;
@@ -277,8 +317,8 @@ module ipk_frame_sync_eval (
   end
 
   always @(posedge clk) begin
-    part_re_reg <= part_re[18:1];
-    part_im_reg <= part_im[18:1];
+    part_re_reg <= part_re;
+    part_im_reg <= part_im;
     tail_reg[2] <= tail;
     for (stage = 3; stage <= 9; stage = stage + 1) begin
       tail_reg[stage] <= tail_reg[stage-1];
@@ -300,30 +340,30 @@ module ipk_frame_sync_eval (
   // Look up each scale in the cycle before its use instead of delaying it
   ipk_frame_sync_recip u_recip_power (
       .clk        (clk),
-      .quarter_len(uw_len[6:2]),
-      .amp_scale  (unused_power_copy[0]),
-      .amp3_scale (unused_power_copy[3]),
+      .quarter_len(power_quarter_reg),
+      .amp_scale  (unused_scale_copy[0]),
+      .amp3_scale (unused_scale_copy[1]),
       .power_scale(power_scale),
-      .freq_scale (unused_power_copy[1]),
-      .phase_scale(unused_power_copy[2])
+      .freq_scale (unused_freq_copy[0]),
+      .phase_scale(unused_freq_copy[1])
   );
 
   ipk_frame_sync_recip u_recip_amp (
       .clk        (clk),
-      .quarter_len(quarter_len_reg[8]),
+      .quarter_len(quarter_len_reg[7]),
       .amp_scale  (amp_scale),
       .amp3_scale (amp3_scale),
-      .power_scale(unused_amp_copy[0]),
-      .freq_scale (unused_amp_copy[1]),
-      .phase_scale(unused_amp_copy[2])
+      .power_scale(unused_scale_copy[2]),
+      .freq_scale (unused_freq_copy[2]),
+      .phase_scale(unused_freq_copy[3])
   );
 
   ipk_frame_sync_recip u_recip_freq (
       .clk        (clk),
       .quarter_len(quarter_len_reg[9]),
-      .amp_scale  (unused_freq_copy[0]),
-      .amp3_scale (unused_freq_copy[2]),
-      .power_scale(unused_freq_copy[1]),
+      .amp_scale  (unused_scale_copy[3]),
+      .amp3_scale (unused_scale_copy[4]),
+      .power_scale(unused_scale_copy[5]),
       .freq_scale (freq_scale),
       .phase_scale(phase_scale)
   );
@@ -333,7 +373,7 @@ module ipk_frame_sync_eval (
   assign cf_im = c_im_reg[18:3];
 
   always @(*) begin
-    power_norm_prod = power12_reg * power_scale;
+    power_norm_prod = power_hold_reg * power_scale + POWER_NORM_ROUND;
   end
 
   always @(posedge clk) begin
@@ -343,8 +383,9 @@ module ipk_frame_sync_eval (
     rhs_reg[3] <= rhs_reg[2];
     d_re_scaled <= d_re_sum[DSUM_W-1:DSCALE];
     d_im_scaled <= d_im_sum[DSUM_W-1:DSCALE];
-    power_norm_reg[2] <= power_norm_prod[33:10];
-    for (stage = 3; stage <= 11; stage = stage + 1) begin
+    power_hold_reg <= power_reg;
+    power_norm_reg[3] <= power_norm_prod[NORM_PROD_W-1:POWER_SHIFT];
+    for (stage = 4; stage <= 11; stage = stage + 1) begin
       power_norm_reg[stage] <= power_norm_reg[stage-1];
     end
   end
@@ -375,7 +416,8 @@ module ipk_frame_sync_eval (
 
   // Take angle and magnitude of the correlation and of the quarter products
   ipk_frame_sync_cordic #(
-      .IN_W(CORDIC_W)
+      .IN_W (CORR_W),
+      .GUARD(CORR_GUARD)
   ) u_cordic_corr (
       .clk  (clk),
       .in_x (part_re_reg),
@@ -407,20 +449,25 @@ module ipk_frame_sync_eval (
     step_phase = {ambiguity, 13'd0} << (2'd3 - log2m);
   end
 
-  // Scale the magnitude by the symbols of the quarters kept
+  // Choose the scale of the quarters kept a cycle ahead of its product
+  always @(posedge clk) begin
+    amp_sel_reg <= (tail_reg[8] == 2'd1) ? amp3_scale : amp_scale;
+  end
+
+  // Scale the magnitude by the symbols of the quarters kept, to A * 2^6
   always @(*) begin
-    amp_sel  = (tail_reg[9] == 2'd1) ? amp3_scale : amp_scale;
-    amp_prod = c_mag[CORDIC_W:3] * amp_sel;
-    case (tail_reg[9])
-      2'd2:    amp_next = (amp_prod[31:27] != 5'd0) ? 16'hFFFF : amp_prod[26:11];
-      2'd3:    amp_next = (amp_prod[31:26] != 6'd0) ? 16'hFFFF : amp_prod[25:10];
-      default: amp_next = (amp_prod[31:28] != 4'd0) ? 16'hFFFF : amp_prod[27:12];
-    endcase
+    amp_prod = c_mag * amp_sel_reg + AMP_ROUND;
+    if (amp_prod[AMP_PROD_W-1:AMP_SHIFT+FINE_W] != 0) begin
+      amp_fine_next = {FINE_W{1'b1}};
+    end else begin
+      amp_fine_next = amp_prod[AMP_SHIFT+:FINE_W];
+    end
   end
 
   // Keep the amplitude, the residual and the slip decision
   always @(posedge clk) begin
-    amp_reg        <= amp_next;
+    amp_fine_reg   <= amp_fine_next;
+    amp_up_reg     <= !amp_prod[AMP_SHIFT-1];
     jumped_reg     <= (tail_reg[9] != 2'd0);
     c_angle_reg    <= c_angle;
     lock_phase_reg <= (mod_reg[9] == MOD_8PSK) ? c_angle : step_phase;
@@ -433,12 +480,18 @@ module ipk_frame_sync_eval (
     phase_prod = d_angle * $signed({1'b0, phase_scale});
   end
 
+  // Round the amplitude to A * 2^4. A tie there goes the way that the first
+  // rounding did not, so the result is that of a single rounding.
+  assign amp_tie_down = amp_up_reg && (amp_fine_reg[1:0] == 2'b10);
+  assign amp_sum = {1'b0, amp_fine_reg} + {{(FINE_W - 1) {1'b0}}, !amp_tie_down, amp_tie_down};
+
+  // Square the amplitude and pass the estimates on
   always @(posedge clk) begin
-    amp_sq_reg <= amp_reg * amp_reg;
+    amp_sq_reg <= amp_fine_reg * amp_fine_reg;
     verify_freq <= freq_prod[31:8];
     phase_term_reg <= phase_prod[27:12];
     c_angle_d11_reg <= c_angle_reg;
-    amp <= amp_reg;
+    amp <= amp_sum[FINE_W] ? 16'hFFFF : amp_sum[FINE_W-1:2];
     lock_phase <= lock_phase_reg;
     lock_post <= lock_post_reg;
     slip <= slip_reg;
@@ -446,20 +499,22 @@ module ipk_frame_sync_eval (
   end
 
   assign verify_phase = c_angle_d11_reg + phase_term_reg;
-  assign corr_phase   = c_angle_d11_reg;
+  assign corr_phase = c_angle_d11_reg;
 
-  // Noise is W/N - A^2, floored at A^2 / 1024, in units of 64 LSB^2
-  assign noise_floor  = amp_sq_reg[31:24];
+  // Noise is W/N - A^2, floored at A^2 / 1024, rounded to units of 64 LSB^2
+  assign floor_sum = {1'b0, amp_sq_reg} + FLOOR_ROUND;
+  assign noise_floor = floor_sum[SQUARE_W:FLOOR_SHIFT];
 
   always @(*) begin
-    noise_diff = $signed({1'b0, power_norm_reg[11][NOISE_SUM_W-2:0]}) -
-        $signed({5'd0, amp_sq_reg[31:14]});
-    if (noise_diff < $signed({15'd0, noise_floor})) begin
-      noise = {8'd0, noise_floor};
-    end else if (noise_diff > 23'sd65535) begin
+    noise_diff = $signed({1'b0, power_norm_reg[11], {(SQUARE_FRAC - NOISE_FRAC) {1'b0}}}) -
+        $signed({{(NOISE_SUM_W - SQUARE_W) {1'b0}}, amp_sq_reg});
+    noise_round = noise_diff[NOISE_SUM_W-1:SQUARE_FRAC];
+    if (noise_round < $signed({{(NOISE_INT_W - FLOOR_W) {1'b0}}, noise_floor})) begin
+      noise = {{(16 - FLOOR_W) {1'b0}}, noise_floor};
+    end else if (noise_round > $signed({{(NOISE_INT_W - 16) {1'b0}}, 16'hFFFF})) begin
       noise = 16'hFFFF;
     end else begin
-      noise = noise_diff[15:0];
+      noise = noise_round[15:0];
     end
   end
 
