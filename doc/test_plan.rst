@@ -126,7 +126,13 @@ RAM. Both runs must pass, print the same results and write the same files.
        counters, status registers and interrupts against a model, with events
        of every source in one cycle, events of one channel in every cycle
        while its counters are read, a W1C write that meets an event of its
-       bit, and a reset in mid-traffic
+       bit, and a reset in mid-traffic. A held commit on a locked channel and
+       an enable rise on a disabled one each meet a reset of 16 cycles from
+       every access cycle 1 to 14 of their stall, with the request held
+       through the reset. Each must complete in the first cycle after the
+       reset with ``PSLVERR``, start no restart, word or notice, and leave
+       ``CTRL`` and ``STATUS`` reading 0, and the shadow, coefficient and
+       ``CTRL.ENABLE`` writes after it must be taken and applied
 
 Most unit tests drive several interleaved channels, one channel on every
 second cycle, and a restart in mid-traffic, and check that a channel's output

@@ -48,6 +48,12 @@ module ipk_control_sva #(
   a_reset_pready :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_apb_pready && !s_apb_pslverr);
 
+  // A transfer whose access phase spans a reset completes at once with an error
+  a_reset_span :
+  assert property (@(posedge clk) disable iff (1'b0)
+      !rst_n && s_apb_psel && s_apb_penable ##1 rst_n && s_apb_psel && s_apb_penable |->
+      s_apb_pready && s_apb_pslverr && s_apb_prdata == 32'd0 && !apply_ready);
+
   a_reset_outputs :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |->
                    !restart_valid && !cfg_valid && !coef_valid && apply_vec == '0 && !irq);

@@ -192,7 +192,8 @@ module ipk_control #(
   input wire [CH_W-1:0] agc_ch;
   input wire [11:0] agc_gain;
 
-  // Setup-phase decode; only read in the access phase that follows, so it needs no reset
+  // Setup-phase decode
+  reg dec_valid_reg;
   reg [1:0] dec_kind_reg;
   reg dec_write_reg;
   reg [4:0] dec_word_reg;
@@ -292,6 +293,17 @@ module ipk_control #(
                  ((addr_word <= CFGW_THRESH) ||
                   ((addr_word >= CFGW_STATUS) && (addr_word <= CFGW_CH_IRQ_ENABLE)))) begin
       kind_next = KIND_CHAN;
+    end
+  end
+
+  // Mark the decode valid at the first setup phase after reset. The other decode registers and
+  // the reads started in setup are not reset, so an access phase that spans a reset finds this
+  // flag clear and is refused without acting on them.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_valid_reg <= 1'b0;
+    end else if (setup) begin
+      dec_valid_reg <= 1'b1;
     end
   end
 
@@ -403,7 +415,7 @@ module ipk_control #(
         read_only = 1'b0;
       end
     endcase
-    refused = (dec_kind_reg == KIND_NONE) ||
+    refused = !dec_valid_reg || (dec_kind_reg == KIND_NONE) ||
         (dec_write_reg && (!dec_strb_reg || read_only ||
                            ((dec_kind_reg == KIND_COEF) && set_used[dec_coef[TAP_W+:RRC_SET_W]]) ||
                            (dec_apply_reg && !dec_go_reg) || dec_locked_reg));
@@ -413,9 +425,9 @@ module ipk_control #(
   // An apply waits while the ingress starts another channel's session, so that the restart bus
   // never has two pulses for one cycle. No commit can be written meanwhile, so every session
   // that it waits for was already pending and the wait ends within NUM_CH - 1 cycles.
-  assign apply_ready = rst_n && access && !apply_active && dec_go_reg;
+  assign apply_ready = rst_n && access && dec_valid_reg && !apply_active && dec_go_reg;
   assign start_apply = apply_ready && !session_valid;
-  assign start_defer = rst_n && access && !apply_active && dec_defer_reg;
+  assign start_defer = rst_n && access && dec_valid_reg && !apply_active && dec_defer_reg;
   assign complete = access && (apply_active ? apply_last : !(apply_ready || start_defer));
   assign commit_write = rst_n && access && !apply_active && !apply_ready && !start_defer &&
       !refused && dec_write_reg;

@@ -389,6 +389,7 @@ module control_env #(
   int disabled_pending_refusals = 0;
   int applied_checks = 0;
   int session_checks = 0;
+  int reset_span_checks = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -942,6 +943,141 @@ module control_env #(
     session_checks += chs.size();
   endtask
 
+  // Return the model to its reset state in the first cycle after a reset
+  task automatic model_after_reset();
+    model_reset();
+    count_accept = 0;
+    count_discard = 0;
+    count_out = 0;
+    restart_idx.delete();
+    restart_chs.delete();
+    notice_idx.delete();
+    notice_chs.delete();
+    cfg_events.delete();
+    coef_events = 0;
+  endtask
+
+  // Write with a reset of 16 cycles from the given access cycle on, the request held through it,
+  // and the access phase held after it until PREADY. Returns PSLVERR and the cycles that the
+  // transfer took after the reset.
+  task automatic write_across_reset(logic [15:0] addr, logic [31:0] data, int cut, output bit err,
+                                    output int late);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    access_cycle = cycle;
+    for (int k = 1; k < cut; k++) begin
+      @(posedge clk);
+      if (pready) begin
+        $error("%s: write %h completed in access cycle %0d, before its reset", NAME, addr, k);
+        errors++;
+      end
+    end
+
+    // Reset from access cycle cut on; a frame sync in reset returns to SEARCH
+    rst_n <= 1'b0;
+    fs_state_vec <= '0;
+    repeat (16) @(posedge clk);
+    if (pready !== 1'b0 || pslverr !== 1'b0) begin
+      $error("%s: PREADY %0d PSLVERR %0d in reset", NAME, pready, pslverr);
+      errors++;
+    end
+    rst_n <= 1'b1;
+    model_after_reset();
+
+    // Hold the access phase until PREADY
+    late = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      late++;
+      if (late > 40) begin
+        $error("%s: PREADY stuck low after a reset", NAME);
+        errors++;
+        break;
+      end
+    end
+    err = pslverr;
+    if (prdata !== 32'd0) begin
+      $error("%s: write across a reset returned data %h", NAME, prdata);
+      errors++;
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwdata  <= 32'($urandom);
+  endtask
+
+  // Reset a channel's held commit or enable rise in its stall. The transfer completes in the
+  // first cycle after the reset with an error and changes nothing, and the writes after it are
+  // taken as after any reset.
+  task automatic reset_in_stall(int ch, bit held, int cut);
+    string name;
+    logic [31:0] got;
+    logic [31:0] mode;
+    bit err;
+    int late;
+    int waits;
+    int tap;
+    name = held ? "held commit" : "enable rise";
+    if (held) begin
+      if (!enable[ch]) begin
+        access_at(cycle + RESTART_GAP);
+        model_write(chan_addr(ch, 0), 32'h1);
+      end
+      fs_state_vec[2*ch+:2] <= 2'd2;
+      @(posedge clk);
+      check_read(chan_addr(ch, W_STATUS));
+    end else begin
+      if (enable[ch]) model_write(chan_addr(ch, 0), 32'h0);
+      access_at(cycle + RESTART_GAP);
+    end
+    write_across_reset(chan_addr(ch, 0), held ? 32'h5 : 32'h1, cut, err, late);
+    reset_span_checks++;
+    if (!err || late != 0) begin
+      $error("%s: %s on ch %0d, reset from access cycle %0d: done %0d cycles late, PSLVERR %0d",
+             NAME, name, ch, cut, late, err);
+      errors++;
+    end
+
+    // Nothing started after the reset
+    repeat (3) @(posedge clk);
+    if (restart_idx.size() != 0 || cfg_events.size() != 0 || notice_idx.size() != 0 ||
+        enable_vec !== '0 || apply_vec !== '0 || u_dut.pending_vec !== '0) begin
+      $error("%s: %s on ch %0d, reset from access cycle %0d: %0d restarts, %0d words, %0d %s",
+             NAME, name, ch, cut, restart_idx.size(), cfg_events.size(), notice_idx.size(),
+             $sformatf("notices, enable %h, pending %h", enable_vec, u_dut.pending_vec));
+      errors++;
+    end
+    apb(1'b0, chan_addr(ch, 0), 32'd0, 4'h0, got, err, waits);
+    if (got !== 32'd0 || err) begin
+      $error("%s: %s on ch %0d, reset from access cycle %0d: CTRL reads %h err %0d", NAME, name,
+             ch, cut, got, err);
+      errors++;
+    end
+    apb(1'b0, chan_addr(ch, W_STATUS), 32'd0, 4'h0, got, err, waits);
+    if (got !== 32'd0 || err) begin
+      $error("%s: %s on ch %0d, reset from access cycle %0d: STATUS reads %h err %0d", NAME, name,
+             ch, cut, got, err);
+      errors++;
+    end
+
+    // Shadow, coefficient and enable writes are taken and applied
+    mode = (RESET_SHADOW[1] & ~32'h0000_0330) | (32'(cut % 4) << 8);
+    tap  = cut % 17;
+    model_write(chan_addr(ch, 1), mode);
+    model_write(coef_addr(0, tap), 32'h0100 + 32'(cut));
+    check_read(coef_addr(0, tap));
+    model_write(chan_addr(ch, 0), 32'h1);
+    check_read(chan_addr(ch, 0));
+    check_read(chan_addr(ch, 1));
+  endtask
+
   // Write through the model: decide refusal, side effects and the apply
   task automatic model_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic [31:0] unused;
@@ -1387,6 +1523,17 @@ module control_env #(
     model_write(chan_addr(0, 0), 32'h1);
     events_mode = 1;
     repeat (200) @(posedge clk);
+    read_all();
+
+    $display("tb %s: writes whose access phase spans a reset", NAME);
+    events_mode = 0;
+    ch = NUM_CH - 2;
+    for (int cut = 1; cut <= 14; cut++) begin
+      reset_in_stall(ch, 1'b1, cut);
+      reset_in_stall(ch, 1'b0, cut);
+    end
+    $display("tb %s: %0d writes across a reset checked", NAME, reset_span_checks);
+    events_mode = 1;
     read_all();
 
     $display(
