@@ -121,7 +121,9 @@ RAM. Both runs must pass, print the same results and write the same files.
        coefficient writes refused for the active and committed sets of a
        disabled channel whose commit is still pending, a restart whose access
        phase meets sessions of other channels in consecutive cycles (17 in
-       the large build, 7 in the small), the 256-cycle rule after 18
+       the large build, 7 in the small), a commit in SEARCH that waits for
+       three such sessions while its own channel moves to LOCK and is still
+       applied by a restart, the 256-cycle rule after 18
        restarts and sessions within 18 cycles, and the per-channel
        counters, status registers and interrupts against a model, with events
        of every source in one cycle, events of one channel in every cycle

@@ -863,10 +863,19 @@ module control_env #(
     end
   endtask
 
+  // Move a channel's frame sync to LOCK in a given cycle
+  task automatic lock_at(int at, int ch);
+    while (cycle != at) @(posedge clk);
+    fs_state_vec[2*ch+:2] <= 2'd2;
+  endtask
+
   // Restart one channel while the listed channels start sessions in the first access cycles.
   // The apply waits for them, its pulse still comes in the cycle after it starts, and every
-  // session keeps its own pulse in the cycle after its beat.
-  task automatic restart_among_sessions(int ch, int chs[$]);
+  // session keeps its own pulse in the cycle after its beat. A commit in SEARCH whose channel
+  // locks during the wait is still applied by the restart, because the state of the setup
+  // phase decides.
+  task automatic restart_among_sessions(int ch, int chs[$], logic [31:0] data = 32'h3,
+                                        bit lock_in_wait = 1'b0);
     logic [31:0] unused;
     bit err;
     int waits;
@@ -876,6 +885,8 @@ module control_env #(
     int want_chs[$];
     restart_idx.delete();
     restart_chs.delete();
+    notice_idx.delete();
+    notice_chs.delete();
     cfg_events.delete();
     apply_first[ch] = -1;
     apply_last[ch] = -1;
@@ -883,8 +894,9 @@ module control_env #(
     access_at(at);
     fork
       drive_sessions(at, chs);
+      if (lock_in_wait) lock_at(at + 1, ch);
     join_none
-    apb(1'b1, chan_addr(ch, 0), 32'h3, 4'hF, unused, err, waits);
+    apb(1'b1, chan_addr(ch, 0), data, 4'hF, unused, err, waits);
     repeat (3) @(posedge clk);
     if (access_cycle != at) begin
       $error("%s: restart among sessions began its access at %0d, not %0d", NAME, access_cycle, at);
@@ -898,8 +910,13 @@ module control_env #(
     want_idx.push_back(start + 1);
     want_chs.push_back(ch);
     if (err || waits != STALL + chs.size()) begin
-      $error("%s: restart of ch %0d among %0d sessions: err %0d, %0d waits", NAME, ch, chs.size(),
-             err, waits);
+      $error("%s: CTRL %h to ch %0d among %0d sessions: err %0d, %0d waits", NAME, data, ch,
+             chs.size(), err, waits);
+      errors++;
+    end
+    if (notice_idx.size() != 0) begin
+      $error("%s: CTRL %h to ch %0d among %0d sessions was held as a commit", NAME, data, ch,
+             chs.size());
       errors++;
     end
     if (restart_idx != want_idx || restart_chs != want_chs) begin
@@ -1490,6 +1507,19 @@ module control_env #(
         $error("%s: restart 256 cycles after a session was refused", NAME);
         errors++;
       end
+      foreach (others[k]) fs_state_vec[2*others[k]+:2] <= 2'd0;
+    end
+
+    $display("tb %s: a commit in SEARCH waits for sessions while its channel locks", NAME);
+    begin
+      int others[$] = '{1, 2, 3};
+      hold_sps_commits(others);
+      fs_state_vec[1:0] <= 2'd0;
+      model_write(chan_addr(0, 10), shadow[0][10] ^ 32'h0000_0101);
+      access_at(cycle + RESTART_GAP);
+      restart_among_sessions(0, others, 32'h5, 1'b1);
+      check_read(chan_addr(0, W_STATUS));
+      fs_state_vec[1:0] <= 2'd0;
       foreach (others[k]) fs_state_vec[2*others[k]+:2] <= 2'd0;
     end
     events_mode = 1;

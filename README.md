@@ -125,7 +125,7 @@ its 15 older sets (see the known issues).
 | 64 QPSK channels of mixed ratios, the 15 roll-off 0.05 channels at their default timing BLT of 0.002 with the Gardner slope of their roll-off | 63 of 64 channels pass the comparison with the model, SER bound included. Channel 46 (roll-off 0.05, Es/N0 11 dB) has 18 symbol errors against a bound of 16.0, and the model 19 (a listed known issue) | `make sim BUILD=large TEST=mix64 SEED=64` |
 | Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds (84,331 beats in the large build) | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
 | Bypass study, one unit removed or one loop opened at a time | The unmodified copy passes both tests, and 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail. The ingress AGC bypass does not, and on the present RTL it makes `level_low` and `level_high` fail on their `AGC_GAIN` reads only | `python3 scripts/bypass.py run`, and the AGC bypass applied to a copy with `make sim` |
-| Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
+| Mutants (deliberate test bugs applied to a copy) | 30 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, with reasons in `dv/mutants/waivers.tsv` | `make mutants`, and M19 and M20 again after the last change of the control unit (`python3 scripts/mutants.py run --only M19,M20`) |
 | Proofs at 4 channels | Forwarding (flop and tile storage), forwarding of the pipes without a forward path under the input rule taken as an assumption, isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
 | Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Every point within 0.5 dB of theory at seeds 2 and 3 of the 2.8 points (table below), run again on the RTL with the carrier handover and the frame-position move: 0.46, 0.31 and 0.33 dB at seed 2 and 0.49, 0.33 and 0.30 dB at seed 3 for BPSK, QPSK and 8PSK. At seed 1 the BPSK channel at 2.8 loses lock once and misses with 1.15 dB over 146,496 symbols (2.72 dB with two losses of lock before the move). The points other than 2.8 ran before the held commits, the switch beat, the level hold and the carrier handover were added | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`, and `make ber BUILD=large SCEN=scen/ser_sps28.txt` for seed 1) |
