@@ -389,6 +389,7 @@ module control_env #(
   int disabled_pending_refusals = 0;
   int applied_checks = 0;
   int session_checks = 0;
+  int reset_span_checks = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -862,10 +863,19 @@ module control_env #(
     end
   endtask
 
+  // Move a channel's frame sync to LOCK in a given cycle
+  task automatic lock_at(int at, int ch);
+    while (cycle != at) @(posedge clk);
+    fs_state_vec[2*ch+:2] <= 2'd2;
+  endtask
+
   // Restart one channel while the listed channels start sessions in the first access cycles.
   // The apply waits for them, its pulse still comes in the cycle after it starts, and every
-  // session keeps its own pulse in the cycle after its beat.
-  task automatic restart_among_sessions(int ch, int chs[$]);
+  // session keeps its own pulse in the cycle after its beat. A commit in SEARCH whose channel
+  // locks during the wait is still applied by the restart, because the state of the setup
+  // phase decides.
+  task automatic restart_among_sessions(int ch, int chs[$], logic [31:0] data = 32'h3,
+                                        bit lock_in_wait = 1'b0);
     logic [31:0] unused;
     bit err;
     int waits;
@@ -875,6 +885,8 @@ module control_env #(
     int want_chs[$];
     restart_idx.delete();
     restart_chs.delete();
+    notice_idx.delete();
+    notice_chs.delete();
     cfg_events.delete();
     apply_first[ch] = -1;
     apply_last[ch] = -1;
@@ -882,8 +894,9 @@ module control_env #(
     access_at(at);
     fork
       drive_sessions(at, chs);
+      if (lock_in_wait) lock_at(at + 1, ch);
     join_none
-    apb(1'b1, chan_addr(ch, 0), 32'h3, 4'hF, unused, err, waits);
+    apb(1'b1, chan_addr(ch, 0), data, 4'hF, unused, err, waits);
     repeat (3) @(posedge clk);
     if (access_cycle != at) begin
       $error("%s: restart among sessions began its access at %0d, not %0d", NAME, access_cycle, at);
@@ -897,8 +910,13 @@ module control_env #(
     want_idx.push_back(start + 1);
     want_chs.push_back(ch);
     if (err || waits != STALL + chs.size()) begin
-      $error("%s: restart of ch %0d among %0d sessions: err %0d, %0d waits", NAME, ch, chs.size(),
-             err, waits);
+      $error("%s: CTRL %h to ch %0d among %0d sessions: err %0d, %0d waits", NAME, data, ch,
+             chs.size(), err, waits);
+      errors++;
+    end
+    if (notice_idx.size() != 0) begin
+      $error("%s: CTRL %h to ch %0d among %0d sessions was held as a commit", NAME, data, ch,
+             chs.size());
       errors++;
     end
     if (restart_idx != want_idx || restart_chs != want_chs) begin
@@ -940,6 +958,141 @@ module control_env #(
     apply_first[ch] = -1;
     apply_last[ch] = -1;
     session_checks += chs.size();
+  endtask
+
+  // Return the model to its reset state in the first cycle after a reset
+  task automatic model_after_reset();
+    model_reset();
+    count_accept = 0;
+    count_discard = 0;
+    count_out = 0;
+    restart_idx.delete();
+    restart_chs.delete();
+    notice_idx.delete();
+    notice_chs.delete();
+    cfg_events.delete();
+    coef_events = 0;
+  endtask
+
+  // Write with a reset of 16 cycles from the given access cycle on, the request held through it,
+  // and the access phase held after it until PREADY. Returns PSLVERR and the cycles that the
+  // transfer took after the reset.
+  task automatic write_across_reset(logic [15:0] addr, logic [31:0] data, int cut, output bit err,
+                                    output int late);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    access_cycle = cycle;
+    for (int k = 1; k < cut; k++) begin
+      @(posedge clk);
+      if (pready) begin
+        $error("%s: write %h completed in access cycle %0d, before its reset", NAME, addr, k);
+        errors++;
+      end
+    end
+
+    // Reset from access cycle cut on; a frame sync in reset returns to SEARCH
+    rst_n <= 1'b0;
+    fs_state_vec <= '0;
+    repeat (16) @(posedge clk);
+    if (pready !== 1'b0 || pslverr !== 1'b0) begin
+      $error("%s: PREADY %0d PSLVERR %0d in reset", NAME, pready, pslverr);
+      errors++;
+    end
+    rst_n <= 1'b1;
+    model_after_reset();
+
+    // Hold the access phase until PREADY
+    late = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      late++;
+      if (late > 40) begin
+        $error("%s: PREADY stuck low after a reset", NAME);
+        errors++;
+        break;
+      end
+    end
+    err = pslverr;
+    if (prdata !== 32'd0) begin
+      $error("%s: write across a reset returned data %h", NAME, prdata);
+      errors++;
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwdata  <= 32'($urandom);
+  endtask
+
+  // Reset a channel's held commit or enable rise in its stall. The transfer completes in the
+  // first cycle after the reset with an error and changes nothing, and the writes after it are
+  // taken as after any reset.
+  task automatic reset_in_stall(int ch, bit held, int cut);
+    string name;
+    logic [31:0] got;
+    logic [31:0] mode;
+    bit err;
+    int late;
+    int waits;
+    int tap;
+    name = held ? "held commit" : "enable rise";
+    if (held) begin
+      if (!enable[ch]) begin
+        access_at(cycle + RESTART_GAP);
+        model_write(chan_addr(ch, 0), 32'h1);
+      end
+      fs_state_vec[2*ch+:2] <= 2'd2;
+      @(posedge clk);
+      check_read(chan_addr(ch, W_STATUS));
+    end else begin
+      if (enable[ch]) model_write(chan_addr(ch, 0), 32'h0);
+      access_at(cycle + RESTART_GAP);
+    end
+    write_across_reset(chan_addr(ch, 0), held ? 32'h5 : 32'h1, cut, err, late);
+    reset_span_checks++;
+    if (!err || late != 0) begin
+      $error("%s: %s on ch %0d, reset from access cycle %0d: done %0d cycles late, PSLVERR %0d",
+             NAME, name, ch, cut, late, err);
+      errors++;
+    end
+
+    // Nothing started after the reset
+    repeat (3) @(posedge clk);
+    if (restart_idx.size() != 0 || cfg_events.size() != 0 || notice_idx.size() != 0 ||
+        enable_vec !== '0 || apply_vec !== '0 || u_dut.pending_vec !== '0) begin
+      $error("%s: %s on ch %0d, reset from access cycle %0d: %0d restarts, %0d words, %0d %s",
+             NAME, name, ch, cut, restart_idx.size(), cfg_events.size(), notice_idx.size(),
+             $sformatf("notices, enable %h, pending %h", enable_vec, u_dut.pending_vec));
+      errors++;
+    end
+    apb(1'b0, chan_addr(ch, 0), 32'd0, 4'h0, got, err, waits);
+    if (got !== 32'd0 || err) begin
+      $error("%s: %s on ch %0d, reset from access cycle %0d: CTRL reads %h err %0d", NAME, name,
+             ch, cut, got, err);
+      errors++;
+    end
+    apb(1'b0, chan_addr(ch, W_STATUS), 32'd0, 4'h0, got, err, waits);
+    if (got !== 32'd0 || err) begin
+      $error("%s: %s on ch %0d, reset from access cycle %0d: STATUS reads %h err %0d", NAME, name,
+             ch, cut, got, err);
+      errors++;
+    end
+
+    // Shadow, coefficient and enable writes are taken and applied
+    mode = (RESET_SHADOW[1] & ~32'h0000_0330) | (32'(cut % 4) << 8);
+    tap  = cut % 17;
+    model_write(chan_addr(ch, 1), mode);
+    model_write(coef_addr(0, tap), 32'h0100 + 32'(cut));
+    check_read(coef_addr(0, tap));
+    model_write(chan_addr(ch, 0), 32'h1);
+    check_read(chan_addr(ch, 0));
+    check_read(chan_addr(ch, 1));
   endtask
 
   // Write through the model: decide refusal, side effects and the apply
@@ -1356,6 +1509,19 @@ module control_env #(
       end
       foreach (others[k]) fs_state_vec[2*others[k]+:2] <= 2'd0;
     end
+
+    $display("tb %s: a commit in SEARCH waits for sessions while its channel locks", NAME);
+    begin
+      int others[$] = '{1, 2, 3};
+      hold_sps_commits(others);
+      fs_state_vec[1:0] <= 2'd0;
+      model_write(chan_addr(0, 10), shadow[0][10] ^ 32'h0000_0101);
+      access_at(cycle + RESTART_GAP);
+      restart_among_sessions(0, others, 32'h5, 1'b1);
+      check_read(chan_addr(0, W_STATUS));
+      fs_state_vec[1:0] <= 2'd0;
+      foreach (others[k]) fs_state_vec[2*others[k]+:2] <= 2'd0;
+    end
     events_mode = 1;
 
     $display("tb %s: reset during an apply", NAME);
@@ -1387,6 +1553,17 @@ module control_env #(
     model_write(chan_addr(0, 0), 32'h1);
     events_mode = 1;
     repeat (200) @(posedge clk);
+    read_all();
+
+    $display("tb %s: writes whose access phase spans a reset", NAME);
+    events_mode = 0;
+    ch = NUM_CH - 2;
+    for (int cut = 1; cut <= 14; cut++) begin
+      reset_in_stall(ch, 1'b1, cut);
+      reset_in_stall(ch, 1'b0, cut);
+    end
+    $display("tb %s: %0d writes across a reset checked", NAME, reset_span_checks);
+    events_mode = 1;
     read_all();
 
     $display(
