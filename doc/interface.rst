@@ -1817,8 +1817,9 @@ While ``rst_n`` is low, ``m_axis_tvalid`` is low, no input beat is accepted,
 ``s_apb_pready`` is low and ``irq`` is low. Reset clears every register to its
 reset value, disables every channel and marks every context fresh. RAM contents
 are never relied on. The first cycle after reset accepts an input beat (which is
-discarded, since no channel is enabled) and an APB access. A transfer whose
-access phase spans a reset completes in the first cycle after the reset with
+discarded, since no channel is enabled) and the setup phase of an APB
+transfer. A transfer whose setup phase lies in a reset, or whose access phase
+spans one, completes in the first cycle after the reset with
 ``s_apb_pslverr`` high and changes nothing.
 
 You must hold ``rst_n`` low for at least 16 cycles. Whatever the flip-flops and

@@ -566,8 +566,10 @@ Top-level tests
      - Each held write completes in the first cycle after its reset with
        ``PSLVERR``, never before the reset. ``CTRL`` and ``STATUS`` read 0
        after it, the coefficient, shadow and enable writes that follow are
-       accepted, and the reads around the last two resets return their reset
-       values without ``PSLVERR``. Every session passes the comparison with
+       accepted. The read set up in the last reset cycle completes in the
+       first cycle after it with ``PSLVERR`` and data 0, and the read set up
+       in the first cycle after the fifth reset returns the reset value of
+       ``STATUS`` without ``PSLVERR``. Every session passes the comparison with
        the model and full delivery, and ``IN_ACCEPTED`` and ``IN_DISCARDED``
        are exact
    * - ``noise_high``, ``noise_high_large``

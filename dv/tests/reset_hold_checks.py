@@ -113,10 +113,10 @@ def checks(run):
             print(f"reset_hold_checks: CTRL {data:#x} set up in cycle {setup}, reset from its access "
                   f"cycle {access_cycle} (cycle {reset}), PSLVERR expected in cycle {first}", flush=True)
         elif kind == "reset_setup":
-            # The setup phase lies in the last reset cycle and the access phase in the first after it
+            # The setup phase lies in the last reset cycle, so the read is refused
             if transfers_within(reset - BUS_MARGIN, first):
                 raise ValueError(f"program transfers meet the reset at cycle {reset}")
-            lines.append(f"{first - 1} R {ctrl:04x} 00000000 ok reset_setup")
+            lines.append(f"{first - 1} R {ctrl:04x} 00000000 err reset_setup")
             lines.append(f"{first} R {status:04x} 00000000 ok")
             print(f"reset_hold_checks: CTRL read set up in cycle {first - 1}, the last of the reset "
                   f"from cycle {reset}", flush=True)
