@@ -171,6 +171,26 @@ table are not in the test list.
        (``UW_MISSES`` reads 0 after each of them in a run with extra reads,
        outside the make targets). Its refinement ends four frames before the
        model's. The cause of the model's drift was not traced.
+   * - ``status_sps2`` (not in continuous integration, ``make sim
+       BUILD=small TEST=status_sps2 SEED=2``) fails four of its 253 ``NOISE``
+       reads, each about twice the model's ``sigma2``: 12 against 7.1 (bound
+       5 to 9) for the unique word ending at symbol 1047 and 13 against 5.5
+       (4 to 7) at 1175 in the first session, and 16 against 7.2 (5 to 9) at
+       8675 and 14 against 7.1 (5 to 9) at 11235 in the second. Every other
+       read and check passes. At seed 1 every read passes.
+     - Each of the four words lies where the RTL's timing NCO crosses its wrap
+       (``mu`` of its on-time outputs spans 0 to 1 within the word). Over them
+       the on-time instants of the RTL and the model part by at most 0.057,
+       0.046, 0.047 and 0.031 of a symbol, so the bound applies. Against the
+       transmitted symbol centres the RTL samples 0.019 to 0.036 of a symbol
+       early on average over these words and the model at most 0.011 off.
+       At roll-off 0.20 a timing error of 0.02 to 0.036 of a symbol adds
+       intersymbol interference of about 4 to 13 units, as much as the noise
+       at Es/N0 28 dB, which accounts for the difference. The model's own
+       ``sigma2`` rises in the same way where its instants are 0.029 of a
+       symbol off (12.2 for the word ending at symbol 11107 of the second
+       session). Whether the RTL's timing loop or the bound of the
+       specification at high Es/N0 is at fault was not decided.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt`` (seed 1) fails its
        comparison on channel 0 (BPSK, 4.32 dB). One released frame, frame 356,
        matches no transmitted frame (2,615 errors against a frame bound of
@@ -226,11 +246,12 @@ Weaknesses
      - No scenario changes these fields on an ``at`` line. A modulation change
        is not affected, because the unique word is the same in every
        modulation.
-   * - The status checks hold every ``NOISE`` read to its bound, also over a
-       unique word in which the on-time instants of the RTL and the model part
-       by more than 0.1 of a symbol, which the specification exempts.
-     - The check is stricter than the specification, so it can fail a
-       correct RTL near a timing NCO wrap but cannot pass a wrong one.
+   * - The comparison with the model accepts the last frame of a session that
+       a restart, commit or reset ends as short or missing, however early the
+       model released it.
+     - A restart flushes the symbols still in the pipeline, and the
+       comparison does not model the pipeline delay. ``--drop-counts`` takes
+       a bound of that delay from the run.
    * - The target 4 window of ``make ber`` starts two frames after lock, which
        with the carrier handover still holds its last frame. The rms phase
        error of ``track_bpsk`` rises from 0.28 to 2.05 degrees in that window.

@@ -502,11 +502,12 @@ Top-level tests
        frame one frame after the model's.
      - ``AGC_GAIN`` every 3,000 cycles within 8 steps of the model.
        ``STATUS``, ``NOISE`` and ``FREQ`` in mid-frame from the third unique
-       word after each lock, with ``STATUS`` in LOCK with phase tracking and
-       ``NOISE`` and ``FREQ`` within the bounds of the specification's
-       comparison with the model. ``RESTART_BUSY`` at 1 in reads 18 and 255
-       cycles after the enable's access phase and at 0 in a read 296 cycles
-       after it, the read at 255 placed in exactly that cycle. From
+       word after each lock, with ``STATUS`` in LOCK with phase tracking,
+       ``FREQ`` within the bound of the specification's comparison with the
+       model and ``NOISE`` judged as described under NOISE reads.
+       ``RESTART_BUSY`` at 1 in reads 18 and 255 cycles after the enable's
+       access phase and at 0 in a read 296 cycles after it, the read at 255
+       placed in exactly that cycle. From
        the restart on, ``STATUS``, ``FREQ``, ``NOISE`` and ``AGC_GAIN`` at 0
        in four reads over the 300 cycles after the restart's hold, except
        ``RESTART_BUSY``, which reads 1 in the first three and 0 in the last,
@@ -514,6 +515,13 @@ Top-level tests
        restart's access phase. The comparison with the model with full
        delivery, with the first frame of each session within two frames of
        the model's.
+   * - ``status_sps2``
+     - ``status_run`` with the channel at exactly 2.0 samples per symbol,
+       whose timing NCO crosses its wrap about every 2,500 symbols, carrier
+       offset -0.018, Es/N0 28 dB, ``UW_LEN`` 64 and ``FRAME_LEN`` 128, at
+       seed 2. It is not in the continuous-integration list, because four
+       ``NOISE`` reads fail (see the known issues)
+     - As ``status_run``
    * - ``drop_irq``
      - ``stall_restart`` with ``DROP`` enabled on the channels that do not
        restart
@@ -569,10 +577,9 @@ Top-level tests
        values. From six unique words after the model's lock, ``STATUS`` and
        ``NOISE`` of each channel are read in mid-frame about every 2,500
        cycles, at least 60 times per channel
-     - ``STATUS`` reads LOCK with phase tracking and every ``NOISE`` read
-       lies within the bound of the specification's comparison with the
-       model, taken exactly (from ``ceil(2^(-6/64) s - 2)`` to ``floor(2^(6/64)
-       s + 2)``). The run lists every read out of bound before it fails
+     - ``STATUS`` reads LOCK with phase tracking, and ``NOISE`` is judged as
+       described under NOISE reads. The run lists every read out of bound
+       before it fails
 
 Parted loops and acquisitions
 -----------------------------
@@ -593,6 +600,31 @@ that only one side released ahead of the first frame both released in a
 session. It aligns each with the transmitted frames and holds it to the frame
 bound, and requires both locks within the bound. Sessions other than the first
 are not held to the lock bound.
+
+NOISE reads
+-----------
+
+``dv.tests.status_checks`` and ``dv.tests.noise_checks`` place each ``NOISE``
+read half a frame after the end of the unique word it belongs to, so that it
+falls between that word's update and the next one at any ``FRAME_LEN``. The
+testbench only logs these reads to ``apb_reads.txt``. The generator writes the
+bound of each read, with its channel, session and unique word, to
+``noise_reads.json``, and the checker judges every read after the run. A read
+passes when it lies from ``ceil(2^(-6/64) s - 2)`` to ``floor(2^(6/64) s +
+2)``, where ``s`` is the model's ``sigma2`` of the word in units of ``A_ref^2
+/ 2^12``.
+
+For a read out of bound the checker takes the on-time instants of the word's
+``UW_LEN`` symbols from ``track.txt`` and ``traces.npz``, as the rule for
+parted loops does. When the RTL's and the model's instants lie more than 0.1
+of a symbol apart at one of these symbols, the read is printed as exempt with
+that distance, as the specification allows. Otherwise it fails. A read out of
+bound also fails when the run has no probe trace or the probe lacks a symbol
+of the word, and a read missing from ``apb_reads.txt`` fails. The tests that
+use these modules therefore set ``track=True``. Over the unique words that
+``status_run``, ``status_run_seed5``, ``status_sps2``, ``noise_high`` and
+``noise_high_large`` read at their own seeds, the instants part by at most
+0.057 of a symbol, so no read has been exempt.
 
 Cuts under random backpressure
 ------------------------------
@@ -648,7 +680,7 @@ same beat of the channel and receive the same accepted samples from there on.
 The channels that send the same waveform (scenario key ``wave``) in
 ``restart_table`` and ``switch_posts`` are each compared with one clean start
 of channel 0.
-``dv.tests.status_checks`` adds the reads of ``status_run``,
+``dv.tests.status_checks`` adds the reads of ``status_run`` and ``status_sps2``,
 ``dv.tests.noise_checks`` those of ``noise_high`` and
 ``dv.tests.reset_hold_checks`` the held writes and reads of ``reset_held``, and
 ``dv/tests/irq_timing.py``, ``dv/tests/read_carry.py`` and
@@ -1071,7 +1103,8 @@ missing from it. Both counters must equal these totals.
 
 A frame that a restart ends is counted as a range. Its FIFO contents are
 flushed and counted, but the symbols still in the pipeline are neither output
-nor counted. The checker takes the longest delay from the model's release
+nor counted. The comparison with the model therefore accepts such a frame
+short or missing. The checker takes the longest delay from the model's release
 cycle to the port, over symbols that left away from every stall, as the bound
 of that pipeline delay. The frame adds one to ``DROP_FRAMES`` when more of its
 symbols reached the stalled output before the restart than the FIFO and the
@@ -1103,11 +1136,22 @@ The checks added for ``status_run`` were each run once on a copy of the seed 6
 or seed 5 run with a deliberately wrong expectation, outside the make targets,
 and each copy failed: ``RESTART_BUSY`` expected at 0 in the read 255 cycles
 after the enable and at 1 in the read 256 cycles after the restart (one
-mismatch each), ``NOISE`` expected from the previous unique word's ``sigma2``
-(10 of the 21 changed reads fail), ``FREQ`` expected around the negated
-integrator (22 of 22 fail), and the output with the first two frames of the second session
+mismatch each), ``FREQ`` expected around the negated integrator (22 of 22
+fail), and the output with the first two frames of the second session
 removed (the first-frame rule fails) or one frame inside it removed (the
 missing-frame and delivery checks fail).
+
+The ``NOISE`` check was run with ``python3 -m dv.model.check`` on copies of
+passing runs with a planted fault, outside the make targets, and each copy
+failed. One read of ``noise_high`` (seed 1) and one of ``status_sps2`` (seed
+2) were expected 3 units higher, every read of ``status_run`` (seed 6) was
+expected from ``1.1 s`` (21 of 22 fail), and one read was removed from
+``apb_reads.txt``. On copies of the ``status_sps2`` run, the four reads out of
+bound fail as not judged without ``track.txt`` and, for the word whose
+symbols 1000 to 1010 were removed from ``track.txt``, without them. With
+``mu`` raised by 0.3 of a sample in ``track.txt`` over the 64 symbols of the
+word ending at symbol 1047, its read was printed as exempt at 0.131 of a
+symbol and the other three still failed.
 
 The known-issue marks of ``handover_step_frame`` and ``handover_step_word``
 were each tried on copies of their seed 30 runs with a fault planted in the

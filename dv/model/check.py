@@ -8,7 +8,7 @@ import sys
 
 import numpy as np
 
-from . import frames, theory
+from . import frames, noise_reads, theory
 from .cuts import check_cuts, predict_cuts
 from .faults import FLIP_EVERY, TAIL_CUT, corruptions, cut_tail, flip_model_signs, flip_signs
 from .outputs import (THEORY_MARGIN_DB, error_bound, frame_esn0, load_model, load_truth,  # noqa: F401
@@ -325,10 +325,12 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
         if lock_by is None:
             reasons.append("the rule for parted acquisitions needs a lock bound (--lock-by)")
 
-    # frames the model released inside the RTL's span must all be there
+    # frames the model released inside the RTL's span must all be there, except the
+    # last frame of a session that a restart may flush whole
+    flushed_frames = flushed_frames_of(model_by_frame, meta["sessions"], model["session"][select])
     if released and not allow_drops:
         missing = [f for f in model_by_frame if min(released) < f < max(released) and f not in released
-                   and not before_first(f) and f not in model_only]
+                   and not before_first(f) and f not in model_only and f not in flushed_frames]
         if missing:
             reasons.append(f"{len(missing)} frames released by the model missing, first {missing[0]}")
 
@@ -397,8 +399,6 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
             info["withheld_after_lock"] = withheld
             if delay > lock_by:
                 reasons.append(f"RTL lock about symbol {delay:.0f}, bound {lock_by}")
-
-    flushed_frames = flushed_frames_of(model_by_frame, meta["sessions"], model["session"][select])
 
     # frames around a stalled output
     if stall is not None:
@@ -815,6 +815,12 @@ def main(argv=None):
             if not caught:
                 failures.append(f"ch {number}: self-test with flipped signs in the parted frames passes "
                                 f"the parted-loop rule")
+
+    # Judge the NOISE reads that the testbench only logged
+    try:
+        failures += noise_reads.judge(directory, meta)
+    except (OSError, KeyError, ValueError) as error:
+        failures.append(f"NOISE reads could not be judged: {error}")
 
     if args.delivery:
         expected = sum(totals[0] for totals in delivered.values())

@@ -9,7 +9,7 @@ import time
 
 import numpy as np
 
-from . import frames, registers, schedule, scenario, wavegen
+from . import frames, noise_reads, registers, schedule, scenario, wavegen
 from .receiver import AGC_BLOCK, decimated_time, run_session
 
 APPLY_DELAY = 17
@@ -448,6 +448,15 @@ def main(argv=None):
     with open(os.path.join(args.out, "apb.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     log("wrote slots.txt and apb.txt")
+
+    # Write the bounds of the NOISE reads, which the checker judges with the tracking probe
+    reads_path = os.path.join(args.out, noise_reads.READS_FILE)
+    if args.checks and run.get("noise_reads"):
+        with open(reads_path, "w") as handle:
+            json.dump(run["noise_reads"], handle, indent=1)
+        log(f"wrote {noise_reads.READS_FILE} ({len(run['noise_reads'])} reads)")
+    elif os.path.exists(reads_path):
+        os.remove(reads_path)
 
     # model output and truth for the checker
     columns = ("ch", "cycle", "symbol", "llr0", "llr1", "llr2", "mod", "sof", "slip", "session",

@@ -1,16 +1,9 @@
 # NOISE reads in phase tracking
 
-import math
-
-from dv.model import registers
-from dv.model.receiver import A_REF, LOCK, MF_DELAY, PHASE_TRACK
+from dv.model import noise_reads, registers
+from dv.model.receiver import LOCK, MF_DELAY, PHASE_TRACK
 
 STATUS = 0x40
-NOISE = 0x48
-NOISE_UNIT = A_REF ** 2 / 4096
-NOISE_MAX = 0xFFFF
-NOISE_LOG2 = 6 / 64
-NOISE_UNITS = 2
 STATE_MASK = 0x303
 LOCK_TRACKING = 0x202
 
@@ -19,13 +12,6 @@ READS = 60
 GAP = 8
 # The RTL may lock up to two frames after the model, and tracks from the fourth word after its lock
 SETTLE_WORDS = 6
-
-
-def noise_bounds(noise):
-    """Lowest and highest NOISE that the comparison with the model allows."""
-    low = math.ceil(noise * 2.0 ** -NOISE_LOG2 - NOISE_UNITS)
-    high = math.floor(noise * 2.0 ** NOISE_LOG2 + NOISE_UNITS)
-    return max(low, 0), min(high, NOISE_MAX)
 
 
 def tracking_words(session, cfg):
@@ -42,7 +28,7 @@ def tracking_words(session, cfg):
     while end + MF_DELAY + cfg.frame_len < len(sigma2):
         span = slice(end + MF_DELAY, end + MF_DELAY + cfg.frame_len)
         if end not in misses and (state[span] == LOCK).all() and (mode[span] == PHASE_TRACK).all():
-            words.append((end, float(sigma2[end + MF_DELAY]) / NOISE_UNIT))
+            words.append((end, float(sigma2[end + MF_DELAY]) / noise_reads.NOISE_UNIT))
         end += cfg.frame_len
     return words
 
@@ -74,7 +60,7 @@ def checks(run):
         for cycle, end, noise in points:
             if cycle < due:
                 continue
-            reads.append((cycle, number, end, noise))
+            reads.append((cycle, number, end, cfg.uw_len, noise))
             while due <= cycle:
                 due += READ_EVERY
             taken += 1
@@ -86,12 +72,12 @@ def checks(run):
     # Read STATUS and NOISE of each point, in cycle order and spread on the bus
     lines = []
     now = 0
-    for cycle, number, end, noise in sorted(reads):
+    for cycle, number, end, uw_len, noise in sorted(reads):
         now = max(now, cycle)
-        low, high = noise_bounds(noise)
+        low, high = noise_reads.bounds(noise)
         status = registers.CHANNEL_BASE + registers.CHANNEL_STRIDE * number + STATUS
         lines.append(f"{now} R {status:04x} {LOCK_TRACKING:08x} ok {STATE_MASK:08x}")
-        lines.append(f"{now + GAP} R {status + NOISE - STATUS:04x} {low:08x}:{high:08x} ok")
+        lines.append(noise_reads.read_line(run, now + GAP, number, 0, end, uw_len, noise))
         print(f"noise_checks: ch {number} cycle {now + GAP}: model sigma2 {noise:.2f} of the word "
               f"ending at symbol {end}, NOISE {low} to {high}", flush=True)
         now += 2 * GAP

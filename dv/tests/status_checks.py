@@ -4,9 +4,9 @@ import math
 
 import numpy as np
 
-from dv.model import registers
+from dv.model import noise_reads, registers
 from dv.model.gen import AGC_READ_TOLERANCE, APPLY_CYCLES, TRANSFER_CYCLES, agc_steps
-from dv.model.receiver import A_REF, AGC_BLOCK
+from dv.model.receiver import AGC_BLOCK
 
 STATUS = 0x40
 FREQ = 0x44
@@ -24,17 +24,9 @@ AGC_FIRST = 2000
 ZERO_FROM = 24
 ZERO_READS = 4
 ZERO_EVERY = 96
-# On-time output at the front, after the unique word end, where the NOISE and FREQ
-# reads are placed
-MID_FRAME = 256
 FREQ_WINDOW = 32
 FREQ_UNIT = 2.0 ** -24
-NOISE_UNIT = A_REF ** 2 / 4096
-NOISE_MAX = 0xFFFF
-# Bounds of the comparison with the model: NOISE within 6/64 in log2 plus 2 units,
-# FREQ within 1.3 / UW_LEN cycles per symbol
-NOISE_LOG2 = 6 / 64
-NOISE_UNITS = 2
+# FREQ within 1.3 / UW_LEN cycles per symbol of the model
 FREQ_UW = 1.3
 MF_DELAY = 8
 # The RTL may lock up to two frames after the model, so the LOCK reads skip as many words
@@ -50,18 +42,22 @@ class Lines:
         self.busy = set(busy)
 
     def read(self, cycle, addr, expected, mask=None, exact=False):
-        self.items.append((cycle, f"R {addr:04x} {expected} ok" + (f" {mask:08x}" if mask else ""),
-                           exact))
+        text = f"R {addr:04x} {expected} ok" + (f" {mask:08x}" if mask else "")
+        self.items.append((cycle, text, lambda now: f"{now} {text}", exact))
+
+    def read_noise(self, cycle, run, *word):
+        """NOISE read of a unique word, judged by the checker at the cycle it is placed in."""
+        self.items.append((cycle, "NOISE read", lambda now: noise_reads.read_line(run, now, *word), False))
 
     def lines(self):
         """Lines in cycle order, spread so that no two share a cycle."""
         out = []
         now = 0
-        for cycle, text, exact in sorted(self.items, key=lambda item: item[0]):
+        for cycle, text, make, exact in sorted(self.items, key=lambda item: item[0]):
             now = max(now, cycle)
             if exact and (now != cycle or cycle in self.busy):
                 raise ValueError(f"the read {text} due at cycle {cycle} is pushed to a later cycle")
-            out.append(f"{now} {text}")
+            out.append(make(now))
             now += GAP
         return out
 
@@ -81,16 +77,9 @@ def found_words(session, cfg):
     end = locks[0]
     while end + MF_DELAY < len(sigma2):
         if end not in misses:
-            words.append((end, float(sigma2[end + MF_DELAY]) / NOISE_UNIT))
+            words.append((end, float(sigma2[end + MF_DELAY]) / noise_reads.NOISE_UNIT))
         end += cfg.frame_len
     return words
-
-
-def noise_range(noise):
-    """NOISE reads that the comparison allows for the model's sigma2 in NOISE units."""
-    low = math.ceil(noise * 2.0 ** -NOISE_LOG2 - NOISE_UNITS)
-    high = math.floor(noise * 2.0 ** NOISE_LOG2 + NOISE_UNITS)
-    return f"{max(low, 0):08x}:{min(high, NOISE_MAX):08x}"
 
 
 def checks(run):
@@ -142,7 +131,7 @@ def checks(run):
         integrator = session.trace["carrier_int"]
         ending = restart if index == 0 else run["scen"].cycles
         for end, noise in found_words(session, cfg)[SETTLE_WORDS:]:
-            front = end + MF_DELAY + MID_FRAME
+            front = end + MF_DELAY + cfg.frame_len // 2
             if front + 1 >= len(front_beat):
                 break
             cycle = cycle_of(session, int(front_beat[front]))
@@ -157,7 +146,7 @@ def checks(run):
             low = math.floor((float(near.min()) - freq_bound) / FREQ_UNIT)
             high = math.floor((float(near.max()) + freq_bound) / FREQ_UNIT)
             out.read(cycle, ch_addr(STATUS), f"{LOCK_TRACKING:08x}", mask=STATE_MASK)
-            out.read(cycle, ch_addr(NOISE), noise_range(noise))
+            out.read_noise(cycle, run, number, index, end, cfg.uw_len, noise)
             out.read(cycle, ch_addr(FREQ), signed_range(low, high))
             print(f"status_checks: session {index} cycle {cycle}: model NOISE {noise:.1f} from the "
                   f"word ending at symbol {end}, model FREQ {float(near.mean()) / FREQ_UNIT:.0f}",

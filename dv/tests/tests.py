@@ -120,6 +120,7 @@ TESTS = [
         tready="always",
         # The output stops from the restart until the second lock
         quiet=40000,
+        track=True,
         gen_args=["--port-counts", "--checks", "dv.tests.status_checks"],
         check_args=["--delivery"],
         ci=True,
@@ -131,9 +132,35 @@ TESTS = [
         seed=5,
         tready="always",
         quiet=40000,
+        track=True,
         gen_args=["--port-counts", "--checks", "dv.tests.status_checks"],
         check_args=["--delivery"],
         ci=True,
+    ),
+    dict(
+        name="status_sps2",
+        scen="scen/status_sps2.txt",
+        build="small",
+        seed=2,
+        tready="always",
+        # status_run at exactly 2.0 samples per symbol, where the timing NCO crosses its
+        # wrap about every 2,500 symbols
+        quiet=40000,
+        track=True,
+        gen_args=["--port-counts", "--checks", "dv.tests.status_checks"],
+        check_args=["--delivery"],
+        ci=False,
+        known_issue="four NOISE reads at the timing NCO wrap are about twice the model's over unique "
+                    "words whose instants part by 0.031 to 0.057 of a symbol, below the 0.1 that exempts them",
+        known_failures=[
+            "check: ch 0 session 0 word ending at symbol 1047: NOISE 12, bound 5 to 9 (model 7.1), "
+            "instants up to 0.057 of a symbol apart",
+            "check: ch 0 session 0 word ending at symbol 1175: NOISE 13, bound 4 to 7 (model 5.5), "
+            "instants up to 0.046 of a symbol apart",
+            "check: ch 0 session 1 word ending at symbol 8675: NOISE 16, bound 5 to 9 (model 7.2), "
+            "instants up to 0.047 of a symbol apart",
+            "check: ch 0 session 1 word ending at symbol 11235: NOISE 14, bound 5 to 9 (model 7.1), "
+            "instants up to 0.031 of a symbol apart"],
     ),
     dict(
         name="irq_large",
@@ -881,6 +908,7 @@ TESTS = [
         tready="always",
         # Every NOISE read out of bound is printed before the run fails
         keep_going=True,
+        track=True,
         gen_args=["--checks", "dv.tests.noise_checks"],
         ci=True,
     ),
@@ -891,6 +919,7 @@ TESTS = [
         seed=2,
         tready="always",
         keep_going=True,
+        track=True,
         gen_args=["--checks", "dv.tests.noise_checks"],
         ci=True,
     ),
