@@ -92,10 +92,11 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 ## Results
 
 Results are listed only where they were measured, with the command that
-measured them. Target 2 is missed at one of its 24 points with one of three
-seeds. The RTL meets target 3 in its three acceptance sets, while the
-reference model misses the condition after lock in one of them and in ten of
-its 15 older sets (see the known issues).
+measured them. Every row measured by `make sim` alone was run again on the
+present RTL, and each of its tests passes. Target 2 is missed at one of its
+24 points with one of three seeds. The RTL meets target 3 in its three
+acceptance sets, while the reference model misses the condition after lock
+in one of them and in ten of its 15 older sets (see the known issues).
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
@@ -103,33 +104,33 @@ its 15 older sets (see the known issues).
 | Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 114 register-file tiles, small build 52 | `make elab` |
 | Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 64 of 66 top-level tests pass, and `handover_step_frame` and `handover_step_word` fail as listed in the known issues (XFAIL) | `make test` |
 | Coverage of the unit tests and the small build's top-level tests | 100% of 408 statement blocks and 90.2% of 806 branch arms of `rtl/`; 44 of 44 cover points hit. The two tests listed as failing are left out | `make coverage` after `make test` |
-| One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.36e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.11 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
-| The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 46 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.18 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
-| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 27 model frames each, lock at symbol 1,070, 100% bit agreement, 0.30 and 0.19 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
+| One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.04e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.10 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
+| The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 44 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.13 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
+| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 25 model frames each, lock at symbol 1,070, 100% and 99.99% bit agreement, 0.26 and 0.11 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
 | One QPSK channel at -45 and at -3 dBFS | Lock at about symbol 1,067 and 2,091 (model 1,070 and 2,094, bound 3,000), `AGC_GAIN` within 8 steps of 1/64 of the model's gain | `make sim BUILD=large TEST=level_low SEED=45`, `make sim BUILD=large TEST=level_high SEED=3` |
-| The same channel stepped from -35 to -5 dBFS in LOCK and back, with the loops held while the symbol level is off | Stays in LOCK, all 27 model frames delivered, 99.95% bit agreement and 0.12 steps mean LLR difference | `make sim BUILD=large TEST=input_step_30db SEED=30` |
-| Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 172,206 of 172,206 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
-| A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 52 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
-| Commits held in LOCK and applied at the next unique word | Two commits of `LLR_SHIFT` and `MISS_LIMIT` on one channel: all 46 model frames, 100% bit agreement. Four commits written in mid-frame, at a unique-word end and one cycle after it: the new fields start at exactly the model's symbols, with `COMMIT_PENDING` and 8 refused writes as specified | `make sim BUILD=large TEST=commit_lock SEED=21`, `make sim BUILD=small TEST=commit_uw SEED=23` |
-| A commit of `SPS` (2.00 to 2.0004) in LOCK, with a new session at the switch beat | All model frames of both channels delivered, 100% bit agreement, and the channel's 1,824 output beats from switch beat 5,331 on bit-identical to a clean start of the channel at that beat | `make sim BUILD=small TEST=commit_sps SEED=33` |
-| Modulation change in LOCK, 8PSK to QPSK, QPSK to BPSK and QPSK to 8PSK, from every ambiguity (16 channels) | 49,280 of 49,280 symbols delivered, every frame within the error bound of one frame | `make sim BUILD=large TEST=mod_change SEED=51` |
-| Cycle slips of 45 degrees (8PSK) and 90 degrees (QPSK) before, inside and after a unique word | Every slip flagged on exactly the expected frame and counted once in `SLIPS`, 20,739 of 20,739 symbols delivered | `make sim BUILD=small TEST=uw_slip SEED=11` |
+| The same channel stepped from -35 to -5 dBFS in LOCK and back, with the loops held while the symbol level is off | Stays in LOCK, all 25 model frames delivered, 99.94% bit agreement and 0.13 steps mean LLR difference | `make sim BUILD=large TEST=input_step_30db SEED=30` |
+| Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 170,414 of 170,414 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
+| A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 48 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
+| Commits held in LOCK and applied at the next unique word | Two commits of `LLR_SHIFT` and `MISS_LIMIT` on one channel: all 44 model frames, 100% bit agreement. Four commits written in mid-frame, at a unique-word end and one cycle after it: the new fields start at exactly the model's symbols, with `COMMIT_PENDING` and 8 refused writes as specified | `make sim BUILD=large TEST=commit_lock SEED=21`, `make sim BUILD=small TEST=commit_uw SEED=23` |
+| A commit of `SPS` (2.00 to 2.0004) in LOCK, with a new session at the switch beat | All model frames of both channels delivered, 100% bit agreement, and the channel's 928 output beats from switch beat 5,331 on bit-identical to a clean start of the channel at that beat | `make sim BUILD=small TEST=commit_sps SEED=33` |
+| Modulation change in LOCK, 8PSK to QPSK, QPSK to BPSK and QPSK to 8PSK, from every ambiguity (16 channels) | 34,944 of 34,944 symbols delivered, every frame within the error bound of one frame | `make sim BUILD=large TEST=mod_change SEED=51` |
+| Cycle slips of 45 degrees (8PSK) and 90 degrees (QPSK) before, inside and after a unique word | Every slip flagged on exactly the expected frame and counted once in `SLIPS`, 17,155 of 17,155 symbols delivered | `make sim BUILD=small TEST=uw_slip SEED=11` |
 | Bursts of one channel in consecutive cycles among 25 channels at full rate | Every second beat of a burst discarded, counted in `IN_DISCARDED` and raised as a `SPACING` event; every channel's output bit-identical to the same run without the extra beats | `make sim BUILD=large TEST=input_spacing SEED=91` |
 | Seven sessions at switch beats in consecutive cycles with an APB restart of another channel among them, and 17 or more restarts and sessions within 256 cycles | The restart waits for the switch beats and its new session is bit-identical to a clean start; `RESTART_BUSY` and the 256-cycle rule hold for every channel | `make sim BUILD=small TEST=restart_bus SEED=71`, `make sim BUILD=large TEST=restart_table SEED=73` |
 | Switch posts of eight channels in consecutive cycles, meeting configuration words | No post lost, every channel's output from its switch beat bit-identical to a clean start | `make sim BUILD=large TEST=switch_posts SEED=75` |
 | Six channels that start, stop and restart, one of them committing `SPS` 3.0 to 5.0, and one whose timing NCO stays near its wrap | Every channel passes the comparison with the model, the last under the rule for timing loops that part at the wrap | `make sim BUILD=small TEST=sps_change SEED=52` |
 | `uw_slip` under random `m_axis_tready` | Exactly the frames that 16-entry FIFOs with round-robin service cut under the test's own `tready` pattern are cut and counted | `make sim BUILD=small TEST=uw_slip_bp SEED=11` |
-| A channel on every second slot restarted after lock under random backpressure | The new session's 7,468 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
-| Output FIFO overflow of one channel under a stalled output | 4 frames cut, each up to its next frame start; `DROP_FRAMES` 4 and `DROP_SYMBOLS` 1,131, equal to what the output lacks against the model; the other channels unaffected | `make sim BUILD=small TEST=fifo_overflow SEED=91` |
-| Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 349,057 of 349,057 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
-| 64 QPSK channels of mixed ratios, the 15 roll-off 0.05 channels at their default timing BLT of 0.002 with the Gardner slope of their roll-off | 63 of 64 channels pass the comparison with the model, SER bound included. Channel 46 (roll-off 0.05, Es/N0 11 dB) has 18 symbol errors against a bound of 16.0, and the model 19 (a listed known issue) | `make sim BUILD=large TEST=mix64 SEED=64` |
-| Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds (84,331 beats in the large build) | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
+| A channel on every second slot restarted after lock under random backpressure | The new session's 6,572 output beats are bit-identical to a clean start of the same channel | `make sim BUILD=large TEST=restart_bp SEED=43` |
+| Output FIFO overflow of one channel under a stalled output | 4 frames cut, each up to its next frame start; `DROP_FRAMES` 4 and `DROP_SYMBOLS` 1,130, equal to what the output lacks against the model; the other channels unaffected | `make sim BUILD=small TEST=fifo_overflow SEED=91` |
+| Target 1, every input slot filled by 64 QPSK channels at 1.9996 samples per symbol | 1,000,000 beats in 1,000,000 cycles, `IN_ACCEPTED` and `IN_DISCARDED` equal to the reference model (the discards are beats before each channel's enable), 291,713 of 291,713 released symbols delivered | `make sim BUILD=large TEST=full64 SEED=3` |
+| 64 QPSK channels of mixed ratios, the 15 roll-off 0.05 channels at their default timing BLT of 0.002 with the Gardner slope of their roll-off | All 64 channels pass the comparison with the model, SER bound included, and 368,486 of 368,486 expected symbols are delivered. Channel 46 (roll-off 0.05, Es/N0 11 dB) has 5 symbol errors in 6,251 symbols, as has the model | `make sim BUILD=large TEST=mix64 SEED=64` |
+| Isolation, one channel at every second slot among channels that start, stop and restart | Output bit-identical to the same channel run alone, both builds (62,910 beats in the small build and 83,435 in the large build) | `make sim BUILD=small TEST=iso8 SEED=31`, `make sim BUILD=large TEST=iso64 SEED=5` |
 | Bypass study, one unit removed or one loop opened at a time | The unmodified copy passes both tests, and 10 of 11 bypasses make `qpsk_sps4` or `qpsk_sps37` fail. The ingress AGC bypass does not, and on the present RTL it makes `level_low` and `level_high` fail on their `AGC_GAIN` reads only | `python3 scripts/bypass.py run`, and the AGC bypass applied to a copy with `make sim` |
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), forwarding of the pipes without a forward path under the input rule taken as an assumption, isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
 | Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Every point within 0.5 dB of theory at seeds 2 and 3 of the 2.8 points (table below), run again on the RTL with the carrier handover and the frame-position move: 0.46, 0.31 and 0.33 dB at seed 2 and 0.49, 0.33 and 0.30 dB at seed 3 for BPSK, QPSK and 8PSK. At seed 1 the BPSK channel at 2.8 loses lock once and misses with 1.15 dB over 146,496 symbols (2.72 dB with two losses of lock before the move). The points other than 2.8 ran before the held commits, the switch beat, the level hold and the carrier handover were added | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`, and `make ber BUILD=large SCEN=scen/ser_sps28.txt` for seed 1) |
-| Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
+| Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test, with losses of 0.22 to 0.44 dB over 21,952 to 23,807 symbols | `make sim BUILD=large TEST=ser_short SEED=1` |
 | Target 3 on the RTL with the carrier handover, QPSK at 6 dB, offsets over plus and minus 5%, random timing, three acceptance sets of 100 trials at seeds drawn after the design was frozen, each run on to 20 frames after a lock at symbol 3,000 | -20 dBFS: 100 of 100 lock within 3,000 symbols, none slips or loses lock after lock. -45 dBFS: 99 lock (one at symbol 3,602), one slips once after lock on a wrong turn of the refinement and releases two rotated frames, none loses lock. -3 dBFS: 98 lock (two at symbol 3,350), none slips or loses lock. A second run of each stimulus with reads of `SLIPS` and `LOSSES` gave the same output and the same counts. Every run fails its comparison with the model (see the known issues) | `python3 dv/run.py ber --build large --scen scen/acq50_mid.txt --seed 448001` (and 448051), `acq50_low.txt` at 448101 and 448151, `acq50_high.txt` at 448201 and 448251, counted by `python3 -m dv.model.acq_rtl --dir <run folder>` |
 | Target 3 in the reference model with the carrier handover, the same conditions, 20 frames after lock | Acceptance sets: 97, 99 and 99 of 100 lock at -20, -45 and -3 dBFS. At -20 dBFS 2 trials slip and 1 loses lock after lock, so that set misses the condition after lock. The 15 older sets lock 96 to 100 of 100, and the five from seed 101 meet the condition after lock | `python3 -m dv.model.acq --trials 100 --seed 448001` (and `--seed 448101 --level -45`, `--seed 448201 --level -3`), `python3 -m dv.model.acq --trials 100 --sets 3 --seed 1` at each level |
 | Target 4 on the RTL with the carrier handover | rms phase error 2.05, 0.62 and 0.68 degrees and rms timing error 1.10%, 1.10% and 1.16% for BPSK, QPSK and 8PSK (model 2.08, 0.68 and 0.65 degrees), all within target 4. The window of the report starts two frames after lock and now holds the last frame of the handover. Measured from three frames after lock, outside the make target, the same runs give 0.28, 0.29 and 0.39 degrees | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
