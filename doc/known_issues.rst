@@ -14,14 +14,11 @@ Features not yet built
 
    * - Item
      - Reason
-   * - A layout of every unit but the demapper, the output unit and the
-       decimator. The timing front, the matched filter's parts
-       (``rrc_fold``, ``rrc_rail``, ``symbol_gain``), the ingress, control,
-       carrier front, carrier back and frame sync have not been laid out. The
-       timing back's layout has not finished: one run was stopped with the
-       session, and the next was killed by the machine's out-of-memory handler
-       in detailed routing (9.3 GB) while the decimator's router held 14 GB.
-       A run of ``rrc_filter`` before its split was stopped in placement,
+   * - A layout of every unit but the demapper, the output unit, the
+       decimator and the timing back. The timing front, the matched filter's
+       parts (``rrc_fold``, ``rrc_rail``, ``symbol_gain``), the ingress,
+       control, carrier front, carrier back and frame sync have not been laid
+       out. A run of ``rrc_filter`` before its split was stopped in placement,
        because it synthesized to 64,467 cells.
      - A layout of 26,000 to 57,000 cells takes two to three hours on the
        shared machine, and only two fit in its memory at once.
