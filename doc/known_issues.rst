@@ -90,17 +90,33 @@ Missed targets
        before the handover, were not run again.
      - The late trials lock between symbols 3,350 and 3,861, one or two
        frames after the deadline. Their causes were not traced.
-   * - Target 2 at 2.8 samples per symbol, seed 1: BPSK loses lock once and
-       loses 1.15 dB over 146,496 symbols, fewer than the 200,000 that a point
-       needs (``make ber BUILD=large SCEN=scen/ser_sps28.txt``). Seeds 2 and 3
-       meet the target on the same RTL, BPSK at 0.46 and 0.49 dB.
-     - The timing loop of the BPSK channel slips by one symbol in LOCK twice.
-       The frame-position move keeps the lock at the first slip. At the
-       second, the move is followed by two more missed unique words and the
-       loss of lock, which was not traced further. The model (1.61 dB) loses
-       lock at the same point. The other 21 points were measured before the held
-       commits, the switch beat, the level hold and the carrier handover
-       were added, and were not run again.
+   * - Target 2 for BPSK, with margin for one measurement of 200,000
+       symbols. With the default settings on RTL 5c4bfa3, BPSK loses 0.51 dB
+       at 2.0 samples per symbol (``make ber BUILD=large
+       SCEN=scen/ser_bpsk20.txt``, channel 0). At 2.8 and seed 1 it slips in
+       timing, loses lock and misses with 1.15 dB over 146,496 symbols, fewer
+       than a point needs (``make ber BUILD=large SCEN=scen/ser_sps28.txt``),
+       and seeds 2 and 3 give 0.46 and 0.49 dB. The other BPSK points, 0.39
+       to 0.46 dB, come from RTL 6c83dbd and were not run again.
+     - Two costs of the default settings add up. The reference model loses
+       the same, so neither comes from the fixed point. At the default timing
+       ``BLT`` of 0.005 the rms timing error is 6.1% of a symbol for BPSK at
+       4.32 dB (``ser_bpsk20.txt``), against 3.6% for QPSK at 8.22 dB
+       (``ser_llr28.txt``). This jitter costs BPSK about 0.18 dB, and at 2.8
+       samples per symbol it lets the timing loop slip by a symbol, which
+       withholds frames or ends the lock. At ``BLT`` 0.002 the error is 3.4%,
+       and the BPSK channels at that ``BLT`` in ``ser_bpsk28.txt`` do not
+       slip. The second cost is the output step of 2
+       nats at the default ``LLR_SHIFT`` of 3. An LLR below 1 nat in
+       magnitude is output as 0, which the count takes as bit 0, so the
+       symbols near the decision boundary are decided at random. This costs
+       0.19 dB for BPSK at 2.0 and 0.14 and 0.17 dB for QPSK and 8PSK at 2.8
+       (``make ber BUILD=large SCEN=scen/ser_llr28.txt``). Both
+       together bring BPSK to 0.14 dB at 2.0 and 0.12 dB at 2.8
+       (``ser_bpsk20.txt``, ``ser_bpsk28.txt``). Each remedy changes a
+       default: a timing ``BLT`` of 0.002 for BPSK in the loop gain rule, and
+       ``LLR_SHIFT`` 0 at the points or a demapper that outputs +1 or -1
+       instead of 0 for an LLR that is not zero. Neither has been made.
    * - Flip-flop budget of 20,000 for the large build. 24,884 after synthesis
        (``make synth``).
      - The coefficient sets, the matched filter's pipeline and the frame
@@ -163,8 +179,18 @@ XFAIL and do not fail ``make test``.
        2,200.1), and the point misses target 2 as listed above.
      - The timing loop slips by one symbol inside the payload of that frame,
        which is released shifted from the slip on (see the weaknesses). The
-       frames after the missed unique words, five in this run before the
-       frame-position move, are now withheld.
+       frames after the missed unique words are withheld.
+   * - ``make ber BUILD=large SCEN=scen/ser_bpsk28.txt`` fails on channels 0
+       and 2, the two at the default timing ``BLT``. Both release frame 356
+       shifted by a symbol, channel 0 lacks 6 frames of the model and has
+       3,790 errors against a bound of 3,457.7, and both miss target 2 with
+       2.04 and 1.80 dB. ``make ber BUILD=large SCEN=scen/ser_bpsk20.txt``
+       passes its comparison and fails on the target 2 point of channel 0
+       (0.51 dB).
+     - The channels of ``ser_bpsk28.txt`` run the BPSK waveform of
+       ``ser_sps28.txt``, and the two at the default timing ``BLT`` slip in
+       timing as it does. Channel 0 of each scenario runs the default
+       settings, which miss target 2 for BPSK as listed above.
    * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 releases
        its first frame three frames after the model, and channel 18 exceeds
        its error bound.

@@ -680,15 +680,30 @@ collects 206,080 to 294,616 payload symbols in 31.6 million cycles.
      - 8PSK at 15.9, BPSK, QPSK and 8PSK at 7.98, 4.0, 3.7, 3.0, 2.8 and 2.0
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt``
      - BPSK, QPSK and 8PSK at 2.8, each on every fourth slot
+   * - ``make ber BUILD=large SCEN=scen/ser_bpsk20.txt``
+     - BPSK at 2.0 through four receiver settings: the defaults, a timing
+       ``BLT`` of 0.002, ``LLR_SHIFT`` 0, and both
+   * - ``make ber BUILD=large SCEN=scen/ser_bpsk28.txt``
+     - The same at 2.8, on the BPSK waveform of ``ser_sps28``
+   * - ``make ber BUILD=large SCEN=scen/ser_llr28.txt``
+     - QPSK and 8PSK at 2.8, each at the default ``LLR_SHIFT`` and at 0
 
 The report lists, per point, the symbols counted, the errors, the frames
 missing, the loss of the RTL and the loss of the reference model over the same
 frames. On a shared machine the runs took 71 and 79 minutes, of which 62 and 55
 minutes were simulation. The ``ser_sps28`` scenario repeats the three 2.8 points
 of ``ser_narrow`` in 3 million cycles, with the Es/N0 step at cycle 160,000 and
-220,864 payload symbols per point. It takes about 10 minutes, of which about 6
-are simulation. The ``ser_narrow`` and ``ser_sps28`` runs fail at present (see
-the known issues).
+220,864 payload symbols per point. It took 27 minutes on a loaded machine, of
+which 15 were simulation, and peaked at 0.8 GB. The ``ser_narrow`` and
+``ser_sps28`` runs fail at present (see the known issues).
+
+The last three scenarios measure what the default timing ``BLT`` and
+``LLR_SHIFT`` cost at the SER 1e-2 points. Their channels share one waveform
+per modulation through the ``wave`` key, so that two channels differ only in
+their receiver settings. Each run took 15 to 22 minutes on a loaded machine
+and peaked at 1.0 to 1.3 GB, and collects 236,493 payload symbols per channel
+at 2.8 and 331,072 at 2.0. The two BPSK runs fail at present, because their
+channels at the default settings miss target 2.
 
 The ``ser_short`` test of the continuous integration list counts 20,000
 symbols per point, which is too few to measure a loss of 0.5 dB to a few
