@@ -106,15 +106,16 @@ Missed targets
        samples per symbol it lets the timing loop slip by a symbol, which
        withholds frames or ends the lock. At ``BLT`` 0.002 the error is 3.4%,
        and the BPSK channels at that ``BLT`` in ``ser_bpsk28.txt`` do not
-       slip. The second cost is the output step of 2
-       nats at the default ``LLR_SHIFT`` of 3. An LLR below 1 nat in
-       magnitude is output as 0, which the count takes as bit 0, so the
-       symbols near the decision boundary are decided at random. This costs
-       0.19 dB for BPSK at 2.0 and 0.14 and 0.17 dB for QPSK and 8PSK at 2.8
-       (``make ber BUILD=large SCEN=scen/ser_llr28.txt``). Both
-       together bring BPSK to 0.14 dB at 2.0 and 0.12 dB at 2.8
-       (``ser_bpsk20.txt``, ``ser_bpsk28.txt``). Each remedy changes a
-       default: a timing ``BLT`` of 0.002 for BPSK in the loop gain rule, and
+       slip. The second cost is the output step of 2 nats at the default
+       ``LLR_SHIFT`` of 3. An LLR below 1 nat in magnitude is output as 0,
+       which the count takes as bit 0, so the symbols nearest the decision
+       boundary are decided at random. This costs 0.19 dB for BPSK at 2.0 and
+       0.14 and 0.17 dB for QPSK and 8PSK at 2.8 (``make ber BUILD=large
+       SCEN=scen/ser_llr28.txt``). Both remedies together bring BPSK to 0.14
+       dB at 2.0 and to 0.12 and 0.07 dB at 2.8 (``ser_bpsk20.txt``,
+       ``ser_bpsk28.txt`` at seed 1, and ``python3 dv/run.py ber --build
+       large --scen scen/ser_bpsk28.txt --seed 2``). Each changes a default: a
+       timing ``BLT`` of 0.002 for BPSK in the loop gain rule, and
        ``LLR_SHIFT`` 0 at the points or a demapper that outputs +1 or -1
        instead of 0 for an LLR that is not zero. Neither has been made.
    * - Flip-flop budget of 20,000 for the large build. 24,884 after synthesis
