@@ -91,13 +91,16 @@ Missed targets
      - The late trials lock between symbols 3,350 and 3,861, one or two
        frames after the deadline. Their causes were not traced.
    * - Target 2 for BPSK, with margin for one measurement of 200,000
-       symbols. With the default settings on RTL 5c4bfa3, BPSK loses 0.51 dB
-       at 2.0 samples per symbol (``make ber BUILD=large
-       SCEN=scen/ser_bpsk20.txt``, channel 0). At 2.8 and seed 1 it slips in
-       timing, loses lock and misses with 1.15 dB over 146,496 symbols, fewer
-       than a point needs (``make ber BUILD=large SCEN=scen/ser_sps28.txt``),
-       and seeds 2 and 3 give 0.46 and 0.49 dB. The other BPSK points, 0.39
-       to 0.46 dB, come from RTL 6c83dbd and were not run again.
+       symbols. With the default settings on RTL 5c4bfa3, BPSK loses 0.51 and
+       0.53 dB at 2.0 samples per symbol at seeds 1 and 2 (``make ber
+       BUILD=large SCEN=scen/ser_bpsk20.txt``, channel 0). At 2.8 and seed 1
+       it slips in timing, loses lock and misses with 1.15 dB over 146,496
+       symbols, fewer than a point needs (``make ber BUILD=large
+       SCEN=scen/ser_sps28.txt``), and seeds 2 and 3 give 0.46 and 0.49 dB. The runs of all 24 points
+       pass, with BPSK at 0.44 to 0.48 dB (``make ber BUILD=large
+       SCEN=scen/ser_wide.txt`` and ``ser_narrow.txt``), which is inside the
+       target by less than two standard deviations of the error count of one
+       point (about 0.05 dB).
      - Two costs of the default settings add up. The reference model loses
        the same, so neither comes from the fixed point. At the default timing
        ``BLT`` of 0.005 the rms timing error is 6.1% of a symbol for BPSK at
@@ -112,10 +115,10 @@ Missed targets
        boundary are decided at random. This costs 0.19 dB for BPSK at 2.0 and
        0.14 and 0.17 dB for QPSK and 8PSK at 2.8 (``make ber BUILD=large
        SCEN=scen/ser_llr28.txt``). Both remedies together bring BPSK to 0.14
-       dB at 2.0 and to 0.12 and 0.07 dB at 2.8 (``ser_bpsk20.txt``,
-       ``ser_bpsk28.txt`` at seed 1, and ``python3 dv/run.py ber --build
-       large --scen scen/ser_bpsk28.txt --seed 2``). Each changes a default: a
-       timing ``BLT`` of 0.002 for BPSK in the loop gain rule, and
+       and 0.11 dB at 2.0 and to 0.12 and 0.07 dB at 2.8 at seeds 1 and 2
+       (``ser_bpsk20.txt`` and ``ser_bpsk28.txt``, and ``python3 dv/run.py ber
+       --build large --scen scen/ser_bpsk20.txt --seed 2``). Each changes a
+       default: a timing ``BLT`` of 0.002 for BPSK in the loop gain rule, and
        ``LLR_SHIFT`` 0 at the points or a demapper that outputs +1 or -1
        instead of 0 for an LLR that is not zero. Neither has been made.
    * - Flip-flop budget of 20,000 for the large build. 24,884 after synthesis
@@ -192,11 +195,6 @@ XFAIL and do not fail ``make test``.
        ``ser_sps28.txt``, and the two at the default timing ``BLT`` slip in
        timing as it does. Channel 0 of each scenario runs the default
        settings, which miss target 2 for BPSK as listed above.
-   * - ``make ber BUILD=large SCEN=scen/ser_narrow.txt``. Channel 8 releases
-       its first frame three frames after the model, and channel 18 exceeds
-       its error bound.
-     - The run is older than the acquisition changes and the anti-alias
-       filter at the code of 2.80, and was not made again.
    * - The six target 3 acceptance runs on the RTL (``python3 dv/run.py ber
        --build large --scen scen/acq50_mid.txt --seed 448001`` and the five
        others of the README) and ``make ber BUILD=large SCEN=scen/acq50.txt``
@@ -530,7 +528,7 @@ Weaknesses
      - A change of pipeline depth shows as a large rms difference from the
        model, which is printed but not judged.
    * - The probe measures only the first session of each channel.
-     - The target 2 scenarios have not been run with it.
+     - The target 2 scenarios run one session per channel.
    * - The parted-loop rule judges frames whose on-time instants part by more
        than 0.1 of a symbol by bit agreement and the error bound, a threshold
        taken from one run (``sps_change``), and only tests that ask for it use

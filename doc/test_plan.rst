@@ -690,12 +690,13 @@ collects 206,080 to 294,616 payload symbols in 31.6 million cycles.
 
 The report lists, per point, the symbols counted, the errors, the frames
 missing, the loss of the RTL and the loss of the reference model over the same
-frames. On a shared machine the runs took 71 and 79 minutes, of which 62 and 55
-minutes were simulation. The ``ser_sps28`` scenario repeats the three 2.8 points
+frames. On a loaded shared machine the ``ser_wide`` and ``ser_narrow`` runs
+took 107 and 116 minutes, of which 79 and 65 minutes were simulation, and
+peaked at 3.1 and 5.1 GB. The ``ser_sps28`` scenario repeats the three 2.8 points
 of ``ser_narrow`` in 3 million cycles, with the Es/N0 step at cycle 160,000 and
 220,864 payload symbols per point. It took 27 minutes on a loaded machine, of
-which 15 were simulation, and peaked at 0.8 GB. The ``ser_narrow`` and
-``ser_sps28`` runs fail at present (see the known issues).
+which 15 were simulation, and peaked at 0.8 GB. The ``ser_sps28`` run fails
+at present (see the known issues).
 
 The last three scenarios measure what the default timing ``BLT`` and
 ``LLR_SHIFT`` cost at the SER 1e-2 points. Their channels share one waveform

@@ -92,8 +92,8 @@ Scenario files live in `dv/tests/cases/scen/`. The software register header is
 ## Results
 
 Results are listed only where they were measured, with the command that
-measured them. Target 2 is missed for BPSK, whose points lie at or just above
-0.5 dB with the default settings and whose 2.8 point loses lock at one seed.
+measured them. Target 2 is missed for BPSK, whose points lie at 0.44 to 0.53 dB
+with the default settings and whose 2.8 point loses lock at one seed.
 The RTL meets target 3 in its three acceptance sets, while the reference model
 misses the condition after lock in one of them and in ten of its 15 older sets
 (see the known issues).
@@ -129,8 +129,8 @@ misses the condition after lock in one of them and in ten of its 15 older sets
 | Mutants (deliberate test bugs applied to a copy) | 29 of 32 killed by their unit tests, M16 and M22 proved equivalent with eqy, M19 waived, with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 | Proofs at 4 channels | Forwarding (flop and tile storage), forwarding of the pipes without a forward path under the input rule taken as an assumption, isolation, output order, drop count and output progress proved unbounded | `make formal` |
 | Loop stability at the 16-symbol loop delay | Both loops stable up to BLT 0.023 (timing) and 0.024 (carrier); at BLT 0.01 pole radius 0.982 and phase margins 37.0 and 37.9 degrees | `python3 -m dv.model.stability` |
-| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Missed for BPSK. On RTL 5c4bfa3 at 2.8 samples per symbol and seed 1, the BPSK channel slips in timing, loses lock and misses with 1.15 dB over 146,496 symbols, and QPSK and 8PSK lose 0.29 and 0.32 dB over 220,864 symbols. Seeds 2 and 3 on the same RTL give 0.46, 0.31 and 0.33 dB and 0.49, 0.33 and 0.30 dB for BPSK, QPSK and 8PSK. The other points come from RTL 6c83dbd (table below) | `make ber BUILD=large SCEN=scen/ser_sps28.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`), `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
-| BPSK at its SER 1e-2 point, one waveform through four receiver settings: the defaults, a timing BLT of 0.002, `LLR_SHIFT` 0, and both, on RTL 5c4bfa3 | At 2.0 samples per symbol 0.51, 0.33, 0.32 and 0.14 dB over 331,072 symbols each. At 2.8 the two channels at the default timing BLT slip in timing, miss 9 and 8 frames and lose 2.04 and 1.80 dB, and the two at BLT 0.002 lose 0.31 and 0.12 dB over 236,493 symbols. At 2.8 and seed 2 no channel slips, and the four lose 0.48, 0.28, 0.29 and 0.07 dB. The reference model loses the same within 0.01 dB on every channel that does not slip | `make ber BUILD=large SCEN=scen/ser_bpsk20.txt`, `make ber BUILD=large SCEN=scen/ser_bpsk28.txt`, `python3 dv/run.py ber --build large --scen scen/ser_bpsk28.txt --seed 2` |
+| Target 2, uncoded SER at the SER 1e-2 point of theory, roll-off 0.20, 200 ppm, 206,080 to 294,616 payload symbols per point | Missed for BPSK. On RTL 5c4bfa3 the two runs of the 24 points pass, with BPSK at 0.44 to 0.48 dB, QPSK at 0.28 to 0.32 dB and 8PSK at 0.28 to 0.40 dB (table below). The BPSK margin is below the spread of one measurement: at 2.8 samples per symbol and seed 1 the BPSK channel slips in timing, loses lock and misses with 1.15 dB over 146,496 symbols, while QPSK and 8PSK lose 0.29 and 0.32 dB over 220,864 symbols, and seeds 2 and 3 give 0.46 and 0.49 dB for BPSK | `make ber BUILD=large SCEN=scen/ser_wide.txt`, `make ber BUILD=large SCEN=scen/ser_narrow.txt`, `make ber BUILD=large SCEN=scen/ser_sps28.txt`, `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` (and `--seed 3`) |
+| BPSK at its SER 1e-2 point, one waveform through four receiver settings: the defaults, a timing BLT of 0.002, `LLR_SHIFT` 0, and both, on RTL 5c4bfa3 | At 2.0 samples per symbol 0.51, 0.33, 0.32 and 0.14 dB over 331,072 symbols each, and 0.53, 0.33, 0.34 and 0.11 dB at seed 2. At 2.8 the two channels at the default timing BLT slip in timing, miss 9 and 8 frames and lose 2.04 and 1.80 dB, and the two at BLT 0.002 lose 0.31 and 0.12 dB over 236,493 symbols. At 2.8 and seed 2 no channel slips, and the four lose 0.48, 0.28, 0.29 and 0.07 dB. The reference model loses the same within 0.01 dB on every channel that does not slip | `make ber BUILD=large SCEN=scen/ser_bpsk20.txt`, `make ber BUILD=large SCEN=scen/ser_bpsk28.txt`, `python3 dv/run.py ber --build large --scen scen/ser_bpsk20.txt --seed 2` (and `ser_bpsk28.txt`) |
 | QPSK and 8PSK at their SER 1e-2 points and 2.8 samples per symbol, one waveform each at the default `LLR_SHIFT` and at 0, on RTL 5c4bfa3 | QPSK 0.29 and 0.15 dB, 8PSK 0.32 and 0.15 dB over 236,493 symbols each. The reference model differs by at most 0.01 dB | `make ber BUILD=large SCEN=scen/ser_llr28.txt` |
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test | `make sim BUILD=large TEST=ser_short SEED=1` |
 | Target 3 on the RTL with the carrier handover, QPSK at 6 dB, offsets over plus and minus 5%, random timing, three acceptance sets of 100 trials at seeds drawn after the design was frozen, each run on to 20 frames after a lock at symbol 3,000 | -20 dBFS: 100 of 100 lock within 3,000 symbols, none slips or loses lock after lock. -45 dBFS: 99 lock (one at symbol 3,602), one slips once after lock on a wrong turn of the refinement and releases two rotated frames, none loses lock. -3 dBFS: 98 lock (two at symbol 3,350), none slips or loses lock. A second run of each stimulus with reads of `SLIPS` and `LOSSES` gave the same output and the same counts. Every run fails its comparison with the model (see the known issues) | `python3 dv/run.py ber --build large --scen scen/acq50_mid.txt --seed 448001` (and 448051), `acq50_low.txt` at 448101 and 448151, `acq50_high.txt` at 448201 and 448251, counted by `python3 -m dv.model.acq_rtl --dir <run folder>` |
@@ -163,25 +163,26 @@ The per-unit figures of the same run (`make synth`, `build/orfs_large/units.rpt`
 | top level | 7 | 0 | 0 | 0 | 0 | - |
 | block | 368,721 | 24,884 | 112 | 577,536 | 387,200 | 67.0% |
 
-The loss against theory of every target 2 point, in dB. Where neither loses
-lock, the reference model's loss over the same frames differs from the RTL's by
-at most 0.03 dB. The BPSK points have no margin with the default settings. A
-timing BLT of 0.002 with `LLR_SHIFT` 0 brings BPSK to 0.14 dB at 2.0 and 0.12
-dB at 2.8, and `LLR_SHIFT` 0 brings QPSK and 8PSK at 2.8 to 0.15 dB (see the
-known issues).
+The loss against theory of every target 2 point, in dB, on RTL 5c4bfa3. Where
+neither slips in timing, the reference model's loss over the same frames
+differs from the RTL's by at most 0.01 dB. The BPSK points have no margin with
+the default settings. A timing BLT of 0.002 with `LLR_SHIFT` 0 brings BPSK to
+0.11 to 0.14 dB at 2.0 and 0.07 to 0.12 dB at 2.8, and `LLR_SHIFT` 0 brings
+QPSK and 8PSK at 2.8 to 0.15 dB (see the known issues).
 
-| Samples per symbol | BPSK | QPSK | 8PSK | RTL commit | Measured by |
-| ---: | ---: | ---: | ---: | --- | --- |
-| 2.0 | 0.43 | 0.30 | 0.37 | 6c83dbd | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
-| 2.8 | 1.15 | 0.29 | 0.32 | 5c4bfa3 | `make ber BUILD=large SCEN=scen/ser_sps28.txt` |
-| 2.8 | 0.46 | 0.31 | 0.33 | 5c4bfa3 | `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` |
-| 2.8 | 0.49 | 0.33 | 0.30 | 5c4bfa3 | `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 3` |
-| 3.0 | 0.45 | 0.32 | 0.29 | 6c83dbd | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
-| 3.7 | 0.46 | 0.31 | 0.34 | 6c83dbd | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
-| 4.0 | 0.45 | 0.29 | 0.39 | 6c83dbd | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
-| 7.98 | 0.44 | 0.28 | 0.31 | 6c83dbd | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
-| 15.9 | 0.39 | 0.30 | 0.32 | 6c83dbd | `make ber BUILD=large SCEN=scen/ser_wide.txt` (8PSK `ser_narrow.txt`) |
-| 31.9 | 0.43 | 0.27 | 0.29 | 6c83dbd | `make ber BUILD=large SCEN=scen/ser_wide.txt` |
+| Samples per symbol | BPSK | QPSK | 8PSK | Measured by |
+| ---: | ---: | ---: | ---: | --- |
+| 2.0 | 0.46 | 0.30 | 0.37 | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
+| 2.8 | 0.44 | 0.29 | 0.33 | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
+| 2.8 | 1.15 | 0.29 | 0.32 | `make ber BUILD=large SCEN=scen/ser_sps28.txt` |
+| 2.8 | 0.46 | 0.31 | 0.33 | `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 2` |
+| 2.8 | 0.49 | 0.33 | 0.30 | `python3 dv/run.py ber --build large --scen scen/ser_sps28.txt --seed 3` |
+| 3.0 | 0.48 | 0.32 | 0.30 | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
+| 3.7 | 0.46 | 0.31 | 0.34 | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
+| 4.0 | 0.47 | 0.31 | 0.40 | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
+| 7.98 | 0.46 | 0.28 | 0.31 | `make ber BUILD=large SCEN=scen/ser_narrow.txt` |
+| 15.9 | 0.47 | 0.31 | 0.33 | `make ber BUILD=large SCEN=scen/ser_wide.txt` (8PSK `ser_narrow.txt`) |
+| 31.9 | 0.44 | 0.28 | 0.28 | `make ber BUILD=large SCEN=scen/ser_wide.txt` |
 
 ### Layout
 
