@@ -72,9 +72,9 @@ caused by the handover. Rows R22 to R25 come from it as well and are fixed.
        (``make ber BUILD=large SCEN=scen/ser_narrow.txt`` and ``ser_wide``,
        and ``ser_sps28`` for the 2.8 points) meets 0.5 dB at every point
        except BPSK at 2.8 and seed 1, which slips in timing and loses lock.
-       The 3.7 points lose 0.46, 0.31 and 0.34 dB for BPSK, QPSK and 8PSK, and
-       BPSK lies within 0.06 dB of the
-       target at every ratio (see the known issues).
+       The 3.7 points lose 0.46, 0.31 and 0.34 dB for BPSK, QPSK and 8PSK,
+       and BPSK lies within 0.06 dB of the target at every ratio (see the
+       known issues).
    * - DR4
      - 8PSK locked at a 45-degree ambiguity that is corrected only in the
        demapper. A change to QPSK leaves the phase detector on decision
