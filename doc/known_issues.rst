@@ -337,9 +337,8 @@ Weaknesses
      - What remains is mostly the wiring of the sub-blocks and the slot
        pipeline. ``make synth`` has not been run since the shift test was
        added.
-   * - Branch coverage fell from 97.0% to 90.2% of the arms of ``rtl/``, just
-       above the floor of 90%. The frame ROM of the refinement has 61.2% of
-       its 129 arms hit, the handover stage machine 65.7% of 35 and the frame
+   * - Branch coverage is 90.5% of the arms of ``rtl/``, just above the floor
+       of 90%. The frame ROM of the refinement has 62.8% of its 129 arms hit, the handover stage machine 65.7% of 35 and the frame
        sync's CORDIC 53.8% of 13 (``make coverage``).
      - Each ROM entry counts as an arm, and the tests run few frame lengths.
        The handover's restart and Wait paths are reached by the unit test and
