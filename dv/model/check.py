@@ -12,7 +12,7 @@ from . import frames, noise_reads, theory
 from .cuts import check_cuts, predict_cuts
 from .faults import FLIP_EVERY, TAIL_CUT, corruptions, cut_tail, flip_model_signs, flip_signs
 from .outputs import (THEORY_MARGIN_DB, error_bound, frame_esn0, load_model, load_truth,  # noqa: F401
-                      prefix_reasons, read_rtl, rtl_frames, used_fields)
+                      prefix_reasons, read_apb_reads, read_rtl, rtl_frames, used_fields)
 from .parted import PARTED_TIMING, instant_gaps, one_sided_frames, one_sided_reasons, parted_frames
 from .scenario import MOD_ORDER
 from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS
@@ -533,17 +533,12 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
 def read_drop_counts(directory, channels):
     """Last DROP_FRAMES and DROP_SYMBOLS read of each channel from apb_reads.txt."""
     values = {}
-    with open(os.path.join(directory, "apb_reads.txt")) as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) != 5:
-                raise ValueError(f"apb_reads.txt: bad line {line.strip()!r}")
-            addr, data, error = int(fields[2], 16), int(fields[3], 16), int(fields[4])
-            if addr < CHANNEL_BASE or error:
-                continue
-            number, offset = divmod(addr - CHANNEL_BASE, CHANNEL_STRIDE)
-            if offset in (DROP_FRAMES, DROP_SYMBOLS):
-                values[(number, offset)] = data
+    for _, _, addr, data, error in read_apb_reads(directory):
+        if addr < CHANNEL_BASE or error:
+            continue
+        number, offset = divmod(addr - CHANNEL_BASE, CHANNEL_STRIDE)
+        if offset in (DROP_FRAMES, DROP_SYMBOLS):
+            values[(number, offset)] = data
     counts = {}
     for number in channels:
         if (number, DROP_FRAMES) in values and (number, DROP_SYMBOLS) in values:

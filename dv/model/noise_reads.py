@@ -7,6 +7,7 @@ import os
 import numpy as np
 
 from . import registers
+from .outputs import read_apb_reads
 from .parted import PARTED_TIMING, instant_gaps
 from .receiver import A_REF
 
@@ -44,13 +45,7 @@ def logged_reads(directory):
             words = line.split()
             if len(words) >= 5 and words[1] == "R" and words[3] == "-":
                 lines[(int(words[0]), int(words[2], 16))] = number
-    values = {}
-    with open(os.path.join(directory, "apb_reads.txt")) as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) != 5:
-                raise ValueError(f"apb_reads.txt: bad line {line.strip()!r}")
-            values[int(fields[0])] = (int(fields[3], 16), int(fields[4]))
+    values = {line: (data, error) for line, _, _, data, error in read_apb_reads(directory)}
     return lines, values
 
 

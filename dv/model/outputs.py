@@ -56,6 +56,20 @@ def read_rtl(path):
     return table, problems
 
 
+def read_apb_reads(directory):
+    """Every read that the testbench logged in apb_reads.txt, as (line, cycle, address,
+    data, PSLVERR)."""
+    rows = []
+    with open(os.path.join(directory, "apb_reads.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 5:
+                raise ValueError(f"apb_reads.txt: bad line {line.strip()!r}")
+            rows.append((int(fields[0]), int(fields[1]), int(fields[2], 16), int(fields[3], 16),
+                         int(fields[4])))
+    return rows
+
+
 def frame_esn0(truth, frame):
     centre = truth.centres[min(truth.frame_start[frame], len(truth.centres) - 1)]
     return float(truth.esn0[min(int(centre), len(truth.esn0) - 1)])

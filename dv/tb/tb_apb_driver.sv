@@ -325,6 +325,19 @@ module tb_apb_driver #(
   end
 
   // Check irq over the cycles from its cause, which must still be in the history
+  // Drive the setup phase of the next transfer
+  task automatic start_setup();
+    psel          = 1'b1;
+    penable       = 1'b0;
+    pwrite        = next_write;
+    paddr         = next_addr;
+    pwdata        = next_write ? next_data : '0;
+    pstrb         = next_write ? next_strobe : 4'h0;
+    pprot         = 3'b000;
+    access_cycles = 0;
+    state         = SETUP;
+  endtask
+
   task automatic check_irq_timed();
     int cause;
     int wrong;
@@ -374,15 +387,7 @@ module tb_apb_driver #(
       penable = 1'b1;
       state   = ACCESS;
     end else if (!rst_n && state == IDLE && have_next && next_reset_setup && cycle >= next_cycle) begin
-      psel          = 1'b1;
-      penable       = 1'b0;
-      pwrite        = next_write;
-      paddr         = next_addr;
-      pwdata        = next_write ? next_data : '0;
-      pstrb         = next_write ? next_strobe : 4'h0;
-      pprot         = 3'b000;
-      access_cycles = 0;
-      state         = SETUP;
+      start_setup();
     end
     if (rst_n) begin
       idle_cycles = state == IDLE ? idle_cycles + 1 : 0;
@@ -415,15 +420,7 @@ module tb_apb_driver #(
         if ((next_span || next_reset_setup) && cycle != next_cycle)
           $fatal(1, "apb: line %0d: setup phase due in cycle %0d moved to cycle %0d", next_line,
                  next_cycle, cycle);
-        psel          = 1'b1;
-        penable       = 1'b0;
-        pwrite        = next_write;
-        paddr         = next_addr;
-        pwdata        = next_write ? next_data : '0;
-        pstrb         = next_write ? next_strobe : 4'h0;
-        pprot         = 3'b000;
-        access_cycles = 0;
-        state         = SETUP;
+        start_setup();
       end else if (state == IDLE) begin
         psel    = 1'b0;
         penable = 1'b0;
