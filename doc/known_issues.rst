@@ -19,7 +19,11 @@ Features not yet built
        parts (``rrc_fold``, ``rrc_rail``, ``symbol_gain``), the ingress,
        control, carrier front, carrier back and frame sync have not been laid
        out. A run of ``rrc_filter`` before its split was stopped in placement,
-       because it synthesized to 64,467 cells.
+       because it synthesized to 64,467 cells. ``make pnr UNIT=symbol_gain``
+       stopped in global routing with congestion (GRT-0116, total overflow
+       1,654) at the core utilization of 40%, and a run at 25%, set in a copy
+       of ``syn/config.mk``, was still in detailed routing at the end of the
+       session, as was ``make pnr UNIT=rrc_fold``.
      - A layout of 26,000 to 57,000 cells takes two to three hours on the
        shared machine, and only two fit in its memory at once.
    * - A split of the frame sync (65,432 cells) into parts that can be laid
