@@ -551,10 +551,9 @@ module control_env #(
     irq_enable = 32'd0;
   endtask
 
-  // One APB transfer; returns the wait cycles and records the first access cycle
-  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
-                     output int waits);
+  // Drive the setup phase and enter the access phase, recording its first cycle
+  task automatic start_transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                                input logic [3:0] strb);
     @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -565,22 +564,39 @@ module control_env #(
     @(posedge clk);
     penable <= 1'b1;
     access_cycle = cycle;
+  endtask
+
+  // Hold the access phase until PREADY; returns the wait cycles
+  task automatic wait_ready(input string what, output int waits);
     waits = 0;
     forever begin
       @(posedge clk);
       if (pready) break;
       waits++;
       if (waits > 40) begin
-        $error("%s: PREADY stuck low", NAME);
+        $error("%s: PREADY stuck low%s", NAME, what);
         errors++;
         break;
       end
     end
-    rdata = prdata;
-    err   = pslverr;
+  endtask
+
+  // Return the bus to idle
+  task automatic end_transfer();
     psel    <= 1'b0;
     penable <= 1'b0;
     pwdata  <= 32'($urandom);
+  endtask
+
+  // One APB transfer; returns the wait cycles and records the first access cycle
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int waits);
+    start_transfer(write, addr, data, strb);
+    wait_ready("", waits);
+    rdata = prdata;
+    err   = pslverr;
+    end_transfer();
   endtask
 
   function automatic logic [15:0] chan_addr(int ch, int word);
@@ -979,16 +995,7 @@ module control_env #(
   // transfer took after the reset.
   task automatic write_across_reset(logic [15:0] addr, logic [31:0] data, int cut, output bit err,
                                     output int late);
-    @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b1;
-    paddr   <= addr;
-    pwdata  <= data;
-    pstrb   <= 4'hF;
-    @(posedge clk);
-    penable <= 1'b1;
-    access_cycle = cycle;
+    start_transfer(1'b1, addr, data, 4'hF);
     for (int k = 1; k < cut; k++) begin
       @(posedge clk);
       if (pready) begin
@@ -1009,25 +1016,13 @@ module control_env #(
     model_after_reset();
 
     // Hold the access phase until PREADY
-    late = 0;
-    forever begin
-      @(posedge clk);
-      if (pready) break;
-      late++;
-      if (late > 40) begin
-        $error("%s: PREADY stuck low after a reset", NAME);
-        errors++;
-        break;
-      end
-    end
+    wait_ready(" after a reset", late);
     err = pslverr;
     if (prdata !== 32'd0) begin
       $error("%s: write across a reset returned data %h", NAME, prdata);
       errors++;
     end
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    pwdata  <= 32'($urandom);
+    end_transfer();
   endtask
 
   // Reset a channel's held commit or enable rise in its stall. The transfer completes in the
