@@ -138,6 +138,13 @@ exact to a few symbols. ``check --ser-skip FIRST-END`` leaves the frames whose
 output overlaps the cycle window out of the symbol error bound, and still holds
 them to the model.
 
+``gen --lock-read N`` reads ``FREQ`` and ``STATUS`` of every channel when its
+first session reaches symbol ``N``, in the cycle of the sample from which the
+model forms on-time output ``N + 8``. ``check --lock-read`` fails every channel
+whose ``STATUS`` does not read LOCK there, and names its ``STATUS``, its
+``FREQ`` and the model's integrator at the same symbol. Pass ``--lock-by N``
+with it, so that the model must also lock by symbol ``N``.
+
 What is modelled
 ================
 
@@ -285,6 +292,12 @@ A gain is encoded with the largest exponent that keeps the mantissa below
 of the channel's modulation, a loop gain of about 1/128 per symbol. The
 acquisition boosts are the largest values that keep the boosted bandwidth at
 or below 0.01: ``T_BOOST`` up to 1 and ``C_BOOST`` up to 2.
+
+The channel key ``acq`` replaces this word. With ``acq=reset`` the program
+does not write ``ACQ``, so the channel runs with the reset value 0x00210A51,
+whose ``FLL_GAIN`` is the QPSK one. For 8PSK that is about twice the design
+gain. Any other value is written as the whole register (``acq=0x00210B52``).
+The model runs with the same word as the RTL in both cases.
 
 .. list-table:: Defaults for ``blt_t = 0.005``, ``blt_c = 0.002``, roll-off 0.20 and QPSK
    :header-rows: 1

@@ -15,7 +15,7 @@ from .outputs import (THEORY_MARGIN_DB, error_bound, frame_esn0, load_model, loa
                       prefix_reasons, read_apb_reads, read_rtl, rtl_frames, used_fields)
 from .parted import PARTED_TIMING, instant_gaps, one_sided_frames, one_sided_reasons, parted_frames
 from .scenario import MOD_ORDER
-from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS
+from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS, FREQ, STATUS
 
 AGREEMENT_MIN = 0.995
 AGREEMENT_ESN0 = 10.0
@@ -26,6 +26,9 @@ FRAME_LLR_DIFF_MAX = 6.0
 FIRST_FRAME_SLACK = 2
 STALL_MARGIN = 2000
 FIFO_DEPTH = 16
+STATE_NAMES = ("SEARCH", "VERIFY", "LOCK", "state 3")
+CARRIER_MODES = ("frequency", "phase acquisition", "phase tracking", "hold")
+FREQ_UNIT = 2.0 ** -24
 
 
 class CheckError(Exception):
@@ -552,6 +555,30 @@ def read_drop_counts(directory, channels):
 
 
 
+def lock_read(number, placed, reads, model_lock):
+    """STATUS and FREQ read where gen --lock-read placed them, as (text, reasons).
+    A channel must read LOCK there, and one that does not is named with both values."""
+    if placed is None:
+        return "", ["no STATUS read placed, run gen with --lock-read"]
+    values = {}
+    for offset in (STATUS, FREQ):
+        addr = CHANNEL_BASE + CHANNEL_STRIDE * number + offset
+        values[offset] = next(((data, error) for _, cycle, address, data, error in reads
+                               if address == addr and cycle >= placed["cycle"]), None)
+    if None in values.values():
+        return "", [f"STATUS or FREQ not read at symbol {placed['symbol']}"]
+    (status, status_error), (freq, freq_error) = values[STATUS], values[FREQ]
+    if status_error or freq_error:
+        return "", [f"STATUS or FREQ read at symbol {placed['symbol']} refused"]
+    state = status & 3
+    freq = (freq - (1 << 32) if freq & (1 << 31) else freq) * FREQ_UNIT
+    text = (f"STATUS {status:08x} ({STATE_NAMES[state]}, carrier {CARRIER_MODES[(status >> 8) & 3]}), "
+            f"FREQ {freq:+.4f} cycles per symbol (model {placed['model_freq']:+.4f})")
+    if state == 2:
+        return text, []
+    return text, [f"not in LOCK at symbol {placed['symbol']}: {text}, model lock at symbol {model_lock}"]
+
+
 def range_text(pair):
     return f"{pair[0]}" if pair[0] == pair[1] else f"{pair[0]} to {pair[1]}"
 
@@ -588,6 +615,9 @@ def main(argv=None):
     parser.add_argument("--lock-by", type=int,
                         help="symbols from the session start within which the unique word that "
                              "moves each channel into LOCK must end, in the model and in the RTL")
+    parser.add_argument("--lock-read", action="store_true",
+                        help="require LOCK in the STATUS read that gen --lock-read placed for every "
+                             "channel, and name STATUS and FREQ of a channel that is not locked")
     parser.add_argument("--ser-skip", default="",
                         help="cycle windows FIRST-END[,FIRST-END] whose frames are left out of "
                              "the symbol error bound and of the frame bound")
@@ -651,6 +681,13 @@ def main(argv=None):
             failures.append(f"drop counts could not be read: {error}")
             drop_counts = {number: "missing" for number in known}
 
+    reads = None
+    if args.lock_read:
+        try:
+            reads = read_apb_reads(directory)
+        except (OSError, ValueError) as error:
+            failures.append(f"STATUS and FREQ reads could not be read: {error}")
+
     prediction = None
     if args.tready_cuts:
         try:
@@ -686,6 +723,13 @@ def main(argv=None):
                 more_info, more_reasons = {}, [f"frame and slip check could not run: {error}"]
             info.update(more_info)
             reasons += more_reasons
+
+        # state and frequency read at the lock bound
+        status_text = ""
+        if args.lock_read and reads is not None:
+            lock = info_meta["sessions"][0]["lock_symbol"] if info_meta["sessions"] else None
+            status_text, more_reasons = lock_read(number, info_meta.get("lock_read"), reads, lock)
+            reasons += more_reasons
         order = MOD_ORDER[info_meta["mod"]]
         ser = info.get("errors", 0) / info["symbols"] if info.get("symbols") else float("nan")
         expected = theory.ser(order, info_meta["esn0"])
@@ -720,6 +764,9 @@ def main(argv=None):
         if ser_skip:
             print(f"    ser: ch {number} left {info.get('ser_skipped', 0)} frames in the settling "
                   f"windows out of the bound", flush=True)
+        if status_text:
+            print(f"    status: ch {number} at symbol {info_meta['lock_read']['symbol']}: {status_text}",
+                  flush=True)
         if args.lock_by is not None and "rtl_lock" in info:
             print(f"    lock: ch {number} RTL about symbol {info['rtl_lock']:.0f}, model symbol "
                   f"{info.get('lock')}, bound {args.lock_by}", flush=True)

@@ -10,7 +10,7 @@ import time
 import numpy as np
 
 from . import frames, noise_reads, registers, schedule, scenario, wavegen
-from .receiver import AGC_BLOCK, decimated_time, run_session
+from .receiver import AGC_BLOCK, LOCK, MF_DELAY, decimated_time, run_session
 
 APPLY_DELAY = 17
 COUNT_READ_DELAY = 64
@@ -203,6 +203,28 @@ def agc_steps(result, beats, cycle):
     return [round(g * 64) for g in gains[max(block - 1, 0):block + 2]]
 
 
+def lock_reads(scen, sessions_of, beats_of, symbol):
+    """FREQ and STATUS reads of every channel once its first session has passed the given
+    symbol, logged for the checker, with the cycle and the model's integrator of each."""
+    lines, placed = [], {}
+    for number in sorted(scen.channels):
+        sessions = sessions_of[number]
+        if not sessions:
+            raise ValueError(f"--lock-read: ch {number} never starts a session")
+        first = sessions[0]
+        front_beat = first.trace["front_beat"]
+        output = symbol + MF_DELAY
+        if output >= len(front_beat) or first.start + int(front_beat[output]) >= first.stop:
+            raise ValueError(f"--lock-read: the first session of ch {number} ends before symbol {symbol}")
+        cycle = int(beats_of[number][first.start + int(front_beat[output])])
+        for name in ("FREQ", "STATUS"):
+            lines.append(f"{cycle} R {registers.channel_addr(number, name):04x} - ok")
+        placed[number] = {"symbol": symbol, "cycle": cycle,
+                          "model_state": int(first.trace["state"][output]),
+                          "model_freq": float(first.trace["carrier_int"][output])}
+    return lines, placed
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Generate testbench stimulus and model output")
     parser.add_argument("--scen", required=True)
@@ -236,6 +258,9 @@ def main(argv=None):
                              "dv.tests.counters")
     parser.add_argument("--slip-count", action="store_true",
                         help="read every channel's SLIPS at the end and expect the model's count")
+    parser.add_argument("--lock-read", type=int, metavar="SYMBOL",
+                        help="read FREQ and STATUS of every channel when its first session reaches "
+                             "this symbol, for the checker to require LOCK")
     args = parser.parse_args(argv)
     began = time.time()
 
@@ -396,13 +421,27 @@ def main(argv=None):
         cycle = max(last, scen.cycles) + OUT_COUNT_DELAY
         lines.append(f"{cycle} R {registers.ADDR_OUT_SYMBOLS:04x} beats ok")
         log(f"OUT_SYMBOLS read at cycle {cycle}, expected equal to the output beats seen")
+    extra = []
+    lock_placed = {}
+    if args.lock_read is not None:
+        try:
+            added, lock_placed = lock_reads(scen, all_sessions, channel_beats, args.lock_read)
+        except ValueError as error:
+            print(f"gen: {error}", file=sys.stderr)
+            return 2
+        extra += added
+        for number, read in lock_placed.items():
+            meta_channels[number]["lock_read"] = read
+        unlocked = sorted(number for number, read in lock_placed.items() if read["model_state"] != LOCK)
+        log(f"FREQ and STATUS of {len(lock_placed)} channels read at symbol {args.lock_read}, "
+            f"{len(unlocked)} of them not in LOCK in the model"
+            + (f" (ch {', '.join(map(str, unlocked))})" if unlocked else ""))
     if args.checks:
         run = {"scen": scen, "build": args.build, "program": program, "sessions": all_sessions,
                "beats": channel_beats, "truths": truths, "port_counts": port_counts,
                "last_line": max(int(line.split()[0]) for line in lines),
                "reset_at": resets[-1] if resets else None, "resets": resets,
                "seed": seed}
-        extra = []
         for name in args.checks:
             try:
                 added = importlib.import_module(name).checks(run)
@@ -411,6 +450,7 @@ def main(argv=None):
                 return 2
             log(f"{name}: {len(added)} APB lines added")
             extra += added
+    if args.checks or extra:
         try:
             lines = merge_checks(lines, extra, program)
         except ValueError as error:

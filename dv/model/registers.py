@@ -33,6 +33,7 @@ ACQ = 0x20
 AGC = 0x24
 THRESH = 0x28
 STATUS = 0x40
+FREQ = 0x44
 NOISE = 0x48
 AGC_GAIN = 0x4C
 DROP_FRAMES = 0x50
@@ -41,8 +42,8 @@ DROP_SYMBOLS = 0x54
 SHADOW_ORDER = ("MODE", "SPS", "FRAME", "UW0", "UW1", "TLOOP", "CLOOP", "ACQ", "AGC", "THRESH")
 OFFSETS = {"CTRL": CTRL, "MODE": MODE, "SPS": SPS, "FRAME": FRAME, "UW0": UW0, "UW1": UW1,
            "TLOOP": TLOOP, "CLOOP": CLOOP, "ACQ": ACQ, "AGC": AGC, "THRESH": THRESH,
-           "STATUS": STATUS, "NOISE": NOISE, "AGC_GAIN": AGC_GAIN, "DROP_FRAMES": DROP_FRAMES,
-           "DROP_SYMBOLS": DROP_SYMBOLS}
+           "STATUS": STATUS, "FREQ": FREQ, "NOISE": NOISE, "AGC_GAIN": AGC_GAIN,
+           "DROP_FRAMES": DROP_FRAMES, "DROP_SYMBOLS": DROP_SYMBOLS}
 
 CTRL_ENABLE = 1
 CTRL_RESTART = 2
@@ -57,6 +58,7 @@ OFFSETS["SLIPS"] = SLIPS
 UW_DEFAULT = (0x7A687E0E << 32) | 0xD4F208B8
 MODE_DEFAULT = 0x00003301
 RESET_LENGTH = 16
+ACQ_DEFAULT = 0x00210A51
 AGC_DEFAULT = 0x00000270
 THRESH_DEFAULT = 0x000040A0
 FLL_LOOP_GAIN = 2.0 ** -7
@@ -164,6 +166,10 @@ def loop_words(blt_t, blt_c, mod, rolloff=0.20):
 
 def channel_words(ch, rrc_set):
     tloop, cloop, acq = loop_words(timing_blt(ch), ch.blt_c, ch.mod, ch.rolloff)
+    if ch.acq == "reset":
+        acq = ACQ_DEFAULT
+    elif ch.acq is not None:
+        acq = ch.acq
     return {
         "MODE": ch.mod | (rrc_set << 4) | (ch.llr_shift << 8) | (ch.miss << 12),
         "SPS": sps_word(ch.sps),
@@ -361,6 +367,9 @@ class Program:
             ch = scen.channel_at(number, cycle)
             words = channel_words(ch, self.sets[ch.rolloff])
             for name in SHADOW_ORDER:
+                # Keep the reset value of ACQ where the scenario asks for it
+                if name == "ACQ" and ch.acq == "reset":
+                    continue
                 self._add(cycle, True, channel_addr(number, name), words[name])
             self.shadow[number] = words
             self.enabled[number] = False

@@ -41,6 +41,7 @@ class Channel:
     slots: tuple = None
     llr_shift: int = 3
     miss: int = 3
+    acq: object = None
     wave: int = None
     line: int = 0
 
@@ -111,6 +112,16 @@ def _parse_value(key, text, lineno):
         return (a, b)
     if key in ("uw", "frame", "llr_shift", "miss"):
         return _number(text, key, lineno, integer=True)
+    if key == "acq":
+        if text == "reset":
+            return text
+        try:
+            value = int(text, 0)
+        except ValueError:
+            value = -1
+        if not 0 <= value < 1 << 32:
+            raise ScenarioError(f"line {lineno}: acq must be reset or a 32-bit word, not '{text}'")
+        return value
     if key == "shift":
         value = _number(text, key, lineno, integer=True)
         if value not in (-1, 1):
