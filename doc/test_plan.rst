@@ -173,6 +173,15 @@ Top-level tests
    * - ``8psk_phases_small``
      - ``8psk_phases`` on the small build
      - As ``8psk_phases``, and every channel's ``SLIPS`` reads 0
+   * - ``acq_8psk_reset``
+     - 64 8PSK channels with ``ACQ`` at its reset value, whose ``FLL_GAIN``
+       is the QPSK one, at Es/N0 13 to 16 dB, carrier offsets within +-0.03,
+       2.0 to 4.0 samples per symbol, roll-off 0.20 and 0.35, +-200 ppm,
+       ``UW_LEN`` 32 and ``FRAME_LEN`` 128
+     - As above with the rule for parted acquisitions, lock within 2,000
+       symbols of the session start in the RTL and the model, and ``STATUS``
+       read as LOCK at symbol 2,000 of every channel. A channel that is not
+       locked there is named with its ``STATUS`` and ``FREQ``.
    * - ``uw_slip``
      - Three 8PSK channels on every fourth slot at 16 dB, with a slip of 45
        degrees 15 symbols before a unique word, at its quarter boundary 32 and

@@ -606,6 +606,20 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="acq_8psk_reset",
+        scen="scen/acq_8psk_reset.txt",
+        build="large",
+        seed=8,
+        tready="always",
+        # ACQ keeps its reset value, whose FLL gain is twice the 8PSK design. Every channel
+        # must read LOCK in STATUS at symbol 2,000 and lock by then in the model. The
+        # frequency loops of the RTL and the model often part at this gain, so the two
+        # may lock a few frames apart.
+        gen_args=["--lock-read", "2000"],
+        check_args=["--lock-by", "2000", "--lock-read", "--parted-acquisition"],
+        ci=True,
+    ),
+    dict(
         name="8psk_phases",
         scen="scen/8psk_phases.txt",
         build="large",
