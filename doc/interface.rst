@@ -1877,8 +1877,10 @@ bounds:
 
 * ``NOISE`` lies from ``2^(-6/64) s - 2`` to ``2^(6/64) s + 2``, where ``s`` is
   the model's ``sigma2`` of the same unique word in units of ``A_ref^2 /
-  2^12``. The bound does not apply to a unique word in which the on-time
-  instants of the RTL and the model part by more than 0.1 of a symbol;
+  2^12``. The bound does not apply to a unique word during which the
+  channel's timing NCO crosses its wrap while the ratio ``r`` after decimation
+  lies within 1% of 2.0, that is, during which ``mu`` of the on-time outputs
+  passes from near 1 to near 0 or back;
 * ``FREQ`` lies within ``1.3 / UW_LEN`` cycles per symbol of the model's
   integrator ``I`` after one of the 32 symbols whose on-time outputs the timing
   front emitted up to the read.

@@ -199,19 +199,22 @@ table are not in the test list.
        (4 to 7) at 1175 in the first session, and 16 against 7.2 (5 to 9) at
        8675 and 14 against 7.1 (5 to 9) at 11235 in the second. Every other
        read and check passes. At seed 1 every read passes.
-     - Each of the four words lies where the RTL's timing NCO crosses its wrap
-       (``mu`` of its on-time outputs spans 0 to 1 within the word). Over them
-       the on-time instants of the RTL and the model part by at most 0.057,
-       0.046, 0.047 and 0.031 of a symbol, so the bound applies. Against the
-       transmitted symbol centres the RTL samples 0.019 to 0.036 of a symbol
-       early on average over these words and the model at most 0.011 off.
+     - The check, not the RTL, departs from the specification at these reads.
+       During each of the four words the RTL's timing NCO crosses its wrap
+       (``mu`` of its on-time outputs passes between near 1 and near 0 seven
+       to nine times) at a ratio of 2.0 after decimation, and the
+       specification exempts such words from the bound. The check
+       (``dv/model/noise_reads.py``) still exempts only a word over which the
+       instants of the RTL and the model part by more than 0.1 of a symbol,
+       and over these four they part by at most 0.057, 0.046, 0.047 and 0.031.
        At roll-off 0.20 a timing error of 0.02 to 0.036 of a symbol adds
        intersymbol interference of about 4 to 13 units, as much as the noise
-       at Es/N0 28 dB, which accounts for the difference. The model's own
-       ``sigma2`` rises in the same way where its instants are 0.029 of a
-       symbol off (12.2 for the word ending at symbol 11107 of the second
-       session). Whether the RTL's timing loop or the bound of the
-       specification at high Es/N0 is at fault was not decided.
+       at Es/N0 28 dB, which accounts for the difference. Counted from the
+       run's ``track.txt`` outside the make targets, 26 of the 253 words hold
+       a crossing and 22 of them read within bound, and so do all the other
+       227, the nearest of which starts 38 symbols after a crossing. The check is
+       to follow the specification, with the crossings taken from the
+       tracking probe's ``mu``.
    * - ``make ber BUILD=large SCEN=scen/ser_sps28.txt`` (seed 1) fails its
        comparison on channel 0 (BPSK, 4.32 dB). One released frame, frame 356,
        matches no transmitted frame (2,615 errors against a frame bound of

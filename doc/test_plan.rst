@@ -628,7 +628,10 @@ For a read out of bound the checker takes the on-time instants of the word's
 ``UW_LEN`` symbols from ``track.txt`` and ``traces.npz``, as the rule for
 parted loops does. When the RTL's and the model's instants lie more than 0.1
 of a symbol apart at one of these symbols, the read is printed as exempt with
-that distance, as the specification allows. Otherwise it fails. A read out of
+that distance. Otherwise it fails. The specification exempts every word
+during which the timing NCO crosses its wrap at a ratio after decimation near 2.0,
+which includes words whose instants part by less, and the checker does not
+yet follow it (see the known issues). A read out of
 bound also fails when the run has no probe trace or the probe lacks a symbol
 of the word, and a read missing from ``apb_reads.txt`` fails. The tests that
 use these modules therefore set ``track=True``. Over the unique words that
