@@ -500,7 +500,13 @@ power, ``M`` being 2, 4 or 8::
 The discriminator is formed as ``r = u_j conj(u_{j-1})`` and ``e_j = 2 Re(r)
 Im(r)``, where ``u_j = (y_j / A_ref)^(M/2)`` comes from successive complex
 squarings. Each square and ``r`` are held to +-32 in each component, and
-``e_j`` to +-32, so one large sample cannot throw the integrator far. For an
+``e_j`` is held to +-32 for BPSK and QPSK and to +-4 for 8PSK, so one large
+sample cannot throw the integrator far. The tighter hold of 8PSK is needed
+because its discriminator pulls towards a false point at 1/8 of the symbol
+rate once the integrator lies more than 1/16 from the carrier. The first
+outputs after the acquired mark come before the timing loop has settled, at
+amplitudes far from ``A_ref``, and with a hold of +-32 at the reset
+``FLL_GAIN`` a few of them can carry the integrator past 1/16. For an
 output ``y_j`` that is not marked as acquired, ``e_j`` is 0, so the integrator
 holds its start value of 0 until the symbol gain has acquired.
 

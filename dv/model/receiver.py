@@ -163,6 +163,7 @@ def gardner_error(mid, previous, current):
 
 
 POWER_LIMIT = 32.0
+FLL_ERROR_LIMIT = {2: 32.0, 4: 32.0, 8: 4.0}
 
 
 def clamp_complex(value):
@@ -180,7 +181,8 @@ def half_power(y, order):
 
 def fll_error(current, previous, order):
     cross = clamp_complex(half_power(current, order) * half_power(previous, order).conjugate())
-    return min(max(2 * cross.real * cross.imag, -POWER_LIMIT), POWER_LIMIT)
+    limit = FLL_ERROR_LIMIT[order]
+    return min(max(2 * cross.real * cross.imag, -limit), limit)
 
 
 def carrier_error(y, order):
