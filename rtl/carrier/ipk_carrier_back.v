@@ -69,6 +69,10 @@ module ipk_carrier_back #(
     {(EFREQ_SCALED_W - ERR_W + 1) {1'b0}}, {(ERR_W - 1) {1'b1}}
   };
   localparam signed [EFREQ_SCALED_W-1:0] EFREQ_MIN = -EFREQ_MAX - 1;
+  localparam signed [EFREQ_SCALED_W-1:0] EFREQ_8PSK_MAX = {
+    {(EFREQ_SCALED_W - ERR_FRAC - 2) {1'b0}}, {(ERR_FRAC + 2) {1'b1}}
+  };
+  localparam signed [EFREQ_SCALED_W-1:0] EFREQ_8PSK_MIN = -EFREQ_8PSK_MAX - 1;
   localparam [5:0] SHIFT_BIAS = 6'd14;
   localparam signed [ACC_W:0] ACC_MAX = {2'b00, {(ACC_W - 1) {1'b1}}};
   localparam signed [ACC_W:0] ACC_MIN = -ACC_MAX - 1;
@@ -81,7 +85,7 @@ module ipk_carrier_back #(
   reg                              epoch_reg          [           1:DEPTH-1];
   reg         [      SYMNUM_W-1:0] symnum_reg         [        1:WIDE_DEPTH];
   reg         [    RING_IDX_W-1:0] ring_idx_reg       [WIDE_DEPTH+1:DEPTH-1];
-  reg         [               1:0] mod_reg            [                 2:4];
+  reg         [               1:0] mod_reg            [                 2:6];
   reg         [      2*GAIN_W-1:0] cloop_reg          [                 2:5];
   reg         [        GAIN_W+2:0] acq_reg            [                 2:5];
   reg                              mark_reg           [                 1:5];
@@ -157,6 +161,7 @@ module ipk_carrier_back #(
   wire signed [       EFREQ_W-1:0] efreq_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [EFREQ_SCALED_W-1:0] efreq_scaled;
+  wire                             efreq_8psk;
   reg signed  [         ERR_W-1:0] efreq_reg;
   reg signed  [         ERR_W-1:0] ephase_reg         [                 5:7];
 
@@ -276,7 +281,7 @@ module ipk_carrier_back #(
     mod_reg[2]   <= cfg_mod;
     cloop_reg[2] <= cfg_cloop;
     acq_reg[2]   <= cfg_acq;
-    for (stage = 3; stage <= 4; stage = stage + 1) begin
+    for (stage = 3; stage <= 6; stage = stage + 1) begin
       mod_reg[stage] <= mod_reg[stage-1];
     end
     for (stage = 3; stage <= 5; stage = stage + 1) begin
@@ -465,8 +470,18 @@ module ipk_carrier_back #(
   assign efreq_full   = cross_re * cross_im + EFREQ_HALF;
   assign efreq_scaled = efreq_full[EFREQ_W-1:EFREQ_SHIFT];
 
+  // Hold the error to +-4 for 8PSK and to +-32 otherwise. A wider 8PSK hold
+  // lets the outputs far from A_ref that follow the acquired mark walk the
+  // integrator past the unstable point at 1/16 of the symbol rate, and the
+  // loop then settles at the false lock point near 1/8.
+  assign efreq_8psk   = (mod_reg[6] == MOD_8PSK);
+
   always @(posedge clk) begin
-    if (efreq_scaled > EFREQ_MAX) begin
+    if (efreq_8psk && (efreq_scaled > EFREQ_8PSK_MAX)) begin
+      efreq_reg <= EFREQ_8PSK_MAX[ERR_W-1:0];
+    end else if (efreq_8psk && (efreq_scaled < EFREQ_8PSK_MIN)) begin
+      efreq_reg <= EFREQ_8PSK_MIN[ERR_W-1:0];
+    end else if (efreq_scaled > EFREQ_MAX) begin
       efreq_reg <= EFREQ_MAX[ERR_W-1:0];
     end else if (efreq_scaled < EFREQ_MIN) begin
       efreq_reg <= EFREQ_MIN[ERR_W-1:0];

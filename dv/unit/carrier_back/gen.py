@@ -17,6 +17,16 @@ START = 40
 RING_LATENCY = 10
 LARGE = 1024
 LIMIT = 32.0
+ERROR_LIMIT = {2: 32.0, 4: 32.0, 8: 4.0}
+# Frequency-mode outputs at and above A_ref on channels of their own, after the
+# main stimulus: channel, M and the range of the output amplitude in A_ref. The
+# BPSK and QPSK ranges contain the 8PSK one and go on up to where their detector
+# outputs pass 4 as well. The 8PSK range ends low because the rounding error of
+# the RTL's squares grows with the level and would exceed the step tolerance.
+STRONG = {1: (8, 0.95, 1.22), 2: (2, 0.95, 1.85), 4: (4, 0.95, 1.85)}
+STRONG_CYCLES = 700
+STRONG_ESN0 = 25
+STRONG_MIN_COUNT = 20
 
 
 def gain(field, boost=0):
@@ -34,6 +44,12 @@ def half_power(y, order):
     return u
 
 
+def freq_error(y, prev, order):
+    """Delay-and-multiply output before its own hold, with each square and r held."""
+    r = clamp(half_power(y, order) * np.conj(half_power(prev, order)))
+    return 2 * r.real * r.imag
+
+
 class Loop:
     """Carrier back from the specification, in floating point."""
 
@@ -46,9 +62,10 @@ class Loop:
 
     def detect(self, y):
         if self.mode == CM_FREQ:
-            # u = (y / A_ref)^(M/2) by squarings, each square, r and e held to +-32
-            r = clamp(half_power(y, self.m) * np.conj(half_power(self.prev, self.m)))
-            return min(max(2 * r.real * r.imag, -LIMIT), LIMIT)
+            # u = (y / A_ref)^(M/2) by squarings, each square and r held to +-32,
+            # e to +-4 for 8PSK and +-32 otherwise
+            limit = ERROR_LIMIT[self.m]
+            return min(max(freq_error(y, self.prev, self.m), -limit), limit)
         pts = np.exp(2j * np.pi * np.arange(self.m) / self.m)
         d = pts[np.argmax((y * np.conj(pts)).real)]
         return (y * np.conj(d)).imag / A_REF
@@ -73,6 +90,66 @@ class Loop:
             self.integ += gain(self.cloop >> 16, 2 * b) * e
         self.prev = y
         self.out.append((j, f, self.mode))
+
+
+def strong_case():
+    """Slots of the strong channels, which stay in frequency mode, and their
+    expected ring writes."""
+    rng = np.random.default_rng(5151)
+    loops = {ch: Loop(m) for ch, (m, _, _) in STRONG.items()}
+    sym = {ch: 0 for ch in STRONG}
+    phase = {ch: rng.random() for ch in STRONG}
+    prev = {ch: 0j for ch in STRONG}
+    between = {ch: 0 for ch in STRONG}
+    beyond = {ch: 0 for ch in STRONG}
+    rows, expect = [], []
+    last = None
+    sigma = A_REF * np.sqrt(10 ** (-STRONG_ESN0 / 10) / 2)
+    for _ in range(STRONG_CYCLES):
+        r = [0] * 18
+        ch = int(rng.choice(list(STRONG)))
+        if ch == last or rng.random() < 0.07:
+            ch = None
+        if ch is not None:
+            m, low, high = STRONG[ch]
+            j = sym[ch]
+            ontime = int(rng.random() > 0.1)
+
+            # Turn the carrier by 1/(4M) cycle, so that the M-th power turns by
+            # a quarter cycle and |e_j| comes close to its bound. The turn goes
+            # against the integrator's sign to keep it well inside +-1/2.
+            if ontime:
+                phase[ch] += (-1.0 if loops[ch].integ > 0 else 1.0) / (4 * m)
+            amplitude = rng.uniform(low, high)
+            point = rng.integers(0, m)
+            y = amplitude * A_REF * np.exp(2j * np.pi * (point / m + phase[ch]))
+            y += sigma * (rng.standard_normal() + 1j * rng.standard_normal())
+            # Keep every output below twice A_ref
+            yi = int(np.clip(np.round(y.real), -LARGE, LARGE - 1))
+            yq = int(np.clip(np.round(y.imag), -LARGE, LARGE - 1))
+            acquired = j >= 30
+            r[0:7] = [1, ch, 0, ontime + 2 * int(ontime and acquired), yi, yq, j & 0xFFFF]
+
+            # Count the detector outputs between the 8PSK hold and the wide one
+            if ontime:
+                y = complex(yi, yq)
+                if acquired:
+                    e = abs(freq_error(y, prev[ch], m))
+                    between[ch] += int(4.0 < e < 32.0)
+                    beyond[ch] += int(e >= 32.0)
+                loops[ch].step(j, y, acquired)
+                expect.append((ch, 0, j & 15, loops[ch].out[-1][1], CM_FREQ))
+                prev[ch] = y
+                sym[ch] += 1
+        last = ch
+        rows.append(r)
+
+    for ch, (m, _, _) in STRONG.items():
+        print("  strong ch %d, M %d: %d detector outputs between 4 and 32 in magnitude, %d beyond,"
+              " final F %.5f" % (ch, m, between[ch], beyond[ch], loops[ch].out[-1][1]))
+        if between[ch] < STRONG_MIN_COUNT:
+            sys.exit("carrier_back gen: too few detector outputs between 4 and 32 on ch %d" % ch)
+    return rows, expect
 
 
 def main():
@@ -104,6 +181,8 @@ def main():
     cfg = []
     for ch, (m, _, _) in chans.items():
         cfg += [(ch, 1, 0x3300 | mods[m]), (ch, 7, cloops[ch]), (ch, 8, ACQ)]
+    for ch, (m, _, _) in STRONG.items():
+        cfg += [(ch, 1, 0x3300 | mods[m]), (ch, 7, CLOOP), (ch, 8, ACQ)]
 
     rows, expect = [], []
     fed = {}
@@ -191,13 +270,18 @@ def main():
 
     if len(posted) != len(posts):
         sys.exit("carrier_back gen: %d posts never made" % (len(posts) - len(posted)))
+
+    # Append the strong channels once the other channels are idle
+    strong_rows, strong_expect = strong_case()
+    rows += strong_rows
+    expect += strong_expect
     with open(f"{OUT}/slots.txt", "w") as f:
         for r in rows:
             f.write(" ".join(str(v) for v in r) + "\n")
     with open(f"{OUT}/expect.txt", "w") as f:
         for ch, sess, idx, freq, mode in expect:
             f.write(f"{ch} {sess} {idx} {int(np.round(freq * 2 ** 24))} {mode}\n")
-    print("carrier_back gen: cycles %d, ring writes expected %d" % (NUM_CYCLES, len(expect)))
+    print("carrier_back gen: cycles %d, ring writes expected %d" % (len(rows), len(expect)))
     print("carrier_back gen: %d on-time outputs held, %d beyond twice A_ref" % (held_count, large_count))
     if held_count == 0 or large_count == 0:
         sys.exit("carrier_back gen: no level hold or large output in the stimulus")
