@@ -185,7 +185,6 @@ def main():
         cfg += [(ch, 1, 0x3300 | mods[m]), (ch, 7, CLOOP), (ch, 8, ACQ)]
 
     rows, expect = [], []
-    fed = {}
     held_count = large_count = 0
     last = None
     in_second = False
