@@ -15,15 +15,14 @@ Features not yet built
    * - Item
      - Reason
    * - A layout of every unit but the demapper, the output unit, the
-       decimator and the timing back. The timing front, the matched filter's
-       parts (``rrc_fold``, ``rrc_rail``, ``symbol_gain``), the ingress,
-       control, carrier front, carrier back and frame sync have not been laid
-       out. A run of ``rrc_filter`` before its split was stopped in placement,
-       because it synthesized to 64,467 cells. ``make pnr UNIT=symbol_gain``
-       stopped in global routing with congestion (GRT-0116, total overflow
-       1,654) at the core utilization of 40%, and a run at 25%, set in a copy
-       of ``syn/config.mk``, was still in detailed routing at the end of the
-       session, as was ``make pnr UNIT=rrc_fold``.
+       decimator, the timing back and ``rrc_fold``. The timing front, the
+       matched filter's other parts (``rrc_rail``, ``symbol_gain``), the
+       ingress, control, carrier front, carrier back and frame sync have not
+       been laid out. A run of ``rrc_filter`` before its split was stopped in
+       placement, because it synthesized to 64,467 cells. ``make pnr
+       UNIT=symbol_gain`` stopped in global routing with congestion
+       (GRT-0116, total overflow 1,654) at the core utilization of 40%, and a
+       run at 25%, set in a copy of ``syn/config.mk``, did not finish.
      - A layout of 26,000 to 57,000 cells takes two to three hours on the
        shared machine, and only two fit in its memory at once.
    * - A split of the frame sync (65,432 cells) into parts that can be laid
@@ -130,11 +129,13 @@ Missed targets
    * - Cell count of about 55,000 and 70 register-file tiles expected by the
        architecture. 368,721 cells and 112 tiles (``make synth``).
      - The multipliers are not yet shared or narrowed.
-   * - Timing at 333 MHz after layout. The demapper, the output unit and the
-       decimator meet it at both corners (``make pnr UNIT=demapper``, ``make
-       pnr UNIT=output``, ``make pnr UNIT=decimator``). No other unit has been
-       laid out, and the new frame sync paths of the carrier handover and the
-       frame-position move have not been through synthesis.
+   * - Timing at 333 MHz after layout. The demapper, the output unit, the
+       decimator, the timing back and ``rrc_fold`` meet it at both corners
+       (``make pnr UNIT=demapper``, ``make pnr UNIT=output``, ``make pnr
+       UNIT=decimator``, ``make pnr UNIT=timing_back``, ``make pnr
+       UNIT=rrc_fold``). No other unit has been laid out, and the new frame
+       sync paths of the carrier handover and the frame-position move have not
+       been through synthesis.
      - See the features not yet built.
 
 Failing tests
