@@ -500,7 +500,13 @@ power, ``M`` being 2, 4 or 8::
 The discriminator is formed as ``r = u_j conj(u_{j-1})`` and ``e_j = 2 Re(r)
 Im(r)``, where ``u_j = (y_j / A_ref)^(M/2)`` comes from successive complex
 squarings. Each square and ``r`` are held to +-32 in each component, and
-``e_j`` to +-32, so one large sample cannot throw the integrator far. For an
+``e_j`` is held to +-32 for BPSK and QPSK and to +-4 for 8PSK, so one large
+sample cannot throw the integrator far. The tighter hold of 8PSK is needed
+because its discriminator pulls towards a false point at 1/8 of the symbol
+rate once the integrator lies more than 1/16 from the carrier. The first
+outputs after the acquired mark come before the timing loop has settled, at
+amplitudes far from ``A_ref``, and with a hold of +-32 at the reset
+``FLL_GAIN`` a few of them can carry the integrator past 1/16. For an
 output ``y_j`` that is not marked as acquired, ``e_j`` is 0, so the integrator
 holds its start value of 0 until the symbol gain has acquired.
 
@@ -1877,8 +1883,10 @@ bounds:
 
 * ``NOISE`` lies from ``2^(-6/64) s - 2`` to ``2^(6/64) s + 2``, where ``s`` is
   the model's ``sigma2`` of the same unique word in units of ``A_ref^2 /
-  2^12``. The bound does not apply to a unique word in which the on-time
-  instants of the RTL and the model part by more than 0.1 of a symbol;
+  2^12``. The bound does not apply to a unique word during which the
+  channel's timing NCO crosses its wrap while the ratio ``r`` after decimation
+  lies within 1% of 2.0, that is, during which ``mu`` of the on-time outputs
+  passes from near 1 to near 0 or back;
 * ``FREQ`` lies within ``1.3 / UW_LEN`` cycles per symbol of the model's
   integrator ``I`` after one of the 32 symbols whose on-time outputs the timing
   front emitted up to the read.
