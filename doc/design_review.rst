@@ -18,7 +18,9 @@ specification. Rows R17 to R19 come from a review of the two-frame handover,
 worked through on the specification with an implementation of it in a copy of
 the reference model and a symbol-level simulation. Their fixes are in the
 specification. Rows R20 and R21 come from the same review, and neither is
-caused by the handover. Rows R22 to R25 come from it as well and are fixed.
+caused by the handover. Rows R22 to R25 come from it as well and are fixed. Row
+R26 comes from 8PSK acquisition trials of the RTL and the model and changes
+the frequency loop.
 
 .. list-table::
    :header-rows: 1
@@ -537,6 +539,23 @@ caused by the handover. Rows R22 to R25 come from it as well and are fixed.
        and withholds its frame.
      - Unit test ``frame_sync``, a hold after the second refinement word
        followed by a missed unique word.
+   * - R26
+     - 8PSK at Es/N0 13 to 16 dB, offsets within +-0.03 cycles per symbol,
+       ``ACQ`` at its reset value. The outputs right after the acquired mark
+       come before the timing loop has settled, ``e_j`` often reaches its
+       hold of +-32, and each such output moves the integrator by about
+       0.0099 cycles per symbol. A few of them carry it past 1/16, and the
+       eighth-power discriminator then pulls it to its false point near 1/8.
+       The search never hits and the channel stays in SEARCH.
+     - Hang of the channel
+     - ``e_j`` is held to +-4 for 8PSK, and to +-32 for BPSK and QPSK as
+       before.
+     - Top-level test ``acq_8psk_reset`` (two of its 64 channels never lock
+       before the fix), unit test ``carrier_back`` (8PSK outputs with ``e_j``
+       between 4 and 32), and ``python3 -m dv.model.acq --mod 8psk --esn0 13
+       --cfo-max 0.03 --sps 2.5 --frame 128 --uw 32 --trials 100 --sets 4
+       --fll-loop 0.0155`` (5 of 400 trials never lock before the fix, none
+       after).
    * - S1
      - ``UW_LEN`` 16 with the reset pattern and ``SEARCH_TH``, after a
        one-symbol timing slip in LOCK. The hard metric passes the search

@@ -2026,6 +2026,10 @@ event or a global setting. ``#`` starts a comment.
    * - ``llr_shift``, ``miss``
      - 3, 3
      - ``LLR_SHIFT`` and ``MISS_LIMIT``
+   * - ``acq``
+     - from the loop gains
+     - ``reset`` leaves ``ACQ`` at its reset value, and a number is written to
+       ``ACQ`` whole
    * - ``slip``
      - none
      - Jump of the transmitted carrier phase in degrees, ``at`` lines only
