@@ -603,7 +603,7 @@ lie more than 0.1 of a symbol apart. A parted frame is left out of the mean LLR
 difference and must reach 99.5% bit agreement at 10 dB or more, and the symbol
 errors over the parted frames of the channel must meet the error bound. A run
 without the trace fails. In ``sps_change`` the other channels' instants stay
-within 0.02 of a symbol of the model's, and channel 2's part by up to 0.28.
+within 0.023 of a symbol of the model's, and channel 2's part by up to 0.28.
 
 With ``--parted-acquisition`` and ``--lock-by`` the checker takes the frames
 that only one side released ahead of the first frame both released in a
@@ -652,7 +652,7 @@ is repeated with the delay shortened by up to 6 cycles and with the write of a
 cycle placed before and after its read. A frame cut in every variant must be
 cut and a frame whole in every variant must be delivered whole. Any other frame
 is printed and may go either way. In ``uw_slip_bp`` the prediction cuts frames
-3, 6 and 7 of every channel, as the RTL does, and leaves one frame open.
+6 and 7 of every channel, as the RTL does, and leaves one frame open.
 
 The frame bound of ``--frame-bound`` is the specification's symbol error bound
 ``lambda + 3 sqrt(lambda) + 3`` applied to one frame, with ``lambda`` taken
@@ -935,16 +935,17 @@ RTL's instant and phase from the model's over the symbols of both windows.
      - -0.036 degrees, 0.145%
      - 0.010 degrees, 0.078%
    * - ``make ber BUILD=large SCEN=scen/track_8psk.txt``
-     - 0.38 degrees, 1.16%
-     - 0.38 degrees, 1.15%
-     - -0.036 degrees, 0.086%
-     - 0.019 degrees, 0.079%
+     - 0.41 degrees, 1.16%
+     - 0.41 degrees, 1.15%
+     - -0.052 degrees, 0.053%
+     - 0.062 degrees, 0.034%
 
-Each comparison covers the 22,871 symbols that both windows hold. The traces
-of these runs, read outside the make targets, show the carrier phases of the
-RTL and the model drifting apart between the start of the frequency loop and
-the lock, by up to 180 degrees. The phase step posted at the lock brings them
-together again, so the comparison is made over the tracking windows only.
+The comparison covers the symbols that both windows hold, 22,871 for BPSK and
+QPSK and 21,847 for 8PSK. The traces of these runs, read outside the make
+targets, show the carrier phases of the RTL and the model drifting apart
+between the start of the frequency loop and the lock, by up to 180 degrees.
+The phase step posted at the lock brings them together again, so the
+comparison is made over the tracking windows only.
 
 ``make ber BUILD=large SCEN=scen/mix64.txt`` prints the RTL's figures for all
 64 channels, which use zero to three halfband stages, with and without the

@@ -107,14 +107,14 @@ in ten of its 15 older sets (see the known issues).
 | Coverage of the unit tests and the small build's top-level tests | 100% of 410 statement blocks and 90.5% of 804 branch arms of `rtl/`; 44 of 44 cover points hit. The two tests listed as failing are left out | `make coverage` after `make test` |
 | One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.04e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.10 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
 | The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 44 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.13 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
-| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 25 model frames each, lock at symbol 1,070, 100% and 99.99% bit agreement, 0.26 and 0.11 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
+| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 25 and 23 model frames, lock at symbol 1,070 and 2,094, 100% and 99.99% bit agreement, 0.26 and 0.10 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
 | One QPSK channel at -45 and at -3 dBFS | Lock at about symbol 1,067 and 2,091 (model 1,070 and 2,094, bound 3,000), `AGC_GAIN` within 8 steps of 1/64 of the model's gain | `make sim BUILD=large TEST=level_low SEED=45`, `make sim BUILD=large TEST=level_high SEED=3` |
 | The same channel stepped from -35 to -5 dBFS in LOCK and back, with the loops held while the symbol level is off | Stays in LOCK, all 25 model frames delivered, 99.94% bit agreement and 0.13 steps mean LLR difference | `make sim BUILD=large TEST=input_step_30db SEED=30` |
 | Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 170,414 of 170,414 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
 | A locked channel disabled and enabled again | Reacquires and releases exactly the reference model's 48 frames | `make sim BUILD=large TEST=qpsk_reenable SEED=21` |
 | Commits held in LOCK and applied at the next unique word | Two commits of `LLR_SHIFT` and `MISS_LIMIT` on one channel: all 44 model frames, 100% bit agreement. Four commits written in mid-frame, at a unique-word end and one cycle after it: the new fields start at exactly the model's symbols, with `COMMIT_PENDING` and 8 refused writes as specified | `make sim BUILD=large TEST=commit_lock SEED=21`, `make sim BUILD=small TEST=commit_uw SEED=23` |
 | A commit of `SPS` (2.00 to 2.0004) in LOCK, with a new session at the switch beat | All model frames of both channels delivered, 100% bit agreement, and the channel's 928 output beats from switch beat 5,331 on bit-identical to a clean start of the channel at that beat | `make sim BUILD=small TEST=commit_sps SEED=33` |
-| Modulation change in LOCK, 8PSK to QPSK, QPSK to BPSK and QPSK to 8PSK, from every ambiguity (16 channels) | 34,944 of 34,944 symbols delivered, every frame within the error bound of one frame | `make sim BUILD=large TEST=mod_change SEED=51` |
+| Modulation change in LOCK, 8PSK to QPSK, QPSK to BPSK and QPSK to 8PSK, from every ambiguity (16 channels) | 35,840 of 35,840 symbols delivered, every frame within the error bound of one frame | `make sim BUILD=large TEST=mod_change SEED=51` |
 | Cycle slips of 45 degrees (8PSK) and 90 degrees (QPSK) before, inside and after a unique word | Every slip flagged on exactly the expected frame and counted once in `SLIPS`, 17,155 of 17,155 symbols delivered | `make sim BUILD=small TEST=uw_slip SEED=11` |
 | Bursts of one channel in consecutive cycles among 25 channels at full rate | Every second beat of a burst discarded, counted in `IN_DISCARDED` and raised as a `SPACING` event; every channel's output bit-identical to the same run without the extra beats | `make sim BUILD=large TEST=input_spacing SEED=91` |
 | Seven sessions at switch beats in consecutive cycles with an APB restart of another channel among them, and 17 or more restarts and sessions within 256 cycles | The restart waits for the switch beats and its new session is bit-identical to a clean start; `RESTART_BUSY` and the 256-cycle rule hold for every channel | `make sim BUILD=small TEST=restart_bus SEED=71`, `make sim BUILD=large TEST=restart_table SEED=73` |
@@ -136,7 +136,7 @@ in ten of its 15 older sets (see the known issues).
 | Target 2 on about 22,000 symbols per point at 2.0, 3.7 and 7.98 samples per symbol and 8PSK at 15.9 | Every point within the statistical bound of the short test, with losses of 0.22 to 0.44 dB over 21,952 to 23,807 symbols | `make sim BUILD=large TEST=ser_short SEED=1` |
 | Target 3 on the RTL with the carrier handover, QPSK at 6 dB, offsets over plus and minus 5%, random timing, three acceptance sets of 100 trials at seeds drawn after the design was frozen, each run on to 20 frames after a lock at symbol 3,000 | -20 dBFS: 100 of 100 lock within 3,000 symbols, none slips or loses lock after lock. -45 dBFS: 99 lock (one at symbol 3,602), one slips once after lock on a wrong turn of the refinement and releases two rotated frames, none loses lock. -3 dBFS: 98 lock (two at symbol 3,350), none slips or loses lock. A second run of each stimulus with reads of `SLIPS` and `LOSSES` gave the same output and the same counts. Every run fails its comparison with the model (see the known issues) | `python3 dv/run.py ber --build large --scen scen/acq50_mid.txt --seed 448001` (and 448051), `acq50_low.txt` at 448101 and 448151, `acq50_high.txt` at 448201 and 448251, counted by `python3 -m dv.model.acq_rtl --dir <run folder>` |
 | Target 3 in the reference model with the carrier handover, the same conditions, 20 frames after lock | Acceptance sets: 97, 99 and 99 of 100 lock at -20, -45 and -3 dBFS. At -20 dBFS 2 trials slip and 1 loses lock after lock, so that set misses the condition after lock. The 15 older sets lock 96 to 100 of 100, and the five from seed 101 meet the condition after lock | `python3 -m dv.model.acq --trials 100 --seed 448001` (and `--seed 448101 --level -45`, `--seed 448201 --level -3`), `python3 -m dv.model.acq --trials 100 --sets 3 --seed 1` at each level |
-| Target 4 on the RTL with the carrier handover | rms phase error 2.05, 0.62 and 0.68 degrees and rms timing error 1.10%, 1.10% and 1.16% for BPSK, QPSK and 8PSK (model 2.08, 0.68 and 0.65 degrees), all within target 4. The window of the report starts two frames after lock and now holds the last frame of the handover. Measured from three frames after lock, outside the make target, the same runs give 0.28, 0.29 and 0.39 degrees | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
+| Target 4 on the RTL with the carrier handover | rms phase error 2.05, 0.62 and 0.41 degrees and rms timing error 1.10%, 1.10% and 1.15% for BPSK, QPSK and 8PSK (model 2.08, 0.68 and 0.41 degrees), all within target 4. The window of the report starts two frames after lock and now holds the last frame of the handover. Measured from three frames after lock, outside the make target, the same runs give 0.28, 0.29 and 0.40 degrees | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Target 4, Es/N0 20 dB, BLT 0.002, on the RTL before the input rule and the restart changes | rms phase error 0.28, 0.29 and 0.38 degrees and rms timing error 1.10%, 1.10% and 1.15% of a symbol for BPSK, QPSK and 8PSK. The reference model gives 0.27, 0.28 and 0.38 degrees and 1.09%, 1.10% and 1.16% on the same runs, and the RTL's sampling instant and carrier phase differ from the model's by at most 0.137% of a symbol and 0.019 degrees rms | `make ber BUILD=large SCEN=scen/track_bpsk.txt` (and `track_qpsk`, `track_8psk`) |
 | Synthesis of the large build at 333 MHz, units kept as modules, on the RTL before the carrier handover, the frame-position move and the splits of the frame sync, the RRC filter, the carrier back's configuration row and the control unit's shadow rows | 368,721 cells (24,884 flip-flops), 112 register-file tiles with 67.0% of their bits used, area 73,178 um2, worst setup slack +764.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair | `make synth` |
 | Synthesis of the small build at 333 MHz, units kept as modules | 383,052 cells (30,169 flip-flops), 52 register-file tiles with 18.1% of their bits used, area 60,762 um2, worst setup slack +678.4 ps at the slow corner with ideal clock and wires, worst hold slack -102.3 ps at the fast corner before clock tree and hold repair, in 28 minutes with 1.5 GB | `bash scripts/synth.sh small` (run by `make xreset` and `make gate`) |
