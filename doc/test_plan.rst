@@ -925,15 +925,15 @@ RTL's instant and phase from the model's over the symbols of both windows.
      - RTL mean errors
      - RTL against model
    * - ``make ber BUILD=large SCEN=scen/track_bpsk.txt``
-     - 0.27 degrees, 1.09%
-     - 0.28 degrees, 1.10%
-     - 0.007 degrees, 0.045%
-     - 0.017 degrees, 0.137%
+     - 2.08 degrees, 1.10%
+     - 2.05 degrees, 1.10%
+     - -0.009 degrees, 0.036%
+     - 0.020 degrees, 0.133%
    * - ``make ber BUILD=large SCEN=scen/track_qpsk.txt``
-     - 0.28 degrees, 1.10%
-     - 0.29 degrees, 1.10%
-     - -0.036 degrees, 0.145%
-     - 0.010 degrees, 0.078%
+     - 0.68 degrees, 1.10%
+     - 0.62 degrees, 1.10%
+     - -0.025 degrees, 0.145%
+     - 0.061 degrees, 0.077%
    * - ``make ber BUILD=large SCEN=scen/track_8psk.txt``
      - 0.41 degrees, 1.16%
      - 0.41 degrees, 1.15%
