@@ -82,7 +82,13 @@ export CORNER = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Spread the symbol gain over a larger core. Its wide ports congest the core
+# edges in global routing at 40% (GRT-0116).
+ifeq ($(IPK_UNIT),symbol_gain)
+export CORE_UTILIZATION = 25
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.55
 
 # Repair hold to 20 ps above the constraint. The repair works on estimated
