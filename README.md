@@ -210,8 +210,8 @@ The table gives the cells after the flow's synthesis step
 | rrc_fold | 3f799e9 | 17,715 | 12 |
 | rrc_rail | 3f799e9 | 24,255 | 0 |
 
-The cell counts include the tiles. `rrc_fold` has been laid out (table
-below), `rrc_rail` has not. The frame sync has no split yet, because its evaluation alone synthesizes to
+The cell counts include the tiles. Both parts have been laid out (table
+below). The frame sync has no split yet, because its evaluation alone synthesizes to
 51,184 cells (see the known issues).
 
 Every unit port is timed as facing a register stage of the
@@ -225,12 +225,13 @@ and BC the fast corner, and a positive worst slack is shown as it is.
 | decimator | 2eda0f7 | 57,477 | 11,497 | 48.0% | +134.7 | +102.7 | +1266.2 | +8.6 (0) | 0 | 0 | 172 min | 14.9 GB | Passes | `make pnr UNIT=decimator` |
 | timing_back | 7de6c0b | 32,797 | 4,662 | 46.0% | +41.8 | +90.8 | +1212.6 | +13.5 (0) | 0 | 0 | 114 min | 9.1 GB | Passes | `make pnr UNIT=timing_back` |
 | rrc_fold | 66a58fc | 30,066 | 6,079 | 48.0% | +870.6 | +113.8 | +1575.1 | +14.3 (0) | 0 | 0 | 57 min | 8.9 GB | Passes | `make pnr UNIT=rrc_fold` |
+| rrc_rail | 881a67d | 26,015 | 3,080 | 43.0% | +251.1 | +160.9 | +1252.4 | +36.7 (0) | 0 | 0 | 21 min | 7.1 GB | Passes | `make pnr UNIT=rrc_rail` |
 
 The cells are standard cells without fill, tap and the register-file tiles
 (8 in the output unit, 21 in the decimator, 4 in the timing back, 12 in
 `rrc_fold`), and the area includes the tiles. The RTL of the decimator, the
-timing back and `rrc_fold` is the same at the commit of this README. The five
-units meet every condition of the layout: every net routed, no router violation, and positive
+timing back and both parts of the RRC filter is the same at the commit of this
+README. The six units and parts meet every condition of the layout: every net routed, no router violation, and positive
 setup and hold slack at both corners. Earlier runs without the hold repair
 margin of 20 ps in `syn/config.mk` missed hold at the fast corner by 7.2 ps
 (demapper) and 18.0 ps (output unit), because the repair works on estimated
@@ -252,7 +253,7 @@ and runs at the top level, but these items stand between it and a release:
 - A timing slip inside a payload, or late in a unique word, still releases one
   frame shifted by a symbol.
 - Only the demapper, the output unit, the decimator, the timing back and the
-  fold part of the RRC filter have a clean layout. The other units have not
+  two parts of the RRC filter have a clean layout. The other units have not
   been laid out, and the frame sync has no split into parts that one layout
   run can take.
 
