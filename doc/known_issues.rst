@@ -164,6 +164,25 @@ table are not in the test list.
        ``python3 dv/run.py ber --build large --scen scen/mixmod64.txt --seed
        65``), against about 0.04% on the other 8PSK channels, so the two count
        errors over slightly different sampling.
+   * - ``acq_8psk_reset_seed9`` (not in continuous integration, ``make sim
+       BUILD=large TEST=acq_8psk_reset_seed9 SEED=9``) fails on channel 15
+       (8PSK, Es/N0 13 dB, roll-off 0.35, 2.24 samples per symbol). Its frame
+       at output symbol 1536 matches no transmitted frame (best 0.65), which
+       gives 132 symbol errors in 2,234 against a bound of 71.9. The model
+       releases the same frame (133 errors, match 0.656), and every other
+       check passes.
+     - The specification's jump test at the unique word. Over the last
+       quarter of the word ending at symbol 2953 the noise turns the quarter
+       by 14.15 degrees, just over the 14.04 of 8PSK, and keeps 0.80 of the
+       amplitude, so a jump at ``J`` = 3 is counted without a slip. ``A`` and
+       ``sigma2`` then come from that quarter alone, and ``sigma2`` comes out
+       4.9 times that of the whole word. The LLR scale falls about 8.6 times,
+       and 70 of the frame's 288 LLRs round to 0. Neither the carrier phase
+       nor the timing of the RTL parts from the model's. In the model runs
+       of seeds 8 to 16 of the same scenario, about 0.25% of the unique words
+       in LOCK give a noise jump, and only this one releases a frame that
+       matches no transmitted frame. Taking ``A`` and ``sigma2`` from the
+       whole word with the jump taken out would avoid it, and is not made.
    * - ``handover_step_frame`` (``make sim BUILD=small TEST=handover_step_frame
        SEED=30``) fails one check, its read of ``UW_MISSES`` on channel 2,
        which reads 1 where the model counts 2. Every other read passes, and
@@ -265,6 +284,10 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - The checker lists only the model frames that match a transmitted
+       frame, so a model frame that matches none is not reported.
+     - A run that shows such a frame in the RTL needs ``meta.json``
+       (``model_unaligned``) to tell whether the model released it too.
    * - The drop check of ``dv/model/check.py`` takes an overflow as certain
        when more than 17 symbols of a channel reach the stalled output, and
        ``dv/model/cuts.py`` models the output as 16-entry FIFOs with no queue.

@@ -182,6 +182,11 @@ Top-level tests
        symbols of the session start in the RTL and the model, and ``STATUS``
        read as LOCK at symbol 2,000 of every channel. A channel that is not
        locked there is named with its ``STATUS`` and ``FREQ``.
+   * - ``acq_8psk_reset_seed9``
+     - ``acq_8psk_reset`` at seed 9. It is not in the continuous-integration
+       list, because channel 15 releases a frame that matches no transmitted
+       frame (see the known issues)
+     - As ``acq_8psk_reset``
    * - ``uw_slip``
      - Three 8PSK channels on every fourth slot at 16 dB, with a slip of 45
        degrees 15 symbols before a unique word, at its quarter boundary 32 and

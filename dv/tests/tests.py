@@ -621,6 +621,20 @@ TESTS = [
         ci=True,
     ),
     dict(
+        name="acq_8psk_reset_seed9",
+        scen="scen/acq_8psk_reset.txt",
+        build="large",
+        seed=9,
+        tready="always",
+        gen_args=["--lock-read", "2000"],
+        check_args=["--lock-by", "2000", "--lock-read", "--parted-acquisition"],
+        ci=False,
+        known_issue="a noise jump found in the last quarter of a unique word inflates sigma2 of channel 15 "
+                    "about fivefold, and the frame after it, also in the model, matches no transmitted frame",
+        known_failures=["check: ch 15: frame at output symbol 1536 matches no transmitted frame (best 0.65)",
+                        "check: ch 15: 132 symbol errors in 2234 symbols, bound 71.9"],
+    ),
+    dict(
         name="8psk_phases",
         scen="scen/8psk_phases.txt",
         build="large",

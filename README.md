@@ -252,6 +252,10 @@ and runs at the top level, but these items stand between it and a release:
   acceptance sets.
 - A timing slip inside a payload, or late in a unique word, still releases one
   frame shifted by a symbol.
+- A noise burst in the last quarter of an 8PSK unique word in LOCK can pass
+  the jump test, and the noise estimate taken from that quarter alone can
+  scale the next frame's LLRs down so far that it matches no transmitted
+  frame (one frame in the model runs of `acq_8psk_reset` at seeds 8 to 16).
 - Only the demapper, the output unit, the decimator, the timing back and the
   two parts of the RRC filter have a clean layout. The other units have not
   been laid out, and the frame sync has no split into parts that one layout
