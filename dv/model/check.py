@@ -15,7 +15,7 @@ from .outputs import (THEORY_MARGIN_DB, error_bound, frame_esn0, load_model, loa
                       prefix_reasons, read_apb_reads, read_rtl, rtl_frames, used_fields)
 from .parted import PARTED_TIMING, instant_gaps, one_sided_frames, one_sided_reasons, parted_frames
 from .scenario import MOD_ORDER
-from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS, FREQ, STATUS
+from .registers import CHANNEL_BASE, CHANNEL_STRIDE, DROP_FRAMES, DROP_SYMBOLS, FREQ, FREQ_UNIT, STATUS
 
 AGREEMENT_MIN = 0.995
 AGREEMENT_ESN0 = 10.0
@@ -28,7 +28,6 @@ STALL_MARGIN = 2000
 FIFO_DEPTH = 16
 STATE_NAMES = ("SEARCH", "VERIFY", "LOCK", "state 3")
 CARRIER_MODES = ("frequency", "phase acquisition", "phase tracking", "hold")
-FREQ_UNIT = 2.0 ** -24
 
 
 class CheckError(Exception):

@@ -5,6 +5,7 @@ import math
 import numpy as np
 
 from dv.model import noise_reads, registers
+from dv.model.registers import FREQ_UNIT
 from dv.model.gen import AGC_READ_TOLERANCE, APPLY_CYCLES, TRANSFER_CYCLES, agc_steps
 from dv.model.receiver import AGC_BLOCK
 
@@ -25,7 +26,6 @@ ZERO_FROM = 24
 ZERO_READS = 4
 ZERO_EVERY = 96
 FREQ_WINDOW = 32
-FREQ_UNIT = 2.0 ** -24
 # FREQ within 1.3 / UW_LEN cycles per symbol of the model
 FREQ_UW = 1.3
 MF_DELAY = 8
