@@ -91,10 +91,15 @@ export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.55
 
-# Repair hold to 20 ps above the constraint. The repair works on estimated
-# wires, and the extracted wires of the final report can leave a path some ps
-# short of the hold constraint at the fast corner.
+# Repair hold to 20 ps above the constraint, and to 50 ps in the symbol gain.
+# The repair works on estimated wires, and the extracted wires of the final
+# report can leave a path some ps short of the hold constraint at the fast
+# corner (8.6 ps in the symbol gain with 20 ps).
+ifeq ($(IPK_UNIT),symbol_gain)
+export HOLD_SLACK_MARGIN = 50
+else
 export HOLD_SLACK_MARGIN = 20
+endif
 
 # Raise the buffer budget of the timing repair after clock tree and global route
 export PRE_CTS_TCL = $(IPK_ROOT)/syn/pnr_repair.tcl
