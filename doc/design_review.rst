@@ -546,7 +546,8 @@ the frequency loop.
        hold of +-32, and each such output moves the integrator by about
        0.0099 cycles per symbol. A few of them carry it past 1/16, and the
        eighth-power discriminator then pulls it to its false point near 1/8.
-       The search never hits and the channel stays in SEARCH.
+       No unique word is found in VERIFY after that, and the channel stays
+       in SEARCH.
      - Hang of the channel
      - ``e_j`` is held to +-4 for 8PSK, and to +-32 for BPSK and QPSK as
        before.

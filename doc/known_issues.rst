@@ -284,6 +284,33 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - An 8PSK channel at a carrier offset near 0.05 cycles per symbol can
+       still settle at the frequency loop's false point near 1/8 and stay in
+       SEARCH. ``python3 -m dv.model.acq --mod 8psk --esn0 25 --cfo-max 0.055
+       --trials 2 --seed 52405 --fll-loop 0.0155`` misses its second trial,
+       with and without the hold of +-4.
+     - In the first hundred or so outputs after the acquired mark, while the
+       timing loop settles, the discriminator's mean can point away from the
+       carrier without any output reaching the hold. Starting the frequency
+       loop 128 outputs after the mark removed these misses in a copy of the
+       model and is not made, because it delays the acquisition of every
+       modulation.
+   * - The hold of +-4 slows the 8PSK frequency loop at low Es/N0, because it
+       clips much of the discriminator's mean there. ``python3 -m dv.model.acq
+       --mod 8psk --esn0 13 --cfo-max 0.055 --trials 2 --seed 63415``, at the
+       FLL gain of the register helper, locks its second trial at symbol
+       4,131, where the hold of +-32 locked it at 1,315.
+     - No target states an 8PSK acquisition range or time. With offsets
+       within +-0.03 cycles per symbol, ``python3 -m dv.model.acq --mod 8psk
+       --esn0 13 --cfo-max 0.03 --sps 2.5 --frame 128 --uw 32 --trials 100
+       --sets 4 --fll-loop 0.0155`` locks all 400 trials, against 395 with
+       the hold of +-32.
+   * - A committed change of ``MODE.MOD`` that takes effect while the carrier
+       is in frequency mode crosses the RTL's first power under the new
+       ``M`` with the previous one stored under the old ``M``, where the
+       model recomputes both under the new ``M``.
+     - Found by reading, not simulated. It affects one discriminator output,
+       which the hold limits.
    * - The checker lists only the model frames that match a transmitted
        frame, so a model frame that matches none is not reported.
      - A run that shows such a frame in the RTL needs ``meta.json``
