@@ -91,12 +91,13 @@ export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.55
 
-# Repair hold to 20 ps above the constraint, and to 50 ps in the symbol gain.
+# Repair hold to 20 ps above the constraint, and to 30 ps in the symbol gain.
 # The repair works on estimated wires, and the extracted wires of the final
 # report can leave a path some ps short of the hold constraint at the fast
-# corner (8.6 ps in the symbol gain with 20 ps).
+# corner (8.6 ps in the symbol gain with 20 ps). With 50 ps the symbol gain's
+# repair runs out of buffers in clock tree synthesis.
 ifeq ($(IPK_UNIT),symbol_gain)
-export HOLD_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 30
 else
 export HOLD_SLACK_MARGIN = 20
 endif
