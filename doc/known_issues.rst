@@ -15,9 +15,10 @@ Features not yet built
    * - Item
      - Reason
    * - A layout of every unit but the demapper, the output unit, the
-       decimator, the timing back, ``rrc_fold`` and ``rrc_rail``. The timing
-       front, the symbol gain, the ingress, control, carrier front, carrier
-       back and frame sync have not been laid out. A run of ``rrc_filter`` before its split was stopped in
+       decimator, the timing back, the ingress, ``rrc_fold`` and
+       ``rrc_rail``. The timing front, control, carrier front, carrier back
+       and frame sync have not been laid out, and the symbol gain has no clean
+       layout. A run of ``rrc_filter`` before its split was stopped in
        placement, because it synthesized to 64,467 cells. ``make pnr
        UNIT=symbol_gain`` stopped in global routing with congestion
        (GRT-0116, total overflow 1,654) at the core utilization of 40%, and a
@@ -129,9 +130,10 @@ Missed targets
        architecture. 368,721 cells and 112 tiles (``make synth``).
      - The multipliers are not yet shared or narrowed.
    * - Timing at 333 MHz after layout. The demapper, the output unit, the
-       decimator, the timing back, ``rrc_fold`` and ``rrc_rail`` meet it at
-       both corners (``make pnr UNIT=demapper``, ``make pnr UNIT=output``,
-       ``make pnr UNIT=decimator``, ``make pnr UNIT=timing_back``, ``make pnr
+       decimator, the timing back, the ingress, ``rrc_fold`` and ``rrc_rail``
+       meet it at both corners (``make pnr UNIT=demapper``, ``make pnr
+       UNIT=output``, ``make pnr UNIT=decimator``, ``make pnr
+       UNIT=timing_back``, ``make pnr UNIT=ingress``, ``make pnr
        UNIT=rrc_fold``, ``make pnr UNIT=rrc_rail``). No other unit has been laid out, and the new frame
        sync paths of the carrier handover and the frame-position move have not
        been through synthesis.

@@ -226,12 +226,14 @@ and BC the fast corner, and a positive worst slack is shown as it is.
 | timing_back | 7de6c0b | 32,797 | 4,662 | 46.0% | +41.8 | +90.8 | +1212.6 | +13.5 (0) | 0 | 0 | 114 min | 9.1 GB | Passes | `make pnr UNIT=timing_back` |
 | rrc_fold | 66a58fc | 30,066 | 6,079 | 48.0% | +870.6 | +113.8 | +1575.1 | +14.3 (0) | 0 | 0 | 57 min | 8.9 GB | Passes | `make pnr UNIT=rrc_fold` |
 | rrc_rail | 881a67d | 26,015 | 3,080 | 43.0% | +251.1 | +160.9 | +1252.4 | +36.7 (0) | 0 | 0 | 21 min | 7.1 GB | Passes | `make pnr UNIT=rrc_rail` |
+| ingress | a564544 | 33,815 | 4,755 | 55.0% | +5.1 | +119.2 | +781.1 | +11.6 (0) | 0 | 0 | 30 min | 8.1 GB | Passes | `make pnr UNIT=ingress` |
 
 The cells are standard cells without fill, tap and the register-file tiles
 (8 in the output unit, 21 in the decimator, 4 in the timing back, 12 in
-`rrc_fold`), and the area includes the tiles. The RTL of the decimator, the
-timing back and both parts of the RRC filter is the same at the commit of this
-README. The six units and parts meet every condition of the layout: every net routed, no router violation, and positive
+`rrc_fold`, 5 in the ingress), and the area includes the tiles. The RTL of
+the decimator, the timing back, both parts of the RRC filter and the ingress
+is the same at the commit of this README. The seven units and parts meet
+every condition of the layout: every net routed, no router violation, and positive
 setup and hold slack at both corners. Earlier runs without the hold repair
 margin of 20 ps in `syn/config.mk` missed hold at the fast corner by 7.2 ps
 (demapper) and 18.0 ps (output unit), because the repair works on estimated
@@ -256,8 +258,8 @@ and runs at the top level, but these items stand between it and a release:
   the jump test, and the noise estimate taken from that quarter alone can
   scale the next frame's LLRs down so far that it matches no transmitted
   frame (one frame in the model runs of `acq_8psk_reset` at seeds 8 to 16).
-- Only the demapper, the output unit, the decimator, the timing back and the
-  two parts of the RRC filter have a clean layout. The other units have not
+- Only the demapper, the output unit, the decimator, the timing back, the
+  ingress and the two parts of the RRC filter have a clean layout. The other units have not
   been laid out, and the frame sync has no split into parts that one layout
   run can take.
 
