@@ -19,10 +19,7 @@ Features not yet built
        ``rrc_rail``. The timing front, control, carrier front, carrier back
        and frame sync have not been laid out, and the symbol gain has no clean
        layout. A run of ``rrc_filter`` before its split was stopped in
-       placement, because it synthesized to 64,467 cells. ``make pnr
-       UNIT=symbol_gain`` stopped in global routing with congestion
-       (GRT-0116, total overflow 1,654) at the core utilization of 40%, and a
-       run at 25%, set in a copy of ``syn/config.mk``, did not finish.
+       placement, because it synthesized to 64,467 cells.
      - A layout of 26,000 to 57,000 cells takes two to three hours on the
        shared machine, and only two fit in its memory at once.
    * - A split of the frame sync (65,432 cells) into parts that can be laid
@@ -129,6 +126,18 @@ Missed targets
    * - Cell count of about 55,000 and 70 register-file tiles expected by the
        architecture. 368,721 cells and 112 tiles (``make synth``).
      - The multipliers are not yet shared or narrowed.
+   * - A clean layout of the symbol gain. Best figure: every net routed, no
+       router violation, setup met at both corners, and hold missed at the
+       fast corner by 1.0 ps on one path (``make pnr UNIT=symbol_gain`` at a
+       core utilization of 25% and a hold repair margin of 30 ps, the settings
+       now in ``syn/config.mk``).
+     - At 40% global routing overflowed (GRT-0116, total overflow 1,654). At
+       25% with the margin of 20 ps hold was missed by 8.6 ps (total -73.9
+       ps), and with 50 ps the repair ran out of buffers in clock tree
+       synthesis (RSZ-0060). The repair works on estimated wires, and the
+       extracted wires of the final report leave the path short. A raised
+       buffer budget with a larger margin, or a hold fix on the routed design,
+       was not tried.
    * - Timing at 333 MHz after layout. The demapper, the output unit, the
        decimator, the timing back, the ingress, ``rrc_fold`` and ``rrc_rail``
        meet it at both corners (``make pnr UNIT=demapper``, ``make pnr

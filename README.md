@@ -227,13 +227,17 @@ and BC the fast corner, and a positive worst slack is shown as it is.
 | rrc_fold | 66a58fc | 30,066 | 6,079 | 48.0% | +870.6 | +113.8 | +1575.1 | +14.3 (0) | 0 | 0 | 57 min | 8.9 GB | Passes | `make pnr UNIT=rrc_fold` |
 | rrc_rail | 881a67d | 26,015 | 3,080 | 43.0% | +251.1 | +160.9 | +1252.4 | +36.7 (0) | 0 | 0 | 21 min | 7.1 GB | Passes | `make pnr UNIT=rrc_rail` |
 | ingress | a564544 | 33,815 | 4,755 | 55.0% | +5.1 | +119.2 | +781.1 | +11.6 (0) | 0 | 0 | 30 min | 8.1 GB | Passes | `make pnr UNIT=ingress` |
+| symbol_gain | 12d6fb1 | 28,753 | 3,490 | 36.0% | +883.0 | +103.8 | +1564.6 | -1.0 (-1.0) | 0 | 0 | 43 min | 7.9 GB | Fails hold at the fast corner | `make pnr UNIT=symbol_gain` |
 
 The cells are standard cells without fill, tap and the register-file tiles
 (8 in the output unit, 21 in the decimator, 4 in the timing back, 12 in
-`rrc_fold`, 5 in the ingress), and the area includes the tiles. The RTL of
+`rrc_fold`, 5 in the ingress, 2 in the symbol gain), and the area includes
+the tiles. The RTL of
 the decimator, the timing back, both parts of the RRC filter and the ingress
-is the same at the commit of this README. The seven units and parts meet
-every condition of the layout: every net routed, no router violation, and positive
+is the same at the commit of this README. The symbol gain runs at a core
+utilization of 25% and a hold repair margin of 30 ps (`syn/config.mk`) and
+misses hold at the fast corner by 1.0 ps on one path (see the known issues).
+The seven other units and parts meet every condition of the layout: every net routed, no router violation, and positive
 setup and hold slack at both corners. Earlier runs without the hold repair
 margin of 20 ps in `syn/config.mk` missed hold at the fast corner by 7.2 ps
 (demapper) and 18.0 ps (output unit), because the repair works on estimated
