@@ -263,9 +263,10 @@ and runs at the top level, but these items stand between it and a release:
   scale the next frame's LLRs down so far that it matches no transmitted
   frame (one frame in the model runs of `acq_8psk_reset` at seeds 8 to 16).
 - Only the demapper, the output unit, the decimator, the timing back, the
-  ingress and the two parts of the RRC filter have a clean layout. The other units have not
-  been laid out, and the frame sync has no split into parts that one layout
-  run can take.
+  ingress and the two parts of the RRC filter have a clean layout. The
+  symbol gain misses hold at the fast corner by 1.0 ps, the timing front,
+  control, carrier front, carrier back and frame sync have not been laid out,
+  and the frame sync has no split into parts that one layout run can take.
 
 ## Known issues
 
