@@ -501,14 +501,21 @@ The discriminator is formed as ``r = u_j conj(u_{j-1})`` and ``e_j = 2 Re(r)
 Im(r)``, where ``u_j = (y_j / A_ref)^(M/2)`` comes from successive complex
 squarings. Each square and ``r`` are held to +-32 in each component, and
 ``e_j`` is held to +-32 for BPSK and QPSK and to +-4 for 8PSK, so one large
-sample cannot throw the integrator far. The tighter hold of 8PSK is needed
-because its discriminator pulls towards a false point at 1/8 of the symbol
-rate once the integrator lies more than 1/16 from the carrier. The first
-outputs after the acquired mark come before the timing loop has settled, at
-amplitudes far from ``A_ref``, and with a hold of +-32 at the reset
-``FLL_GAIN`` a few of them can carry the integrator past 1/16. For an
-output ``y_j`` that is not marked as acquired, ``e_j`` is 0, so the integrator
-holds its start value of 0 until the symbol gain has acquired.
+sample cannot throw the integrator far, and for 8PSK not towards the false
+point below. For an output ``y_j`` that is not marked as acquired, ``e_j`` is
+0, so the integrator holds its start value of 0 until the symbol gain has
+acquired.
+
+For 8PSK, ``e_j`` is also 0 for the first 128 outputs that carry the acquired
+mark, on-time outputs 352 to 479 of the session (symbols 344 to 471). The
+eighth-power discriminator pulls towards a false point at 1/8 of the symbol
+rate once the integrator lies more than 1/16 from the carrier. While the
+timing loop settles after the mark, the amplitudes and timing errors of the
+outputs are far from their final values, and the discriminator's mean over
+them can point away from the carrier. At the reset ``FLL_GAIN``, whose ``K_f
+Kd`` is 2^-6 for 8PSK, that walk can carry the integrator past 1/16 from a
+carrier offset of 0.04 to 0.05 cycles per symbol, so the 8PSK loop starts
+only once the timing loop has settled.
 
 For an output ``y_j`` that carries the level hold or is large (see the symbol
 gain), ``e_j`` is 0 in every mode, so the integrator holds and ``F_j = I_j``.

@@ -164,6 +164,7 @@ def gardner_error(mid, previous, current):
 
 POWER_LIMIT = 32.0
 FLL_ERROR_LIMIT = {2: 32.0, 4: 32.0, 8: 4.0}
+FLL_START = {2: 0, 4: 0, 8: 128}
 
 
 def clamp_complex(value):
@@ -519,7 +520,8 @@ def _run_session(samples, beat_cycles, cfg, commits, agc_switch):
 
         # carrier back
         if carrier_mode == FREQUENCY:
-            e_c = fll_error(yg, prev_on, order) if prev_on is not None and acquired and not carrier_held else 0.0
+            fll_on = q >= ACQUIRED_OUTPUT + FLL_START[order]
+            e_c = fll_error(yg, prev_on, order) if prev_on is not None and fll_on and not carrier_held else 0.0
             f_value = carrier_int
             carrier_int += k_fll * e_c
         elif carrier_mode == HOLD or carrier_held:
