@@ -51,7 +51,7 @@ module ipk_carrier_back #(
   localparam integer ERR_FRAC = 10;
   localparam integer ACC_W = FREQ_W + 16;
   localparam integer GAIN_W = 13;
-  localparam integer MODE_CTX_W = 2 + 2 * POW_W;
+  localparam integer MODE_CTX_W = 3 + 2 * POW_W;
   localparam integer CMD_W = SYMNUM_W + 3;
   localparam integer DEPTH = 11;
   localparam integer WIDE_DEPTH = 4;
@@ -76,6 +76,7 @@ module ipk_carrier_back #(
   localparam [5:0] SHIFT_BIAS = 6'd14;
   localparam signed [ACC_W:0] ACC_MAX = {2'b00, {(ACC_W - 1) {1'b1}}};
   localparam signed [ACC_W:0] ACC_MIN = -ACC_MAX - 1;
+  localparam [SYMNUM_W-1:0] FLL_START_SYMNUM = 16'd472;
 
   integer                          stage;
 
@@ -145,7 +146,10 @@ module ipk_carrier_back #(
   wire                             hold_due;
   wire                             hold_last;
   wire                             post_hold;
+  wire                             fll_started_old;
+  wire                             fll_start_due;
   reg         [               1:0] mode_reg;
+  reg                              fll_started_reg;
   reg                              clear_reg;
   reg                              take_cmd_reg;
   reg                              take_hold_reg;
@@ -167,6 +171,7 @@ module ipk_carrier_back #(
 
   // Gain selection
   wire        [               2:0] c_boost;
+  wire                             fll_open;
   reg         [               7:0] prop_mantissa;
   reg         [               4:0] prop_exponent;
   reg         [               3:0] prop_boost;
@@ -380,7 +385,7 @@ module ipk_carrier_back #(
       .rd_fresh     (unused_mode_fresh),
       .wr_valid     (live5),
       .wr_ch        (ch_reg[5]),
-      .wr_data      ({mode_reg, half_re_reg, half_im_reg}),
+      .wr_data      ({fll_started_reg, mode_reg, half_re_reg, half_im_reg}),
       .restart_valid(restart_valid),
       .restart_ch   (restart_ch)
   );
@@ -416,7 +421,7 @@ module ipk_carrier_back #(
       .restart_ch    (restart_ch)
   );
 
-  assign mode_old     = mode_rd_data[MODE_CTX_W-1-:2];
+  assign mode_old     = mode_rd_data[MODE_CTX_W-2-:2];
   assign half_prev_re = mode_rd_data[2*POW_W-1-:POW_W];
   assign half_prev_im = mode_rd_data[POW_W-1:0];
   assign cmd_symnum   = cmd_data[CMD_W-1-:SYMNUM_W];
@@ -445,6 +450,17 @@ module ipk_carrier_back #(
     take_hold_reg <= hold_due;
     half_re_reg   <= half_re;
     half_im_reg   <= half_im;
+  end
+
+  // Start the 8PSK frequency loop at symbol 472, on-time output 480. The start
+  // is kept in the mode context because the symbol number wraps after 2^16
+  // outputs. The first outputs of a session carry symbols 65528 to 65535, so
+  // the upper half of the number range is left out.
+  assign fll_started_old = mode_rd_data[MODE_CTX_W-1];
+  assign fll_start_due   = !symnum_reg[4][SYMNUM_W-1] && (symnum_reg[4] >= FLL_START_SYMNUM);
+
+  always @(posedge clk) begin
+    fll_started_reg <= fll_started_old || fll_start_due;
   end
 
   assign live5 = valid_reg[5] && (epoch_reg[5] == epoch_vec[ch_reg[5][IDX_W-1:0]]);
@@ -498,7 +514,8 @@ module ipk_carrier_back #(
   end
 
   // Choose gains for the mode; hold keeps the integrator and adds nothing
-  assign c_boost = acq_reg[5][GAIN_W+2-:3];
+  assign c_boost  = acq_reg[5][GAIN_W+2-:3];
+  assign fll_open = mark_reg[5] && (fll_started_reg || (mod_reg[5] != MOD_8PSK));
 
   always @(*) begin
     case (mode_reg)
@@ -506,8 +523,9 @@ module ipk_carrier_back #(
         prop_mantissa = 8'd0;
         prop_exponent = 5'd0;
         prop_boost    = 4'd0;
-        // An output without the acquired mark adds nothing to the integrator
-        int_mantissa  = mark_reg[5] ? acq_reg[5][7:0] : 8'd0;
+        // An output without the acquired mark adds nothing to the integrator,
+        // nor does an 8PSK output before the late start
+        int_mantissa  = fll_open ? acq_reg[5][7:0] : 8'd0;
         int_exponent  = acq_reg[5][12:8];
         int_boost     = 4'd0;
       end
