@@ -9,6 +9,8 @@ module tb_carrier_back;
   localparam real BIAS_TOL = 1.0;
   localparam int BIAS_MIN_CH = 2;
   localparam int CM_FREQ = 0;
+  localparam int SESSIONS = 4;
+  localparam int ERRORS_SHOWN = 4;
 
   typedef struct packed {
     logic [31:0] sess;
@@ -84,6 +86,7 @@ module tb_carrier_back;
   rec_t expect_q[NUM_CH][$];
   int session[NUM_CH];
   int errors;
+  int session_errors[NUM_CH][SESSIONS];
   int checked;
   int worst;
   int worst_step;
@@ -96,10 +99,17 @@ module tb_carrier_back;
   string out_dir;
   int beats_fd = 0;
 
-  task automatic fail(string msg);
+  // Count every error, but print only the first few of each channel and
+  // session, so that one run lists every failing session
+  task automatic fail(int ch, string msg);
+    int sess = (ch < 0) ? 0 : ((session[ch] < SESSIONS) ? session[ch] : SESSIONS - 1);
     errors++;
-    $display("ERROR: %s", msg);
-    if (errors > 20) $fatal(1, "too many errors");
+    if (ch < 0) begin
+      $display("ERROR: %s", msg);
+      return;
+    end
+    session_errors[ch][sess]++;
+    if (session_errors[ch][sess] <= ERRORS_SHOWN) $display("ERROR: %s", msg);
   endtask
 
   // Compare one ring write with the model's loop output for that symbol
@@ -111,7 +121,7 @@ module tb_carrier_back;
     if (beats_fd != 0)
       $fwrite(beats_fd, "%0t %0d %0d %h\n", $time, cring_wr_ch, cring_wr_idx, cring_wr_data);
     if (expect_q[ch].size() == 0) begin
-      fail($sformatf("ch %0d: unexpected ring write", ch));
+      fail(ch, $sformatf("ch %0d: unexpected ring write", ch));
       return;
     end
     want = expect_q[ch].pop_front();
@@ -121,7 +131,7 @@ module tb_carrier_back;
     if (diff > worst) worst = diff;
     if (want.sess != session[ch] || want.idx != cring_wr_idx ||
         diff > ABS_TOL + ((got < 0) ? -got : got) / REL_TOL_DIV) begin
-      fail($sformatf(
+      fail(ch, $sformatf(
            "ch %0d sess %0d idx %0d: got %0d want sess %0d idx %0d freq %0d",
            ch,
            session[ch],
@@ -153,7 +163,7 @@ module tb_carrier_back;
       if (step < 0) step = -step;
       if (step > worst_step) worst_step = step;
       if (step > STEP_TOL)
-        fail($sformatf(
+        fail(ch, $sformatf(
              "ch %0d sess %0d idx %0d mode %0d: step off by %0d LSB",
              ch,
              want.sess,
@@ -185,9 +195,9 @@ module tb_carrier_back;
       if (3.0 * spread > BIAS_TOL) continue;
       held++;
       if (mean > BIAS_TOL || mean < -BIAS_TOL)
-        fail($sformatf("ch %0d: frequency-mode step bias %.3f LSB", c, mean));
+        fail(-1, $sformatf("ch %0d: frequency-mode step bias %.3f LSB", c, mean));
     end
-    if (held < BIAS_MIN_CH) fail($sformatf("frequency-mode bias held on %0d channels only", held));
+    if (held < BIAS_MIN_CH) fail(-1, $sformatf("frequency-mode bias held on %0d channels only", held));
   endtask
 
   initial begin
@@ -226,6 +236,7 @@ module tb_carrier_back;
     {restart_valid, restart_ch, cfg_valid, cfg_ch, cfg_word, cfg_data} = '0;
     {cmode_valid, cmode_ch, cmode_symnum, cmode_mode, cmode_clear} = '0;
     errors = 0;
+    session_errors = '{default: '{default: 0}};
     checked = 0;
     worst = 0;
     worst_step = 0;
@@ -302,9 +313,15 @@ module tb_carrier_back;
     beats_fd = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       if (expect_q[c].size() != 0)
-        fail($sformatf("ch %0d: %0d ring writes missing", c, expect_q[c].size()));
+        fail(-1, $sformatf("ch %0d: %0d ring writes missing", c, expect_q[c].size()));
     end
     check_bias();
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (session_errors[c][s] != 0)
+          $display("carrier_back: ch %0d sess %0d, %0d errors", c, s, session_errors[c][s]);
+      end
+    end
     $display("carrier_back: %0d ring writes checked, worst difference %0d LSB, worst step %0d LSB",
              checked, worst, worst_step);
     if (errors != 0) $fatal(1, "carrier_back: %0d errors", errors);
