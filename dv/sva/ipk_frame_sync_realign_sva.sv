@@ -163,7 +163,7 @@ module ipk_frame_sync_realign_sva #(
 
 endmodule
 
-bind ipk_frame_sync ipk_frame_sync_realign_sva #(
+bind ipk_frame_sync_core ipk_frame_sync_realign_sva #(
     .NUM_CH(NUM_CH)
 ) u_realign_sva (
     .clk          (clk),

@@ -49,16 +49,18 @@ module ipk_frame_sync_slip_sva (
 
 endmodule
 
+// The quarter choice lies in the evaluation and the lock flag in the core, so
+// the checker is bound at the frame sync's top
 bind ipk_frame_sync ipk_frame_sync_slip_sva u_slip_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .locked5     (locked5_reg),
+    .locked5     (u_core.locked5_reg),
     .tail2       (u_eval.tail_reg[2]),
-    .live9       (live9),
-    .uw_end_now  (u_lock.uw_end_now),
-    .state_old   (state_old),
-    .whole9      (whole_vec[ch_reg[9][IDX_W-1:0]]),
-    .row_wr_valid(u_release.row_wr_valid),
-    .row_wr_slip (u_release.slip_counted),
-    .lock_found15(ev15[EV_LOCK_FOUND])
+    .live9       (u_core.live9),
+    .uw_end_now  (u_core.u_lock.uw_end_now),
+    .state_old   (u_core.state_old),
+    .whole9      (u_core.whole_vec[u_core.ch_reg[9][$clog2(NUM_CH)-1:0]]),
+    .row_wr_valid(u_core.u_release.row_wr_valid),
+    .row_wr_slip (u_core.u_release.slip_counted),
+    .lock_found15(u_core.u_release.ev_lock_found)
 );

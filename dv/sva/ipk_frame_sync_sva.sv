@@ -150,7 +150,7 @@ module ipk_frame_sync_sva #(
 
 endmodule
 
-bind ipk_frame_sync ipk_frame_sync_sva #(
+bind ipk_frame_sync_core ipk_frame_sync_sva #(
     .NUM_CH(NUM_CH)
 ) u_sva (
     .clk              (clk),

@@ -1,6 +1,7 @@
 rtl/fsync/ipk_frame_sync_recip.v
 rtl/fsync/ipk_frame_sync_cordic.v
 rtl/fsync/ipk_frame_sync_search.v
+rtl/fsync/ipk_frame_sync_pairs.v
 rtl/fsync/ipk_frame_sync_eval.v
 rtl/fsync/ipk_frame_sync_config.v
 rtl/fsync/ipk_frame_sync_window.v
@@ -15,4 +16,5 @@ rtl/fsync/ipk_frame_sync_step.v
 rtl/fsync/ipk_frame_sync_handover.v
 rtl/fsync/ipk_frame_sync_rings.v
 rtl/fsync/ipk_frame_sync_release.v
+rtl/fsync/ipk_frame_sync_core.v
 rtl/fsync/ipk_frame_sync.v

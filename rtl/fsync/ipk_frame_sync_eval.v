@@ -10,6 +10,8 @@ module ipk_frame_sync_eval (
     input  wire signed [16:0] p2_im,
     input  wire signed [16:0] p3_re,
     input  wire signed [16:0] p3_im,
+    input  wire        [98:0] pair_re,
+    input  wire        [98:0] pair_im,
     input  wire        [29:0] power,
     input  wire        [ 6:0] uw_len,
     input  wire        [ 7:0] verify_th,
@@ -60,8 +62,7 @@ module ipk_frame_sync_eval (
   localparam [NORM_PROD_W-1:0] POWER_NORM_ROUND = (1 << (POWER_SHIFT - 1)) +
       (1 << (POWER_SHIFT + NOISE_FRAC - 1));
   localparam [SQUARE_W-1:0] FLOOR_ROUND = 1 << (FLOOR_SHIFT - 1);
-  localparam integer PROD_W = 32;
-  localparam integer PAIR_W = PROD_W + 1;
+  localparam integer PAIR_W = 33;
   localparam integer DSUM_W = 35;
   localparam integer DSCALE = 10;
   localparam signed [DSUM_W-DSCALE-1:0] D_MAX = 25'sd131071;
@@ -70,16 +71,6 @@ module ipk_frame_sync_eval (
   localparam integer NOISE_INT_W = NOISE_SUM_W - SQUARE_FRAC;
 
   integer                         stage;
-
-  // Shortened quarter sums for the frequency products
-  wire signed [             15:0] q0_re;
-  wire signed [             15:0] q0_im;
-  wire signed [             15:0] q1_re;
-  wire signed [             15:0] q1_im;
-  wire signed [             15:0] q2_re;
-  wire signed [             15:0] q2_im;
-  wire signed [             15:0] q3_re;
-  wire signed [             15:0] q3_im;
 
   reg signed  [             18:0] c_re_reg;
   reg signed  [             18:0] c_im_reg;
@@ -100,9 +91,8 @@ module ipk_frame_sync_eval (
   reg signed  [       CORR_W-1:0] part_re_reg;
   reg signed  [       CORR_W-1:0] part_im_reg;
   reg         [              1:0] tail_reg          [ 2:9];
-  reg signed  [       PROD_W-1:0] prod              [0:11];
-  reg signed  [       PAIR_W-1:0] pair_re_reg       [ 0:2];
-  reg signed  [       PAIR_W-1:0] pair_im_reg       [ 0:2];
+  wire signed [       PAIR_W-1:0] pair_re_sum       [ 0:2];
+  wire signed [       PAIR_W-1:0] pair_im_sum       [ 0:2];
   reg         [             14:0] vtn_reg;
   reg         [             16:0] power13_reg;
   // Rounding drops the low power bits
@@ -198,56 +188,34 @@ module ipk_frame_sync_eval (
   reg signed  [             15:0] phase_term_reg;
   reg signed  [             15:0] c_angle_d11_reg;
 
-  assign q0_re = p0_re[16:1];
-  assign q0_im = p0_im[16:1];
-  assign q1_re = p1_re[16:1];
-  assign q1_im = p1_im[16:1];
-  assign q2_re = p2_re[16:1];
-  assign q2_im = p2_im[16:1];
-  assign q3_re = p3_re[16:1];
-  assign q3_im = p3_im[16:1];
-
-  // Form the quarter-to-quarter products
-  always @(*) begin
-    prod[0]  = q1_re * q0_re;
-    prod[1]  = q1_im * q0_im;
-    prod[2]  = q1_im * q0_re;
-    prod[3]  = q1_re * q0_im;
-    prod[4]  = q2_re * q1_re;
-    prod[5]  = q2_im * q1_im;
-    prod[6]  = q2_im * q1_re;
-    prod[7]  = q2_re * q1_im;
-    prod[8]  = q3_re * q2_re;
-    prod[9]  = q3_im * q2_im;
-    prod[10] = q3_im * q2_re;
-    prod[11] = q3_re * q2_im;
-  end
+  // Unpack the pair sums of the three quarter boundaries
+  genvar boundary;
+  generate
+    for (boundary = 0; boundary < 3; boundary = boundary + 1) begin : g_pair
+      assign pair_re_sum[boundary] = pair_re[boundary*PAIR_W+:PAIR_W];
+      assign pair_im_sum[boundary] = pair_im[boundary*PAIR_W+:PAIR_W];
+    end
+  endgenerate
 
   // Add the three pair sums of each rail
   always @(*) begin
-    d_re_sum = ({{2{pair_re_reg[0][PAIR_W-1]}}, pair_re_reg[0]} +
-                {{2{pair_re_reg[1][PAIR_W-1]}}, pair_re_reg[1]}) +
-               {{2{pair_re_reg[2][PAIR_W-1]}}, pair_re_reg[2]};
-    d_im_sum = ({{2{pair_im_reg[0][PAIR_W-1]}}, pair_im_reg[0]} +
-                {{2{pair_im_reg[1][PAIR_W-1]}}, pair_im_reg[1]}) +
-               {{2{pair_im_reg[2][PAIR_W-1]}}, pair_im_reg[2]};
+    d_re_sum = ({{2{pair_re_sum[0][PAIR_W-1]}}, pair_re_sum[0]} +
+                {{2{pair_re_sum[1][PAIR_W-1]}}, pair_re_sum[1]}) +
+               {{2{pair_re_sum[2][PAIR_W-1]}}, pair_re_sum[2]};
+    d_im_sum = ({{2{pair_im_sum[0][PAIR_W-1]}}, pair_im_sum[0]} +
+                {{2{pair_im_sum[1][PAIR_W-1]}}, pair_im_sum[1]}) +
+               {{2{pair_im_sum[2][PAIR_W-1]}}, pair_im_sum[2]};
   end
 
   // Round the power to 2^8 LSB^2
   assign power_round = {1'b0, power} + POWER_ROUND;
 
-  // Sum the quarters and combine each product pair
+  // Sum the quarters
   always @(posedge clk) begin
     c_re_reg     <= ({{2{p0_re[16]}}, p0_re} + {{2{p1_re[16]}}, p1_re}) +
                     ({{2{p2_re[16]}}, p2_re} + {{2{p3_re[16]}}, p3_re});
     c_im_reg     <= ({{2{p0_im[16]}}, p0_im} + {{2{p1_im[16]}}, p1_im}) +
                     ({{2{p2_im[16]}}, p2_im} + {{2{p3_im[16]}}, p3_im});
-    for (stage = 0; stage < 3; stage = stage + 1) begin
-      pair_re_reg[stage] <= {prod[4*stage][PROD_W-1], prod[4*stage]} +
-          {prod[4*stage+1][PROD_W-1], prod[4*stage+1]};
-      pair_im_reg[stage] <= {prod[4*stage+2][PROD_W-1], prod[4*stage+2]} -
-          {prod[4*stage+3][PROD_W-1], prod[4*stage+3]};
-    end
     tail1_re_reg <= {{2{p1_re[16]}}, p1_re} + ({{2{p2_re[16]}}, p2_re} + {{2{p3_re[16]}}, p3_re});
     tail1_im_reg <= {{2{p1_im[16]}}, p1_im} + ({{2{p2_im[16]}}, p2_im} + {{2{p3_im[16]}}, p3_im});
     tail2_re_reg <= {p2_re[16], p2_re} + {p3_re[16], p3_re};
@@ -270,11 +238,10 @@ module ipk_frame_sync_eval (
     endcase
   end
 
-  genvar boundary;
   generate
     for (boundary = 1; boundary <= 3; boundary = boundary + 1) begin : g_jump
-      assign jump_re[boundary] = {{2{pair_re_reg[boundary-1][PAIR_W-1]}}, pair_re_reg[boundary-1]};
-      assign jump_im[boundary] = {{2{pair_im_reg[boundary-1][PAIR_W-1]}}, pair_im_reg[boundary-1]}
+      assign jump_re[boundary] = {{2{pair_re_sum[boundary-1][PAIR_W-1]}}, pair_re_sum[boundary-1]};
+      assign jump_im[boundary] = {{2{pair_im_sum[boundary-1][PAIR_W-1]}}, pair_im_sum[boundary-1]}
           <<< jump_shift;
       assign jump[boundary] = (jump_im[boundary] > jump_re[boundary]) ||
                               (-jump_im[boundary] > jump_re[boundary]);
