@@ -58,10 +58,10 @@ mutants:
 synth:
 	@bash scripts/synth.sh large
 
-# Units in layout order. The matched filter is laid out in parts, and one
-# layout of the rail stands for both rails.
+# Units in layout order. The matched filter and the frame sync are laid out in
+# parts, and one layout of the rail stands for both rails.
 PNR_UNITS := demapper output timing_back decimator timing_front rrc_fold rrc_rail symbol_gain \
-  carrier_front carrier_back ingress control frame_sync
+  carrier_front carrier_back ingress control frame_sync_core frame_sync_pairs frame_sync_eval
 
 pnr:
 	@bash scripts/pnr.sh $(if $(filter command line,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
