@@ -17,34 +17,17 @@ Features not yet built
    * - A layout of every unit but the demapper, the output unit, the
        decimator, the timing back, the ingress, ``rrc_fold`` and
        ``rrc_rail``. The timing front, control, carrier front, carrier back
-       and frame sync have not been laid out, and the symbol gain has no clean
-       layout. A run of ``rrc_filter`` before its split was stopped in
-       placement, because it synthesized to 64,467 cells.
+       and the three parts of the frame sync (``frame_sync_core``,
+       ``frame_sync_pairs`` and ``frame_sync_eval``) have not been laid out,
+       and the symbol gain has no clean layout. A run of ``rrc_filter`` before
+       its split was stopped in placement, because it synthesized to 64,467
+       cells.
      - A layout of 26,000 to 57,000 cells takes two to three hours on the
-       shared machine, and only two fit in its memory at once.
-   * - A split of the frame sync (65,432 cells) into parts that can be laid
-       out one at a time.
-     - No split into the present sub-modules keeps every part below 40,000
-       cells. The evaluation (``ipk_frame_sync_eval``) alone synthesizes to
-       51,184 cells with the large build's parameters. A synthesis of the frame
-       sync with its sub-modules kept as modules (76,266 cells) gives the
-       evaluation's own logic 39,373 cells, its two CORDICs 8,810 and 8,022,
-       its three reciprocal tables 825, the search 6,753, the window 5,222, the
-       lock, apply, configuration and hit-note blocks 4,542 together, and the
-       frame sync's own logic with its estimate row and two rings 2,719.
-       Neither the evaluation's own logic nor the frame sync's can be laid out
-       without the sub-modules it contains. The evaluation's twelve quarter
-       products and their pair sums, synthesized alone from a copy cut out for
-       the purpose, come to 23,839 cells, so a cut of the evaluation there
-       leaves about 27,000 cells for its rest. All three syntheses ran through
-       the flow outside the make targets, on the RTL before the amplitude and
-       noise estimate were widened. A split needs the evaluation divided
-       into two modules in the RTL and the frame sync's own logic moved into a
-       sub-module, so that its top holds only instances, as the matched
-       filter's does.
-   * - ``make pnr`` without ``UNIT`` still lays out the frame sync whole.
-     - The unit list keeps it until a split exists, though the frame sync is
-       above the size that one layout run can take.
+       shared machine, and only two fit in its memory at once. The frame sync
+       parts synthesize to 32,559, 23,529 and 33,987 cells (see the README,
+       Layout), and ``rrc_fold`` grew from 17,715 cells after synthesis to
+       30,066 after layout, so the core and the evaluation can come out near
+       the 40,000 cells that one run can take.
 
 Missed targets
 ==============
@@ -144,8 +127,8 @@ Missed targets
        UNIT=output``, ``make pnr UNIT=decimator``, ``make pnr
        UNIT=timing_back``, ``make pnr UNIT=ingress``, ``make pnr
        UNIT=rrc_fold``, ``make pnr UNIT=rrc_rail``). No other unit has been laid out, and the new frame
-       sync paths of the carrier handover and the frame-position move have not
-       been through synthesis.
+       sync paths of the carrier handover and the frame-position move have
+       been through the flow's synthesis step of the frame sync parts only.
      - See the features not yet built.
 
 Failing tests
@@ -401,15 +384,22 @@ Weaknesses
        margin of the test at the wrong offsets. A pattern that correlates
        strongly one or two symbols off its position can move the frame timing
        at a miss that no slip caused, and the next unique word moves it back.
-   * - ``ipk_frame_sync.v`` still holds 609 lines of logic, a little past the
-       house limit of about 600, after the release stage and the delay rings
-       moved into ``ipk_frame_sync_release`` and ``ipk_frame_sync_rings``.
-       The shift test and jump confirmation add paths from the context reads
+   * - The shift test and jump confirmation add paths from the context reads
        of the state and estimate rows to their writes that have not been
        timed.
-     - What remains is mostly the wiring of the sub-blocks and the slot
-       pipeline. ``make synth`` has not been run since the shift test was
-       added.
+     - ``make synth`` has not been run since the shift test was added, and
+       the frame sync parts have not been laid out.
+   * - Two signals between the frame sync parts leave ``frame_sync_eval``
+       through logic instead of a register: the noise estimate (floor and
+       limit after the squared amplitude) and the VERIFY phase (an adder). The
+       frame sync ports ``noise_value`` and ``noise_valid`` to the control
+       unit leave through logic as well, as they did before the split. The
+       SDC times every unit port as facing a register stage, so the layout of
+       each part checks its own side of these paths but not the whole path.
+     - A register at these outputs would move the estimates by a cycle
+       against the release stage. The core writes the noise estimate into its
+       estimate row and passes it on to ``noise_value``, and takes the VERIFY
+       phase into the phase step register, each with little logic of its own.
    * - Branch coverage is 90.5% of the arms of ``rtl/``, just above the floor
        of 90%. The frame ROM of the refinement has 62.8% of its 129 arms hit, the handover stage machine 65.7% of 35 and the frame
        sync's CORDIC 53.8% of 13 (``make coverage``).

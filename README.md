@@ -202,6 +202,19 @@ the tap folding, the coefficient sets and the slot fields that travel with
 the sums. `rrc_rail` contains the 17 products and the first adder levels of
 one rail. The I and Q rails are two instances of that module, so one layout
 of `rrc_rail` stands for both. Each part holds every register of its own.
+
+The frame sync is split in the same way, and `ipk_frame_sync` only connects
+`frame_sync_core`, `frame_sync_pairs` and `frame_sync_eval`. The core
+contains the slot pipeline, the configuration row, the accumulation window,
+the search, the lock and realignment state, the apply points and the release
+stage with the carrier handover. `frame_sync_pairs` contains the twelve
+quarter-to-quarter products of the unique word evaluation, cut at their
+existing register of pair sums, and `frame_sync_eval` contains the rest of the
+evaluation with both CORDICs. Every signal between the parts leaves a
+register or the late ring's register file, except the noise estimate and the
+VERIFY phase, which leave the evaluation through logic (see the known
+issues).
+
 The table gives the cells after the flow's synthesis step
 (`make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk IPK_ROOT=$PWD IPK_UNIT=<part> WORK_HOME=<folder> synth`).
 
@@ -209,10 +222,12 @@ The table gives the cells after the flow's synthesis step
 | --- | --- | ---: | ---: |
 | rrc_fold | 3f799e9 | 17,715 | 12 |
 | rrc_rail | 3f799e9 | 24,255 | 0 |
+| frame_sync_core | 18966b8 | 32,559 | 14 |
+| frame_sync_pairs | 18966b8 | 23,529 | 0 |
+| frame_sync_eval | 18966b8 | 33,987 | 0 |
 
-The cell counts include the tiles. Both parts have been laid out (table
-below). The frame sync has no split yet, because its evaluation alone synthesizes to
-51,184 cells (see the known issues).
+The cell counts include the tiles. Both parts of the RRC filter have been
+laid out (table below), and the parts of the frame sync have not.
 
 Every unit port is timed as facing a register stage of the
 neighbouring unit, as the SDC states. Slack is in ps, WC is the slow corner
@@ -264,9 +279,9 @@ and runs at the top level, but these items stand between it and a release:
   frame (one frame in the model runs of `acq_8psk_reset` at seeds 8 to 16).
 - Only the demapper, the output unit, the decimator, the timing back, the
   ingress and the two parts of the RRC filter have a clean layout. The
-  symbol gain misses hold at the fast corner by 1.0 ps, the timing front,
-  control, carrier front, carrier back and frame sync have not been laid out,
-  and the frame sync has no split into parts that one layout run can take.
+  symbol gain misses hold at the fast corner by 1.0 ps, and the timing front,
+  control, carrier front, carrier back and the three parts of the frame sync
+  have not been laid out.
 
 ## Known issues
 
