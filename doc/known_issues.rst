@@ -144,18 +144,6 @@ table are not in the test list.
 
    * - Test
      - Reason
-   * - Unit test ``frame_sync`` (``make unit UNIT=frame_sync``) fails from
-       random initial state at its seed 1, when ``a_one_step`` of the
-       handover checker fires in the first cycle after reset, and passes from
-       all-zero state. The unit has no known-issue mark. The run from random
-       state fails at 18 of the seeds 1 to 30 (``UNIT_SEED``), and failed at
-       16 of them, but not at seed 1, before the frame sync was split.
-     - The event fields carried from cycle 10 to cycle 15 have no reset, so in
-       the first cycle after reset they can hold a VERIFY and a LOCK event
-       together, and the property is not qualified by a live slot. The
-       release stage posts, writes and releases nothing for that slot, since
-       each of those requires ``slot15_live``. Qualifying the property with a live slot, or a reset
-       of the event fields, would remove the failure. Neither is made.
    * - ``mixmod64`` (not in continuous integration, ``make sim BUILD=large
        TEST=mixmod64 SEED=65``) fails the error bound on the four roll-off
        0.05 8PSK channels at 18 dB: channel 14 with 5 symbol errors in 3,035
