@@ -41,9 +41,11 @@ module ipk_frame_sync_handover_sva (
   default disable iff (!rst_n); a_stage_code :
   assert property (slot15_live |-> stage_new <= ST_PULLIN);
 
-  // A slot posts at most one kind of phase step
+  // A live slot posts at most one kind of phase step. The event fields of a
+  // slot that is not live have no reset, and the release stage posts nothing
+  // for it.
   a_one_step :
-  assert property ($onehot0({post_verify, post_refine, post_lock}));
+  assert property (slot15_live |-> $onehot0({post_verify, post_refine, post_lock}));
 
   // The refinement comes only from an unflagged second refinement word
   a_refine_source :
