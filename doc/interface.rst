@@ -506,8 +506,8 @@ point below. For an output ``y_j`` that is not marked as acquired, ``e_j`` is
 0, so the integrator holds its start value of 0 until the symbol gain has
 acquired.
 
-For 8PSK, ``e_j`` is also 0 for the first 128 outputs that carry the acquired
-mark, on-time outputs 352 to 479 of the session (symbols 344 to 471). The
+For 8PSK, ``e_j`` is also 0 for the first 256 outputs that carry the acquired
+mark, on-time outputs 352 to 607 of the session (symbols 344 to 599). The
 eighth-power discriminator pulls towards a false point at 1/8 of the symbol
 rate once the integrator lies more than 1/16 from the carrier. While the
 timing loop settles after the mark, the amplitudes and timing errors of the

@@ -175,7 +175,7 @@ with the same delays in samples and symbols.
   on-time outputs from 352 on are marked as acquired. Before the mark the
   timing back has no update, the frequency-mode integrator holds, and the
   frame sync takes no SEARCH hit. For 8PSK the frequency-mode integrator
-  holds up to on-time output 479 as well.
+  holds up to on-time output 607 as well.
 * The timing back holds ``v_j`` to +-1/32 and its integrator to +-1/16, also
   when there is no update. At roll-off 0.05 the Gardner detector often drives
   ``v_j`` into this limit, and without it the model's timing differs from the

@@ -72,8 +72,8 @@ RAM. Both runs must pass, print the same results and write the same files.
        and hold posts, a frequency integrator that holds for outputs without the
        acquired mark, and both loops held for outputs with the level hold or
        beyond twice ``A_ref``. Sessions from on-time output 0 with interleaved
-       channels hold the 8PSK frequency integrator for outputs 352 to 479 and
-       start it at 480, while BPSK and QPSK start at 352, also across a
+       channels hold the 8PSK frequency integrator for outputs 352 to 607 and
+       start it at 608, while BPSK and QPSK start at 352, also across a
        ``MODE.MOD`` change, a loss of lock back to frequency mode and the wrap
        of the symbol number.
    * - ``frame_sync``

@@ -164,7 +164,7 @@ def gardner_error(mid, previous, current):
 
 POWER_LIMIT = 32.0
 FLL_ERROR_LIMIT = {2: 32.0, 4: 32.0, 8: 4.0}
-FLL_START = {2: 0, 4: 0, 8: 128}
+FLL_START = {2: 0, 4: 0, 8: 256}
 
 
 def clamp_complex(value):

@@ -76,7 +76,7 @@ module ipk_carrier_back #(
   localparam [5:0] SHIFT_BIAS = 6'd14;
   localparam signed [ACC_W:0] ACC_MAX = {2'b00, {(ACC_W - 1) {1'b1}}};
   localparam signed [ACC_W:0] ACC_MIN = -ACC_MAX - 1;
-  localparam [SYMNUM_W-1:0] FLL_START_SYMNUM = 16'd472;
+  localparam [SYMNUM_W-1:0] FLL_START_SYMNUM = 16'd600;
 
   integer                          stage;
 
@@ -452,7 +452,7 @@ module ipk_carrier_back #(
     half_im_reg   <= half_im;
   end
 
-  // Start the 8PSK frequency loop at symbol 472, on-time output 480. The start
+  // Start the 8PSK frequency loop at symbol 600, on-time output 608. The start
   // is kept in the mode context because the symbol number wraps after 2^16
   // outputs. The first outputs of a session carry symbols 65528 to 65535, so
   // the upper half of the number range is left out.

@@ -23,7 +23,7 @@ NUM_CH = 8
 # acquired. The 8PSK frequency loop starts 128 outputs after the mark.
 OUTPUT_LEAD = 8
 ACQUIRED_OUTPUT = 352
-FLL_START = {2: 0, 4: 0, 8: 128}
+FLL_START = {2: 0, 4: 0, 8: 256}
 # Smallest detector output that a step check resolves, 400 ring LSB at the
 # reset FLL gain, with a margin
 ERROR_VISIBLE = 0.1
@@ -45,28 +45,28 @@ MOD_FIELD = {2: 0, 4: 1, 8: 2}
 QUIET_CYCLES = 20
 LATE = {
     # 8PSK late start, then a loss of lock back to frequency mode
-    1: dict(m=8, f0=0.012, esn0=25, start=0, last=1000,
-            posts=[(500, 560, CM_HOLD, 0), (580, 620, CM_ACQ, 0), (700, 760, CM_FREQ, 1)],
-            back=range(476, 484), edges=[479, 480], visible=[(352, 479), (480, 559), (760, 887)]),
-    2: dict(m=4, f0=0.010, esn0=20, start=150, last=700, visible=[(352, 479)]),
-    4: dict(m=2, f0=0.010, esn0=15, start=300, last=700, visible=[(352, 479)]),
+    1: dict(m=8, f0=0.012, esn0=25, start=0, last=1128,
+            posts=[(628, 688, CM_HOLD, 0), (708, 748, CM_ACQ, 0), (828, 888, CM_FREQ, 1)],
+            back=range(604, 612), edges=[607, 608], visible=[(352, 607), (608, 687), (888, 1015)]),
+    2: dict(m=4, f0=0.010, esn0=20, start=150, last=700, visible=[(352, 607)]),
+    4: dict(m=2, f0=0.010, esn0=15, start=300, last=700, visible=[(352, 607)]),
     # MODE.MOD changes inside the gate and after it
     5: dict(m=4, f0=0.012, esn0=25, start=600, last=700, mods=[(420, 8)],
-            back=range(476, 484), edges=[479, 480], visible=[(352, 419), (421, 479)]),
+            back=range(604, 612), edges=[607, 608], visible=[(352, 419), (421, 607)]),
     6: dict(m=8, f0=0.012, esn0=25, start=750, last=700, mods=[(420, 4)],
-            visible=[(352, 419), (421, 479)]),
-    7: dict(m=4, f0=0.010, esn0=20, start=450, last=760, mods=[(560, 8)], visible=[(561, 688)]),
+            visible=[(352, 419), (421, 607)]),
+    7: dict(m=4, f0=0.010, esn0=20, start=450, last=890, mods=[(690, 8)], visible=[(691, 818)]),
 }
 # Two 8PSK sessions taken across the wrap of the symbol number, where symbols
-# 344 to 471 come again at outputs 65888 to 66015
+# 344 to 599 come again at outputs 65888 to 66143
 WRAP_OUTPUT = 65536 + ACQUIRED_OUTPUT
 WRAP = {
-    0: dict(m=8, f0=0.006, esn0=25, start=0, last=WRAP_OUTPUT + 250,
-            posts=[(600, 700, CM_HOLD, 0), (65100, 65300, CM_FREQ, 1)],
-            visible=[(352, 479), (WRAP_OUTPUT, WRAP_OUTPUT + 127)]),
-    3: dict(m=8, f0=-0.005, esn0=25, start=0, last=WRAP_OUTPUT + 250,
-            posts=[(700, 800, CM_HOLD, 0), (65200, 65400, CM_FREQ, 1)],
-            visible=[(352, 479), (WRAP_OUTPUT, WRAP_OUTPUT + 127)]),
+    0: dict(m=8, f0=0.006, esn0=25, start=0, last=WRAP_OUTPUT + 380,
+            posts=[(700, 800, CM_HOLD, 0), (65100, 65300, CM_FREQ, 1)],
+            visible=[(352, 607), (WRAP_OUTPUT, WRAP_OUTPUT + 255)]),
+    3: dict(m=8, f0=-0.005, esn0=25, start=0, last=WRAP_OUTPUT + 380,
+            posts=[(800, 900, CM_HOLD, 0), (65200, 65400, CM_FREQ, 1)],
+            visible=[(352, 607), (WRAP_OUTPUT, WRAP_OUTPUT + 255)]),
 }
 
 
@@ -127,7 +127,7 @@ class Loop:
             f = self.integ
         elif self.mode == CM_FREQ:
             f = self.integ
-            # The 8PSK loop also holds up to output 479
+            # The 8PSK loop also holds up to output 607
             late = FLL_START[self.m] and j + OUTPUT_LEAD < ACQUIRED_OUTPUT + FLL_START[self.m]
             if acquired and not late and not held:
                 self.integ += gain(ACQ) * e
@@ -144,7 +144,7 @@ def strong_case():
     expected ring writes."""
     rng = np.random.default_rng(5151)
     loops = {ch: Loop(m) for ch, (m, _, _) in STRONG.items()}
-    # The 8PSK channel starts at on-time output 480, as if its earlier outputs
+    # The 8PSK channel starts at on-time output 608, as if its earlier outputs
     # had been left out, so its frequency loop runs from the first output
     sym = {ch: 0 for ch in STRONG}
     for ch, (m, _, _) in STRONG.items():
