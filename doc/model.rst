@@ -451,10 +451,12 @@ with a unique word of 32, and the other fields to their reset values::
 loop gain per symbol (``FLL_GAIN`` times the slope of the modulation), and
 ``--frame``, ``--uw``, ``--t-boost``, ``--c-boost``, ``--search-th`` and
 ``--verify-th`` override the other fields. ``--mod`` runs BPSK or 8PSK instead
-of QPSK, with its reset loop gains. ``--sets K`` runs ``K`` sets of
-``--trials`` trials from seeds ``S``, ``S + T``, and so on, each spanning the
-offsets, and judges every set on its own. A run of 100 trials takes about a
-minute with two processes.
+of QPSK, with its reset loop gains. With ``--fll-start N`` the frequency loop
+waits for ``N`` acquired outputs instead of the 128 (8PSK) or 0 (BPSK and
+QPSK) of the specification, so you can compare other start points.
+``--sets K`` runs ``K`` sets of ``--trials`` trials from seeds ``S``,
+``S + T``, and so on, each spanning the offsets, and judges every set on its
+own. A run of 100 trials takes about a minute with two processes.
 
 Every trial line also gives the number of restart words of the carrier
 handover and the released frames that match no transmitted frame (fewer than

@@ -8,7 +8,7 @@ from multiprocessing import Pool
 
 import numpy as np
 
-from . import frames, loops, registers, scenario, schedule, wavegen
+from . import frames, loops, receiver, registers, scenario, schedule, wavegen
 from .receiver import MF_DELAY, PHASE_TRACK, POST_DELAY, run_session
 
 LOCK_LIMIT = 3000
@@ -58,6 +58,8 @@ def run_trial(job):
     index, seed, cfo, settings = job
 
     _words, cfg = trial_config(settings)
+    if settings.fll_start is not None:
+        receiver.FLL_START[cfg.mod_order] = settings.fll_start
 
     # run on for the stated number of frames after a lock at the deadline
     symbols = settings.limit + max(settings.frames_after, cfg.miss_limit + 1) * settings.frame
@@ -156,6 +158,8 @@ def parse_args(argv):
     parser.add_argument("--frames-after", type=int, default=FRAMES_AFTER_LOCK,
                         help="frames run after a lock at the deadline, for slips and losses of lock")
     parser.add_argument("--fll-loop", type=float, help="FLL loop gain per symbol, FLL_GAIN times the QPSK slope")
+    parser.add_argument("--fll-start", type=int,
+                        help="acquired outputs on which the frequency loop waits, instead of the specification's")
     parser.add_argument("--t-boost", type=int)
     parser.add_argument("--c-boost", type=int)
     parser.add_argument("--search-th", type=int)
@@ -165,6 +169,8 @@ def parse_args(argv):
         parser.error("--trials and --sets must be at least 1")
     if not 1 <= args.jobs <= MAX_JOBS:
         parser.error(f"--jobs must be 1 to {MAX_JOBS}")
+    if args.fll_start is not None and args.fll_start < 0:
+        parser.error("--fll-start must not be negative")
     return args
 
 
@@ -175,6 +181,8 @@ def run(args, log=print):
     log(f"acq: FRAME 0x{words['FRAME']:08x} ACQ 0x{words['ACQ']:08x} THRESH 0x{words['THRESH']:08x} "
         f"(FLL loop gain {cfg.fll_gain * loops.FLL_SLOPE[4]:.3e}, T_BOOST {cfg.t_boost}, "
         f"C_BOOST {cfg.c_boost}), lock by symbol {args.limit}")
+    if args.fll_start is not None:
+        log(f"acq: frequency loop starts {args.fll_start} outputs after the acquired mark")
     jobs = [(index, args.seed + index, trial_cfo(index % args.trials, args.trials, args.cfo_max), args)
             for index in range(args.sets * args.trials)]
     began = time.time()
