@@ -452,7 +452,7 @@ loop gain per symbol (``FLL_GAIN`` times the slope of the modulation), and
 ``--frame``, ``--uw``, ``--t-boost``, ``--c-boost``, ``--search-th`` and
 ``--verify-th`` override the other fields. ``--mod`` runs BPSK or 8PSK instead
 of QPSK, with its reset loop gains. With ``--fll-start N`` the frequency loop
-waits for ``N`` acquired outputs instead of the 128 (8PSK) or 0 (BPSK and
+waits for ``N`` acquired outputs instead of the 256 (8PSK) or 0 (BPSK and
 QPSK) of the specification, so you can compare other start points.
 ``--sets K`` runs ``K`` sets of ``--trials`` trials from seeds ``S``,
 ``S + T``, and so on, each spanning the offsets, and judges every set on its
