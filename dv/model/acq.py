@@ -157,7 +157,7 @@ def parse_args(argv):
     parser.add_argument("--uw", type=int, default=32)
     parser.add_argument("--frames-after", type=int, default=FRAMES_AFTER_LOCK,
                         help="frames run after a lock at the deadline, for slips and losses of lock")
-    parser.add_argument("--fll-loop", type=float, help="FLL loop gain per symbol, FLL_GAIN times the QPSK slope")
+    parser.add_argument("--fll-loop", type=float, help="FLL loop gain per symbol, FLL_GAIN times the slope of the modulation")
     parser.add_argument("--fll-start", type=int,
                         help="acquired outputs on which the frequency loop waits, instead of the specification's")
     parser.add_argument("--t-boost", type=int)
@@ -179,7 +179,7 @@ def run(args, log=print):
     log(f"acq: {args.sets} x {args.trials} trials from seed {args.seed}, {args.mod.upper()}, Es/N0 {args.esn0} dB, "
         f"cfo -{args.cfo_max} to +{args.cfo_max}, sps {args.sps}, sto {args.sto} ppm, level {args.level} dBFS")
     log(f"acq: FRAME 0x{words['FRAME']:08x} ACQ 0x{words['ACQ']:08x} THRESH 0x{words['THRESH']:08x} "
-        f"(FLL loop gain {cfg.fll_gain * loops.FLL_SLOPE[4]:.3e}, T_BOOST {cfg.t_boost}, "
+        f"(FLL loop gain {cfg.fll_gain * loops.FLL_SLOPE[cfg.mod_order]:.3e}, T_BOOST {cfg.t_boost}, "
         f"C_BOOST {cfg.c_boost}), lock by symbol {args.limit}")
     if args.fll_start is not None:
         log(f"acq: frequency loop starts {args.fll_start} outputs after the acquired mark")
