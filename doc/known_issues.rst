@@ -664,8 +664,8 @@ Weaknesses
        when the RTL's and the model's timing loops have parted at the NCO wrap.
      - The two can place that output on different decimated samples. It was
        seen once in an earlier run of ``sps_change``.
-   * - The parted-acquisition rule holds only the first session to the lock
-       bound.
+   * - Without ``--every-session`` the parted-acquisition rule holds only
+       the first session to the lock bound.
      - A later session with no common frame stays under the normal rules.
    * - The cut prediction of ``uw_slip_bp`` takes the FIFO write cycle from
        the RTL's shortest port delay and assumes that the arbiter starts at

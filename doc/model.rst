@@ -143,7 +143,11 @@ first session reaches symbol ``N``, in the cycle of the sample from which the
 model forms on-time output ``N + 8``. ``check --lock-read`` fails every channel
 whose ``STATUS`` does not read LOCK there, and names its ``STATUS``, its
 ``FREQ`` and the model's integrator at the same symbol. Pass ``--lock-by N``
-with it, so that the model must also lock by symbol ``N``.
+with it, so that the model must also lock by symbol ``N``. With
+``--every-session`` on both, the reads are placed in every session of a
+channel, each of which must reach symbol ``N``, and the checker holds every
+session to both bounds and names the scenario line and settings of a session
+that is not locked.
 
 What is modelled
 ================

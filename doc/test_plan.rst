@@ -623,7 +623,7 @@ With ``--parted-acquisition`` and ``--lock-by`` the checker takes the frames
 that only one side released ahead of the first frame both released in a
 session. It aligns each with the transmitted frames and holds it to the frame
 bound, and requires both locks within the bound. Sessions other than the first
-are not held to the lock bound.
+are held to the lock bound only with ``--every-session``.
 
 NOISE reads
 -----------

@@ -8,7 +8,7 @@ import sys
 
 import numpy as np
 
-from . import frames, noise_reads, theory
+from . import frames, noise_reads, scenario, theory
 from .cuts import check_cuts, predict_cuts
 from .faults import FLIP_EVERY, TAIL_CUT, corruptions, cut_tail, flip_model_signs, flip_signs
 from .outputs import (THEORY_MARGIN_DB, error_bound, frame_esn0, load_model, load_truth,  # noqa: F401
@@ -249,25 +249,26 @@ def session_firsts(truth, meta, model_by_frame, m_session, released):
     return [tuple(pair) for pair in firsts], owner
 
 
-def lock_delay(truth, meta, frame):
-    """Symbols from the start of the first session to the end of the unique word of frame."""
-    start_beat = meta["sessions"][0]["start_beat"]
+def lock_delay(truth, meta, frame, session=0):
+    """Symbols from the start of a session to the end of the unique word of frame."""
+    start_beat = meta["sessions"][session]["start_beat"]
     uw_end = int(truth.frame_start[frame] + truth.frame_uw[frame] - 1)
     return (truth.centres[min(uw_end, len(truth.centres) - 1)] - start_beat) / meta["sps"]
 
 
-def withheld_frames(truth, meta, model_first, model_lock):
+def withheld_frames(truth, meta, model_first, model_lock, session=0):
     """Frames between the model's lock word and the word before its first released frame."""
     if model_first is None or model_lock is None or model_first < 1:
         return 0
     candidates = range(max(model_first - 16, 0), model_first)
-    lock_frame = min(candidates, key=lambda frame: abs(lock_delay(truth, meta, frame) - model_lock))
+    lock_frame = min(candidates, key=lambda frame: abs(lock_delay(truth, meta, frame, session) - model_lock))
     return model_first - 1 - lock_frame
 
 
 def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, delivery=False,
                   stall=None, overflow=False, lock_by=None, ser_skip=(), drops=None,
-                  frame_llr=False, cut_prediction=None, parted_gaps=None, parted_acquisition=False):
+                  frame_llr=False, cut_prediction=None, parted_gaps=None, parted_acquisition=False,
+                  every_session=False):
     reasons = []
     info = {}
 
@@ -385,22 +386,34 @@ def check_channel(number, truth, beats, rtl, model, meta, allow_drops=False, del
                 and abs(rtl_session_first - model_session_first) > FIRST_FRAME_SLACK:
             reasons.append(f"session {index}: first frame {rtl_session_first}, model {model_session_first}")
 
-    # lock within the bound, for the RTL from the unique word before its first frame
+    # lock within the bound, for the RTL from the unique word before its first frame,
+    # in the first session or in each
     if lock_by is not None:
-        model_lock = meta["sessions"][0]["lock_symbol"] if meta["sessions"] else None
-        if model_lock is None or model_lock > lock_by:
-            reasons.append(f"model lock at symbol {model_lock}, bound {lock_by}")
-        if rtl_first is None or rtl_first < 1:
-            reasons.append(f"RTL lock not seen, bound {lock_by}")
+        if every_session:
+            judged = [(index, pair[0], pair[1]) for index, pair in enumerate(firsts)]
         else:
+            judged = [(0, model_first, rtl_first)]
+        info["rtl_locks"] = []
+        for index, session_model_first, session_rtl_first in judged:
+            where = f"session {index}: " if every_session else ""
+            session = meta["sessions"][index] if index < len(meta["sessions"]) else None
+            model_lock = session["lock_symbol"] if session else None
+            if model_lock is None or model_lock > lock_by:
+                reasons.append(f"{where}model lock at symbol {model_lock}, bound {lock_by}")
+            if session_rtl_first is None or session_rtl_first < 1 or session is None:
+                reasons.append(f"{where}RTL lock not seen, bound {lock_by}")
+                continue
+
             # the handover withholds frames after the lock word, as many in the RTL as in
             # the model, so step back from the first frame by the model's own count
-            withheld = withheld_frames(truth, meta, model_first, model_lock)
-            delay = lock_delay(truth, meta, max(rtl_first - 1 - withheld, 0))
-            info["rtl_lock"] = delay
-            info["withheld_after_lock"] = withheld
+            withheld = withheld_frames(truth, meta, session_model_first, model_lock, index)
+            delay = lock_delay(truth, meta, max(session_rtl_first - 1 - withheld, 0), index)
+            info["rtl_locks"].append((index, delay, model_lock))
+            if index == 0:
+                info["rtl_lock"] = delay
+                info["withheld_after_lock"] = withheld
             if delay > lock_by:
-                reasons.append(f"RTL lock about symbol {delay:.0f}, bound {lock_by}")
+                reasons.append(f"{where}RTL lock about symbol {delay:.0f}, bound {lock_by}")
 
     # frames around a stalled output
     if stall is not None:
@@ -554,28 +567,55 @@ def read_drop_counts(directory, channels):
 
 
 
-def lock_read(number, placed, reads, model_lock):
-    """STATUS and FREQ read where gen --lock-read placed them, as (text, reasons).
-    A channel must read LOCK there, and one that does not is named with both values."""
-    if placed is None:
-        return "", ["no STATUS read placed, run gen with --lock-read"]
-    values = {}
-    for offset in (STATUS, FREQ):
-        addr = CHANNEL_BASE + CHANNEL_STRIDE * number + offset
-        values[offset] = next(((data, error) for _, cycle, address, data, error in reads
-                               if address == addr and cycle >= placed["cycle"]), None)
-    if None in values.values():
-        return "", [f"STATUS or FREQ not read at symbol {placed['symbol']}"]
-    (status, status_error), (freq, freq_error) = values[STATUS], values[FREQ]
-    if status_error or freq_error:
-        return "", [f"STATUS or FREQ read at symbol {placed['symbol']} refused"]
-    state = status & 3
-    freq = (freq - (1 << 32) if freq & (1 << 31) else freq) * FREQ_UNIT
-    text = (f"STATUS {status:08x} ({STATE_NAMES[state]}, carrier {CARRIER_MODES[(status >> 8) & 3]}), "
-            f"FREQ {freq:+.4f} cycles per symbol (model {placed['model_freq']:+.4f})")
-    if state == 2:
-        return text, []
-    return text, [f"not in LOCK at symbol {placed['symbol']}: {text}, model lock at symbol {model_lock}"]
+def session_settings(scen, number, access):
+    """Scenario line and settings in force at the start of a session of a channel."""
+    ch = scen.channel_at(number, access)
+    lines = [event.line for event in scen.events
+             if event.channel == number and event.fields and event.cycle <= access]
+    line = lines[-1] if lines else scen.channels[number].line
+    return (f"scenario line {line}: sps={ch.sps:.2f} rolloff={ch.rolloff:.2f} cfo={ch.cfo:+.4f} "
+            f"sto={ch.sto:g}ppm esn0={ch.esn0:g}")
+
+
+def lock_read(number, placed, reads, sessions, scen=None, every_session=False):
+    """STATUS and FREQ reads where gen --lock-read placed them, as (lines, reasons).
+    A channel must read LOCK at each, and one that does not is named with both values
+    and, given the scenario, with the settings of its session."""
+    if not placed:
+        return [], ["no STATUS read placed, run gen with --lock-read"]
+    if every_session and len(placed) != len(sessions):
+        return [], [f"STATUS reads placed in {len(placed)} of {len(sessions)} sessions, run gen with "
+                    f"--every-session"]
+    lines, reasons = [], []
+    for read in placed:
+        index = read["session"]
+        prefix = f"session {index}: " if every_session else ""
+        where = f"at symbol {read['symbol']}"
+        values = {}
+        for offset in (STATUS, FREQ):
+            addr = CHANNEL_BASE + CHANNEL_STRIDE * number + offset
+            values[offset] = next(((data, error) for _, cycle, address, data, error in reads
+                                   if address == addr and cycle >= read["cycle"]), None)
+        if None in values.values():
+            reasons.append(f"{prefix}STATUS or FREQ not read {where}")
+            continue
+        (status, status_error), (freq, freq_error) = values[STATUS], values[FREQ]
+        if status_error or freq_error:
+            reasons.append(f"{prefix}STATUS or FREQ read {where} refused")
+            continue
+        state = status & 3
+        freq = (freq - (1 << 32) if freq & (1 << 31) else freq) * FREQ_UNIT
+        text = (f"STATUS {status:08x} ({STATE_NAMES[state]}, carrier {CARRIER_MODES[(status >> 8) & 3]}), "
+                f"FREQ {freq:+.4f} cycles per symbol (model {read['model_freq']:+.4f})")
+        lines.append(f"ch {number} " + (f"session {index} " if every_session else "") + f"{where}: {text}")
+        if state == 2:
+            continue
+        model_lock = sessions[index]["lock_symbol"] if index < len(sessions) else None
+        reason = f"{prefix}not in LOCK {where}: {text}, model lock at symbol {model_lock}"
+        if scen is not None:
+            reason += f" ({session_settings(scen, number, sessions[index]['access'])})"
+        reasons.append(reason)
+    return lines, reasons
 
 
 def range_text(pair):
@@ -629,6 +669,10 @@ def main(argv=None):
                         help="judge the frames where the tracking probe shows the on-time instants of "
                              "the RTL and the model apart by more than the bound by bit agreement and "
                              "the error bound, not by the LLR distance")
+    parser.add_argument("--every-session", action="store_true",
+                        help="hold --lock-by and --lock-read to every session of a channel, not "
+                             "only the first, and name the scenario settings of a session that is "
+                             "not locked")
     parser.add_argument("--parted-acquisition", action="store_true",
                         help="judge frames that only one of the RTL and the model released before "
                              "their first common frame of a session against the transmitted frames, "
@@ -681,11 +725,17 @@ def main(argv=None):
             drop_counts = {number: "missing" for number in known}
 
     reads = None
+    scen = None
     if args.lock_read:
         try:
             reads = read_apb_reads(directory)
         except (OSError, ValueError) as error:
             failures.append(f"STATUS and FREQ reads could not be read: {error}")
+        if args.every_session:
+            try:
+                scen = scenario.load(meta["scenario"])
+            except (OSError, scenario.ScenarioError) as error:
+                failures.append(f"scenario {meta['scenario']} could not be read: {error}")
 
     prediction = None
     if args.tready_cuts:
@@ -706,7 +756,7 @@ def main(argv=None):
                            delivery=args.delivery, cut_prediction=prediction,
                            stall=stall, overflow=number in overflow, drops=drop_counts.get(number),
                            frame_llr=args.frame_llr, lock_by=args.lock_by, ser_skip=ser_skip,
-                           parted_acquisition=args.parted_acquisition)
+                           parted_acquisition=args.parted_acquisition, every_session=args.every_session)
             if args.parted_timing:
                 options["parted_gaps"] = instant_gaps(directory, meta, number)
             info, reasons = check_channel(number, truth, beats, rtl, model, info_meta, **options)
@@ -724,10 +774,10 @@ def main(argv=None):
             reasons += more_reasons
 
         # state and frequency read at the lock bound
-        status_text = ""
+        status_lines = []
         if args.lock_read and reads is not None:
-            lock = info_meta["sessions"][0]["lock_symbol"] if info_meta["sessions"] else None
-            status_text, more_reasons = lock_read(number, info_meta.get("lock_read"), reads, lock)
+            status_lines, more_reasons = lock_read(number, info_meta.get("lock_read"), reads,
+                                                   info_meta["sessions"], scen, args.every_session)
             reasons += more_reasons
         order = MOD_ORDER[info_meta["mod"]]
         ser = info.get("errors", 0) / info["symbols"] if info.get("symbols") else float("nan")
@@ -763,12 +813,12 @@ def main(argv=None):
         if ser_skip:
             print(f"    ser: ch {number} left {info.get('ser_skipped', 0)} frames in the settling "
                   f"windows out of the bound", flush=True)
-        if status_text:
-            print(f"    status: ch {number} at symbol {info_meta['lock_read']['symbol']}: {status_text}",
-                  flush=True)
-        if args.lock_by is not None and "rtl_lock" in info:
-            print(f"    lock: ch {number} RTL about symbol {info['rtl_lock']:.0f}, model symbol "
-                  f"{info.get('lock')}, bound {args.lock_by}", flush=True)
+        for line in status_lines:
+            print(f"    status: {line}", flush=True)
+        for index, delay, model_lock in info.get("rtl_locks", []):
+            where = f" session {index}" if args.every_session else ""
+            print(f"    lock: ch {number}{where} RTL about symbol {delay:.0f}, model symbol "
+                  f"{model_lock}, bound {args.lock_by}", flush=True)
         for index, session in enumerate(info_meta["sessions"]):
             for access, symbol, beat in session.get("commits_applied", []):
                 print(f"    commit: ch {number} session {index}, written in cycle {access}, "

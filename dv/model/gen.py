@@ -203,25 +203,27 @@ def agc_steps(result, beats, cycle):
     return [round(g * 64) for g in gains[max(block - 1, 0):block + 2]]
 
 
-def lock_reads(scen, sessions_of, beats_of, symbol):
-    """FREQ and STATUS reads of every channel once its first session has passed the given
-    symbol, logged for the checker, with the cycle and the model's integrator of each."""
+def lock_reads(scen, sessions_of, beats_of, symbol, every_session=False):
+    """FREQ and STATUS reads of every channel once its first session, or each of its
+    sessions, has passed the given symbol, logged for the checker, with the session,
+    the cycle and the model's state and integrator of each."""
     lines, placed = [], {}
     for number in sorted(scen.channels):
         sessions = sessions_of[number]
         if not sessions:
             raise ValueError(f"--lock-read: ch {number} never starts a session")
-        first = sessions[0]
-        front_beat = first.trace["front_beat"]
-        output = symbol + MF_DELAY
-        if output >= len(front_beat) or first.start + int(front_beat[output]) >= first.stop:
-            raise ValueError(f"--lock-read: the first session of ch {number} ends before symbol {symbol}")
-        cycle = int(beats_of[number][first.start + int(front_beat[output])])
-        for name in ("FREQ", "STATUS"):
-            lines.append(f"{cycle} R {registers.channel_addr(number, name):04x} - ok")
-        placed[number] = {"symbol": symbol, "cycle": cycle,
-                          "model_state": int(first.trace["state"][output]),
-                          "model_freq": float(first.trace["carrier_int"][output])}
+        placed[number] = []
+        for index, session in enumerate(sessions if every_session else sessions[:1]):
+            front_beat = session.trace["front_beat"]
+            output = symbol + MF_DELAY
+            if output >= len(front_beat) or session.start + int(front_beat[output]) >= session.stop:
+                raise ValueError(f"--lock-read: session {index} of ch {number} ends before symbol {symbol}")
+            cycle = int(beats_of[number][session.start + int(front_beat[output])])
+            for name in ("FREQ", "STATUS"):
+                lines.append(f"{cycle} R {registers.channel_addr(number, name):04x} - ok")
+            placed[number].append({"session": index, "symbol": symbol, "cycle": cycle,
+                                   "model_state": int(session.trace["state"][output]),
+                                   "model_freq": float(session.trace["carrier_int"][output])})
     return lines, placed
 
 
@@ -261,6 +263,9 @@ def main(argv=None):
     parser.add_argument("--lock-read", type=int, metavar="SYMBOL",
                         help="read FREQ and STATUS of every channel when its first session reaches "
                              "this symbol, for the checker to require LOCK")
+    parser.add_argument("--every-session", action="store_true",
+                        help="place the reads of --lock-read in every session of a channel, each of "
+                             "which must reach the symbol")
     args = parser.parse_args(argv)
     began = time.time()
 
@@ -425,17 +430,26 @@ def main(argv=None):
     lock_placed = {}
     if args.lock_read is not None:
         try:
-            added, lock_placed = lock_reads(scen, all_sessions, channel_beats, args.lock_read)
+            added, lock_placed = lock_reads(scen, all_sessions, channel_beats, args.lock_read,
+                                            args.every_session)
         except ValueError as error:
             print(f"gen: {error}", file=sys.stderr)
             return 2
         extra += added
-        for number, read in lock_placed.items():
-            meta_channels[number]["lock_read"] = read
-        unlocked = sorted(number for number, read in lock_placed.items() if read["model_state"] != LOCK)
-        log(f"FREQ and STATUS of {len(lock_placed)} channels read at symbol {args.lock_read}, "
-            f"{len(unlocked)} of them not in LOCK in the model"
-            + (f" (ch {', '.join(map(str, unlocked))})" if unlocked else ""))
+        for number, reads in lock_placed.items():
+            meta_channels[number]["lock_read"] = reads
+        unlocked = [(number, read["session"]) for number, reads in sorted(lock_placed.items())
+                    for read in reads if read["model_state"] != LOCK]
+        count = sum(len(reads) for reads in lock_placed.values())
+        if args.every_session:
+            names = [f"ch {number} session {session}" for number, session in unlocked]
+            log(f"FREQ and STATUS of {len(lock_placed)} channels read at symbol {args.lock_read} of "
+                f"each of {count} sessions, {len(unlocked)} of them not in LOCK in the model"
+                + (f" ({', '.join(names)})" if names else ""))
+        else:
+            log(f"FREQ and STATUS of {len(lock_placed)} channels read at symbol {args.lock_read}, "
+                f"{len(unlocked)} of them not in LOCK in the model"
+                + (f" (ch {', '.join(str(number) for number, _ in unlocked)})" if unlocked else ""))
     if args.checks:
         run = {"scen": scen, "build": args.build, "program": program, "sessions": all_sessions,
                "beats": channel_beats, "truths": truths, "port_counts": port_counts,
