@@ -187,6 +187,21 @@ Top-level tests
        list, because channel 15 releases a frame that matches no transmitted
        frame (see the known issues)
      - As ``acq_8psk_reset``
+   * - ``acq_8psk_edge1`` to ``acq_8psk_edge8``
+     - 1,040 acquisitions of 8PSK with ``ACQ`` at its reset value, at carrier
+       offsets of 0.04 to 0.05 of either sign. Eight channels of the small
+       build take every slot in turn, and each is restarted every 3,100
+       symbols with a new carrier offset, Es/N0 (16 or 25 dB), symbol clock
+       offset (within +-200 ppm) and carrier phase. The 64 channels of the
+       eight scenarios lie at 2.0 to 4.0 samples per symbol, half at roll-off
+       0.20 and half at 0.35, with ``UW_LEN`` 32 and ``FRAME_LEN`` 128. The
+       scenarios are written by ``scripts/gen_acq_edge.py``.
+     - As ``acq_8psk_reset`` with every session held to the lock bound of
+       3,000 symbols and read as LOCK at its symbol 3,000. A session that is
+       not locked there is named with its scenario line, ``STATUS`` and
+       ``FREQ``. The bound is the acquisition time of target 3, which holds
+       for QPSK at 6 dB, below its SER 1e-2 point. No target states one for
+       8PSK, and these channels lie 2.4 dB and more above theirs.
    * - ``uw_slip``
      - Three 8PSK channels on every fourth slot at 16 dB, with a slip of 45
        degrees 15 symbols before a unique word, at its quarter boundary 32 and
