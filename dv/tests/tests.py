@@ -687,9 +687,8 @@ TESTS = [
         known_failures=["check: ch 15: frame at output symbol 1536 matches no transmitted frame (best 0.65)",
                         "check: ch 15: 132 symbol errors in 2234 symbols, bound 71.9"],
     ),
-    # About 1,000 8PSK acquisitions at ACQ's reset value and carrier offsets of 0.04 to 0.05
-    # either way, each channel restarted every 3,100 symbols. Every session must lock by
-    # symbol 3,000 in the model and read LOCK in STATUS there.
+    # 1,040 8PSK acquisitions at ACQ's reset value and carrier offsets of 0.04 to 0.05 either way,
+    # a restart every 3,100 symbols, each locked by symbol 3,000 in STATUS and in the model
     *[dict(
         name=f"acq_8psk_edge{run}",
         scen=f"scen/acq_8psk_edge{run}.txt",
