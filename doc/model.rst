@@ -451,8 +451,9 @@ with a unique word of 32, and the other fields to their reset values::
 
    python3 -m dv.model.acq --trials 100 --seed 1 --jobs 2 --level=-45
 
-``--level`` is the input level in dBFS (default -20), ``--fll-loop`` the FLL
-loop gain per symbol (``FLL_GAIN`` times the slope of the modulation), and
+``--level`` is the input level in dBFS (default -20), ``--rolloff`` the
+roll-off (default 0.20), ``--fll-loop`` the FLL loop gain per symbol
+(``FLL_GAIN`` times the slope of the modulation), and
 ``--frame``, ``--uw``, ``--t-boost``, ``--c-boost``, ``--search-th`` and
 ``--verify-th`` override the other fields. ``--mod`` runs BPSK or 8PSK instead
 of QPSK, with its reset loop gains. With ``--fll-start N`` the frequency loop

@@ -29,7 +29,8 @@ def trial_cfo(index, trials, cfo_max):
 
 
 def trial_config(settings):
-    ch = scenario.Channel(number=0, mod=MODULATIONS[settings.mod], sps=settings.sps, uw=settings.uw, frame=settings.frame)
+    ch = scenario.Channel(number=0, mod=MODULATIONS[settings.mod], sps=settings.sps, rolloff=settings.rolloff,
+                          uw=settings.uw, frame=settings.frame)
     words = registers.channel_words(ch, 0)
 
     # replace the acquisition fields under study
@@ -65,7 +66,7 @@ def run_trial(job):
     symbols = settings.limit + max(settings.frames_after, cfg.miss_limit + 1) * settings.frame
     cycles = int(SLOT_PERIOD * settings.sps * (1 + 1e-6 * abs(settings.sto)) * symbols) + 4096
     text = (f"seed {seed}\ncycles {cycles}\n"
-            f"ch 0 mod={settings.mod} sps={settings.sps} rolloff=0.20 cfo={cfo:+.6f} sto={settings.sto}ppm "
+            f"ch 0 mod={settings.mod} sps={settings.sps} rolloff={settings.rolloff:.2f} cfo={cfo:+.6f} sto={settings.sto}ppm "
             f"esn0={settings.esn0} level={settings.level} uw={settings.uw} frame={settings.frame} "
             f"slots=1/{SLOT_PERIOD}\n")
     scen = scenario.parse(text)
@@ -150,6 +151,7 @@ def parse_args(argv):
     parser.add_argument("--esn0", type=float, default=6.0)
     parser.add_argument("--cfo-max", type=float, default=0.05, help="largest offset, fraction of the symbol rate")
     parser.add_argument("--sps", type=float, default=4.0)
+    parser.add_argument("--rolloff", type=float, default=0.20)
     parser.add_argument("--sto", type=float, default=200.0, help="symbol clock offset in ppm")
     parser.add_argument("--level", type=float, default=-20.0, help="input rms in dBFS, noise included")
     parser.add_argument("--limit", type=int, default=LOCK_LIMIT, help="lock deadline in symbols")
