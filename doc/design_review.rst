@@ -20,7 +20,9 @@ the reference model and a symbol-level simulation. Their fixes are in the
 specification. Rows R20 and R21 come from the same review, and neither is
 caused by the handover. Rows R22 to R25 come from it as well and are fixed. Row
 R26 comes from 8PSK acquisition trials of the RTL and the model and changes
-the frequency loop.
+the frequency loop. Row R27 comes from counted 8PSK acquisitions near the edge
+of the frequency range and changes it again, and row R28 from a review of that
+change in the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -557,6 +559,36 @@ the frequency loop.
        --cfo-max 0.03 --sps 2.5 --frame 128 --uw 32 --trials 100 --sets 4
        --fll-loop 0.0155`` (5 of 400 trials never lock before the fix, none
        after).
+   * - R27
+     - 8PSK at Es/N0 16 and 25 dB, carrier offsets of 0.04 to 0.05 cycles
+       per symbol, ``ACQ`` at its reset value. While the timing loop settles
+       after the acquired mark, the discriminator's mean can point away from
+       the carrier without any output reaching the hold. The integrator
+       starts only 0.0125 to 0.0225 from the point 1/16 from the carrier,
+       the early walk carries it past, and the loop settles at the false
+       point near the offset less 1/8 of its sign. The channel stays in
+       SEARCH.
+     - Hang of the channel
+     - For 8PSK, ``e_j`` is 0 for the first 256 outputs that carry the
+       acquired mark. BPSK and QPSK are unchanged.
+     - Top-level tests ``acq_8psk_edge1`` to ``acq_8psk_edge8`` (6 of 1,040
+       acquisitions never lock before the fix), unit test ``carrier_back``
+       (8PSK outputs 352 to 607 hold the integrator, also across a
+       ``MODE.MOD`` change, a loss of lock and the wrap of the symbol
+       number)
+   * - R28
+     - The same conditions with a start after 128 outputs. At roll-off 0.05
+       to 0.15, whose default timing ``BLT`` of 0.002 settles more slowly,
+       and at 0.05 exactly with a timing loop that starts half a symbol off,
+       the mean timing error is still about 0.1 of a symbol at output 480,
+       and the loop can still walk to the false point.
+     - Hang of the channel
+     - The start is after 256 outputs, where the mean timing error at
+       roll-off 0.35 has fallen to about 0.03 of a symbol.
+     - ``python3 -m dv.model.acq --mod 8psk --esn0 16 --sps 2.25 --sto
+       -132.4 --frame 128 --uw 32 --cfo-max 0.05 --trials 2 --seed 510168
+       --fll-loop 0.0155`` misses its second trial with ``--fll-start 128``
+       and locks both with the start of the specification
    * - S1
      - ``UW_LEN`` 16 with the reset pattern and ``SEARCH_TH``, after a
        one-symbol timing slip in LOCK. The hard metric passes the search

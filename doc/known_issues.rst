@@ -295,27 +295,73 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - An 8PSK channel at a carrier offset near 0.05 cycles per symbol can
-       still settle at the frequency loop's false point near 1/8 and stay in
-       SEARCH. ``python3 -m dv.model.acq --mod 8psk --esn0 25 --cfo-max 0.055
-       --trials 2 --seed 52405 --fll-loop 0.0155`` misses its second trial,
-       with and without the hold of +-4.
-     - In the first hundred or so outputs after the acquired mark, while the
-       timing loop settles, the discriminator's mean can point away from the
-       carrier without any output reaching the hold. Starting the frequency
-       loop 128 outputs after the mark removed these misses in a copy of the
-       model and is not made, because it delays the acquisition of every
-       modulation.
+   * - An 8PSK channel at Es/N0 13 dB, the SER 1e-2 point, with ``ACQ`` at
+       its reset value and a carrier offset near 0.05 cycles per symbol can
+       still settle at the frequency loop's false point and stay in SEARCH.
+       ``python3 -m dv.model.acq --mod 8psk --esn0 13 --sps 3.744 --rolloff
+       0.35 --sto 1.6 --frame 128 --uw 32 --cfo-max 0.04999 --trials 2 --seed
+       400957 --fll-loop 0.0155 --limit 4000`` misses its first trial, which
+       locks with ``--fll-start 0``. In a study of the model by a script
+       outside the repository (offsets of 0.04 to 0.05 of either sign, 2 to 4
+       samples per symbol, roll-off 0.20 and 0.35, 1,000 trials), 1 trial at
+       13 dB never locked by symbol 4,000, against 18 without the late start
+       of the 8PSK loop. At 16 and 25 dB none of 1,000 was lost, and at
+       offsets of 0.045 to 0.055 one was (offset 0.0536), against 39.
+     - The late start removes the walk of the loop while the timing loop
+       settles, but not its random walk in noise at twice the 8PSK design
+       gain. At the design gain none of 1,000 trials at 13 dB was lost. The
+       reset ``FLL_GAIN`` gives 8PSK a ``K_f Kd`` of 2^-6, not the 2^-7 that
+       the specification states for the reset value. Halving the 8PSK
+       discriminator would give 8PSK the design gain at reset, and is not
+       made.
+   * - The late start of the 8PSK frequency loop delays 8PSK acquisition.
+       ``python3 -m dv.model.acq --mod 8psk --esn0 16 --frame 128 --uw 32
+       --cfo-max 0.04 --trials 100 --fll-loop 0.0155 --jobs 2`` locks at a
+       median symbol of 802 (90th percentile 943, latest 1,187), and at 547
+       (803, 1,059) with ``--fll-start 0``.
+     - No target states an 8PSK acquisition time. Trials at offsets below
+       about 0.02 cycles per symbol locked as early as before in the review's
+       study of the model.
+   * - No test can see a stale read of the start bit of the 8PSK frequency
+       loop, which the carrier back keeps in its mode context and reads
+       through the forwarding.
+     - The bit is set at symbol 600, where the symbol number opens the loop
+       anyway, and a stale read would show only from symbol 32,768 on, long
+       after every read returns the set bit.
+   * - The context pipe unit test runs the pipe at a list of widths that no
+       longer matches those the units instantiate. Widths 18, 23, 41, 64, 128
+       and 233 with forwarding are missing from it, and it holds 2, 22, 39,
+       44 and 223, which no unit uses.
+     - The list was not kept up with the units' contexts. Every unit uses
+       the same module with the width as a parameter.
    * - The hold of +-4 slows the 8PSK frequency loop at low Es/N0, because it
        clips much of the discriminator's mean there. ``python3 -m dv.model.acq
        --mod 8psk --esn0 13 --cfo-max 0.055 --trials 2 --seed 63415``, at the
        FLL gain of the register helper, locks its second trial at symbol
-       4,131, where the hold of +-32 locked it at 1,315.
-     - No target states an 8PSK acquisition range or time. With offsets
-       within +-0.03 cycles per symbol, ``python3 -m dv.model.acq --mod 8psk
-       --esn0 13 --cfo-max 0.03 --sps 2.5 --frame 128 --uw 32 --trials 100
-       --sets 4 --fll-loop 0.0155`` locks all 400 trials, against 395 with
-       the hold of +-32.
+       3,107, after the trial's bound of 3,000.
+     - No target states an 8PSK acquisition range or time. At Es/N0 10 dB
+       the model misses pull-ins at offsets up to 0.05 with and without the
+       late start, at both gains.
+   * - After a loss of lock during a fade, the frequency loop starts again at
+       once, while the fade lasts, and the channel can stay in SEARCH. In a
+       study of the model by a script outside the repository (Es/N0 of -10 dB
+       from symbol 2,500, offsets of 0.04 to 0.05), 59 of 293 8PSK trials
+       never locked again after a fade of 600 symbols, 153 of 300 after 1,200
+       symbols, and 32 of 60 QPSK trials after 1,200 symbols. About a third
+       of them ended at the frequency loop's false point and the rest with
+       the timing loop held at its step limit.
+     - Hang of the channel, not caused by the late start. Not analysed
+       further. The specification has no rule that takes a channel out of
+       SEARCH.
+   * - A step of the input level from -20 to -45 dBFS at symbol 400, right
+       after the acquired mark, can leave the timing loop at its step limit
+       of +1/32 for good. In the same study, 144 of 400 8PSK trials and 19 of
+       60 QPSK trials never locked, 13 of 60 8PSK trials with the step at
+       symbol 200, 5 of 60 at symbol 700 and none at 1,500.
+     - Hang of the channel, not caused by the late start, and at odds with
+       the specification's statement that the symbol gain's rules keep the
+       loops within their stable range after a step of the input level. Not
+       analysed further.
    * - A committed change of ``MODE.MOD`` that takes effect while the carrier
        is in frequency mode crosses the RTL's first power under the new
        ``M`` with the previous one stored under the old ``M``, where the
