@@ -107,7 +107,7 @@ in ten of its 15 older sets (see the known issues).
 | Coverage of the unit tests and the small build's top-level tests | 100% of 410 statement blocks and 90.6% of 806 branch arms of `rtl/`; 44 of 44 cover points hit. The two tests listed as failing are left out | `make coverage` after `make test` |
 | One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.04e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.10 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
 | The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 44 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.13 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
-| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 25 and 23 model frames, lock at symbol 1,070 and 2,094, 100% and 99.99% bit agreement, 0.26 and 0.10 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
+| BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 25 and 24 model frames, lock at symbol 1,070 and 1,582, 100% bit agreement, 0.26 and 0.09 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
 | One QPSK channel at -45 and at -3 dBFS | Lock at about symbol 1,067 and 2,091 (model 1,070 and 2,094, bound 3,000), `AGC_GAIN` within 8 steps of 1/64 of the model's gain | `make sim BUILD=large TEST=level_low SEED=45`, `make sim BUILD=large TEST=level_high SEED=3` |
 | The same channel stepped from -35 to -5 dBFS in LOCK and back, with the loops held while the symbol level is off | Stays in LOCK, all 25 model frames delivered, 99.94% bit agreement and 0.13 steps mean LLR difference | `make sim BUILD=large TEST=input_step_30db SEED=30` |
 | Two channels at exactly 2.0 samples per symbol on alternate slots, +200 and -200 ppm, about 40 timing NCO wraps each | 170,414 of 170,414 released symbols delivered, 100% bit agreement | `make sim BUILD=large TEST=nco_wrap SEED=41` |
@@ -242,17 +242,18 @@ and BC the fast corner, and a positive worst slack is shown as it is.
 | rrc_fold | 66a58fc | 30,066 | 6,079 | 48.0% | +870.6 | +113.8 | +1575.1 | +14.3 (0) | 0 | 0 | 57 min | 8.9 GB | Passes | `make pnr UNIT=rrc_fold` |
 | rrc_rail | 881a67d | 26,015 | 3,080 | 43.0% | +251.1 | +160.9 | +1252.4 | +36.7 (0) | 0 | 0 | 21 min | 7.1 GB | Passes | `make pnr UNIT=rrc_rail` |
 | ingress | a564544 | 33,815 | 4,755 | 55.0% | +5.1 | +119.2 | +781.1 | +11.6 (0) | 0 | 0 | 30 min | 8.1 GB | Passes | `make pnr UNIT=ingress` |
+| timing_front | 3318b5e | 48,009 | 9,073 | 45.0% | +29.6 | +129.3 | +787.5 | +10.7 (0) | 0 | 0 | 111 min | 13.2 GB | Passes | `make pnr UNIT=timing_front` |
 | symbol_gain | 12d6fb1 | 28,753 | 3,490 | 36.0% | +883.0 | +103.8 | +1564.6 | -1.0 (-1.0) | 0 | 0 | 43 min | 7.9 GB | Fails hold at the fast corner | `make pnr UNIT=symbol_gain` |
 
 The cells are standard cells without fill, tap and the register-file tiles
-(8 in the output unit, 21 in the decimator, 4 in the timing back, 12 in
-`rrc_fold`, 5 in the ingress, 2 in the symbol gain), and the area includes
+(8 in the output unit, 21 in the decimator, 4 in the timing back, 14 in
+the timing front, 12 in `rrc_fold`, 5 in the ingress, 2 in the symbol gain), and the area includes
 the tiles. The RTL of
-the decimator, the timing back, both parts of the RRC filter and the ingress
-is the same at the commit of this README. The symbol gain runs at a core
+the decimator, the timing back, the timing front, both parts of the RRC
+filter and the ingress is the same at the commit of this README. The symbol gain runs at a core
 utilization of 25% and a hold repair margin of 30 ps (`syn/config.mk`) and
 misses hold at the fast corner by 1.0 ps on one path (see the known issues).
-The seven other units and parts meet every condition of the layout: every net routed, no router violation, and positive
+The eight other units and parts meet every condition of the layout: every net routed, no router violation, and positive
 setup and hold slack at both corners. Earlier runs without the hold repair
 margin of 20 ps in `syn/config.mk` missed hold at the fast corner by 7.2 ps
 (demapper) and 18.0 ps (output unit), because the repair works on estimated
@@ -277,9 +278,15 @@ and runs at the top level, but these items stand between it and a release:
   the jump test, and the noise estimate taken from that quarter alone can
   scale the next frame's LLRs down so far that it matches no transmitted
   frame (one frame in the model runs of `acq_8psk_reset` at seeds 8 to 16).
+- A channel can stay in SEARCH for good in three cases that model studies
+  found: an 8PSK channel at its SER 1e-2 point with `ACQ` at its reset value
+  and an offset near 0.05 cycles per symbol (1 of 1,000 trials), a loss of
+  lock during a deep fade, and a step of the input level down by 25 dB just
+  after the acquired mark. No rule of the specification takes a channel out
+  of SEARCH.
 - Only the demapper, the output unit, the decimator, the timing back, the
-  ingress and the two parts of the RRC filter have a clean layout. The
-  symbol gain misses hold at the fast corner by 1.0 ps, and the timing front,
+  timing front, the ingress and the two parts of the RRC filter have a clean
+  layout. The symbol gain misses hold at the fast corner by 1.0 ps, and the
   control, carrier front, carrier back and the three parts of the frame sync
   have not been laid out.
 
