@@ -177,23 +177,6 @@ table are not in the test list.
        in LOCK give a noise jump, and only this one releases a frame that
        matches no transmitted frame. Taking ``A`` and ``sigma2`` from the
        whole word with the jump taken out would avoid it, and is not made.
-   * - ``acq_8psk_edge2``, ``acq_8psk_edge7`` and ``acq_8psk_edge8`` (``make
-       sim BUILD=small TEST=acq_8psk_edge2 SEED=2``, and the others at seeds 7
-       and 8) fail on 6 of the 1,040 acquisitions of the eight runs, which
-       never lock. Each stays in SEARCH with ``FREQ`` near the false point of
-       the frequency loop, the carrier offset minus 1/8 of its sign: in
-       ``acq_8psk_edge2`` channel 0 session 7 (offset -0.0492, 25 dB) at
-       +0.0749, channel 5 session 17 (-0.0483, 16 dB) at +0.0743 and channel
-       6 session 16 (+0.0458, 16 dB) at -0.0860, in ``acq_8psk_edge7``
-       channel 2 session 4 (-0.0488, 25 dB) at +0.0760, and in
-       ``acq_8psk_edge8`` channel 1 session 1 (+0.0498, 25 dB) at -0.0757 and
-       channel 2 session 11 (+0.0497, 25 dB) at -0.0769. Every other check
-       passes.
-     - The frequency loop starts at the acquired mark together with the
-       timing loop (see Weaknesses). The model stays at the false point in
-       the same sessions except channel 5 session 17 of ``acq_8psk_edge2``,
-       which it locks at symbol 1,544, the latest lock of the model in the
-       eight runs.
    * - ``handover_step_frame`` (``make sim BUILD=small TEST=handover_step_frame
        SEED=30``) fails one check, its read of ``UW_MISSES`` on channel 2,
        which reads 1 where the model counts 2. Every other read passes, and

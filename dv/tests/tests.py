@@ -32,59 +32,6 @@
 #   ber_args     run dv.model.ber after the check with these options
 #   track        build the testbench with the tracking probe and write track.txt
 
-# Sessions of the acq_8psk_edge runs whose frequency loop settles at its false point near the
-# carrier offset minus 1/8 of its sign, by run
-EDGE_ISSUES = {
-    2: dict(
-        known_issue="sessions 7 of ch 0 and 16 of ch 6 stay in SEARCH at the frequency loop's false point "
-                    "in the RTL and the model, and session 17 of ch 5 in the RTL alone",
-        known_failures=[
-            "check: ch 0: session 7: model lock at symbol None, bound 3000",
-            "check: ch 0: session 7: RTL lock not seen, bound 3000",
-            "check: ch 0: session 7: not in LOCK at symbol 3000: STATUS 00000000 (SEARCH, carrier frequency), "
-            "FREQ +0.0749 cycles per symbol (model +0.0760), model lock at symbol None (scenario line 123: "
-            "sps=2.93 rolloff=0.20 cfo=-0.0492 sto=-153ppm esn0=25)",
-            "check: ch 5: session 17: model released frames from 427, RTL none",
-            "check: ch 5: session 17: RTL lock not seen, bound 3000",
-            "check: ch 5: session 17: not in LOCK at symbol 3000: STATUS 00000000 (SEARCH, carrier frequency), "
-            "FREQ +0.0743 cycles per symbol (model -0.0403), model lock at symbol 1544 (scenario line 259: "
-            "sps=2.57 rolloff=0.35 cfo=-0.0483 sto=188ppm esn0=16)",
-            "check: ch 6: session 16: model lock at symbol None, bound 3000",
-            "check: ch 6: session 16: RTL lock not seen, bound 3000",
-            "check: ch 6: session 16: not in LOCK at symbol 3000: STATUS 00000000 (SEARCH, carrier frequency), "
-            "FREQ -0.0860 cycles per symbol (model -0.0804), model lock at symbol None (scenario line 237: "
-            "sps=2.48 rolloff=0.20 cfo=+0.0458 sto=17ppm esn0=16)",
-        ],
-    ),
-    7: dict(
-        known_issue="session 4 of ch 2 stays in SEARCH at the frequency loop's false point in the RTL and "
-                    "the model",
-        known_failures=[
-            "check: ch 2: session 4: model lock at symbol None, bound 3000",
-            "check: ch 2: session 4: RTL lock not seen, bound 3000",
-            "check: ch 2: session 4: not in LOCK at symbol 3000: STATUS 00000000 (SEARCH, carrier frequency), "
-            "FREQ +0.0760 cycles per symbol (model +0.0798), model lock at symbol None (scenario line 79: "
-            "sps=3.07 rolloff=0.20 cfo=-0.0488 sto=159ppm esn0=25)",
-        ],
-    ),
-    8: dict(
-        known_issue="sessions 1 of ch 1 and 11 of ch 2 stay in SEARCH at the frequency loop's false point "
-                    "in the RTL and the model",
-        known_failures=[
-            "check: ch 1: session 1: model lock at symbol None, bound 3000",
-            "check: ch 1: session 1: RTL lock not seen, bound 3000",
-            "check: ch 1: session 1: not in LOCK at symbol 3000: STATUS 00000000 (SEARCH, carrier frequency), "
-            "FREQ -0.0757 cycles per symbol (model -0.0758), model lock at symbol None (scenario line 17: "
-            "sps=2.81 rolloff=0.35 cfo=+0.0498 sto=-32ppm esn0=25)",
-            "check: ch 2: session 11: model lock at symbol None, bound 3000",
-            "check: ch 2: session 11: RTL lock not seen, bound 3000",
-            "check: ch 2: session 11: not in LOCK at symbol 3000: STATUS 00000000 (SEARCH, carrier frequency), "
-            "FREQ -0.0769 cycles per symbol (model -0.0758), model lock at symbol None (scenario line 189: "
-            "sps=3.31 rolloff=0.20 cfo=+0.0497 sto=-88ppm esn0=25)",
-        ],
-    ),
-}
-
 TESTS = [
     dict(
         name="reset_apb",
@@ -698,7 +645,6 @@ TESTS = [
         gen_args=["--lock-read", "3000", "--every-session"],
         check_args=["--lock-by", "3000", "--lock-read", "--every-session", "--parted-acquisition"],
         ci=True,
-        **EDGE_ISSUES.get(run, {}),
     ) for run in range(1, 9)],
     dict(
         name="8psk_phases",
