@@ -145,13 +145,13 @@ table are not in the test list.
    * - Test
      - Reason
    * - ``mixmod64`` (not in continuous integration, ``make sim BUILD=large
-       TEST=mixmod64 SEED=65``) fails the error bound on the four roll-off
-       0.05 8PSK channels at 18 dB: channel 14 with 5 symbol errors in 3,035
-       against a bound of 4.3, channel 26 with 11 in 5,693 against 4.9,
-       channel 38 with 5 in 3,297 against 4.4 and channel 50 with 9 in 4,634
-       against 4.7. Every other check passes.
-     - The model makes 5, 9, 2 and 12 errors on the same frames, so it
-       exceeds the bound on three of the four, and this is the algorithm at
+       TEST=mixmod64 SEED=65``) fails the error bound on three of the four
+       roll-off 0.05 8PSK channels at 18 dB: channel 14 with 5 symbol errors
+       in 3,035 against a bound of 4.3, channel 26 with 10 in 4,797 against
+       4.7 and channel 50 with 9 in 4,634 against 4.7. Every other check
+       passes.
+     - The model makes 6, 8 and 9 errors on the same frames, so it exceeds
+       the bound on all three, and this is the algorithm at
        the default timing ``BLT`` of 0.002 below roll-off 0.20. On these
        channels the RTL's on-time instants differ from the model's by 0.6% to
        3.7% of a symbol rms (the same scenario with the tracking probe,

@@ -468,11 +468,10 @@ TESTS = [
         gen_args=["--port-counts"],
         check_args=["--delivery"],
         ci=False,
-        known_issue="the roll-off 0.05 8PSK channels 14, 26, 38 and 50 at 18 dB exceed the SER bound, "
-                    "and the model exceeds it on three of them",
+        known_issue="the roll-off 0.05 8PSK channels 14, 26 and 50 at 18 dB exceed the SER bound, "
+                    "and the model exceeds it on all three",
         known_failures=["check: ch 14: 5 symbol errors in 3035 symbols, bound 4.3",
-                        "check: ch 26: 11 symbol errors in 5693 symbols, bound 4.9",
-                        "check: ch 38: 5 symbol errors in 3297 symbols, bound 4.4",
+                        "check: ch 26: 10 symbol errors in 4797 symbols, bound 4.7",
                         "check: ch 50: 9 symbol errors in 4634 symbols, bound 4.7"],
     ),
     dict(
