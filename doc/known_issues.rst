@@ -161,10 +161,10 @@ table are not in the test list.
    * - ``acq_8psk_reset_seed9`` (not in continuous integration, ``make sim
        BUILD=large TEST=acq_8psk_reset_seed9 SEED=9``) fails on channel 15
        (8PSK, Es/N0 13 dB, roll-off 0.35, 2.24 samples per symbol). Its frame
-       at output symbol 1536 matches no transmitted frame (best 0.65), which
+       at output symbol 1536 matches no transmitted frame (best 0.64), which
        gives 132 symbol errors in 2,234 against a bound of 71.9. The model
-       releases the same frame (133 errors, match 0.656), and every other
-       check passes.
+       releases the same frame (134 symbol errors over the channel), and
+       every other check passes.
      - The specification's jump test at the unique word. Over the last
        quarter of the word ending at symbol 2953 the noise turns the quarter
        by 14.15 degrees, just over the 14.04 of 8PSK, and keeps 0.80 of the

@@ -630,7 +630,7 @@ TESTS = [
         ci=False,
         known_issue="a noise jump found in the last quarter of a unique word inflates sigma2 of channel 15 "
                     "about fivefold, and the frame after it, also in the model, matches no transmitted frame",
-        known_failures=["check: ch 15: frame at output symbol 1536 matches no transmitted frame (best 0.65)",
+        known_failures=["check: ch 15: frame at output symbol 1536 matches no transmitted frame (best 0.64)",
                         "check: ch 15: 132 symbol errors in 2234 symbols, bound 71.9"],
     ),
     # 1,040 8PSK acquisitions at ACQ's reset value and carrier offsets of 0.04 to 0.05 either way,
