@@ -115,6 +115,7 @@ in ten of its 15 older sets (see the known issues).
 | Commits held in LOCK and applied at the next unique word | Two commits of `LLR_SHIFT` and `MISS_LIMIT` on one channel: all 44 model frames, 100% bit agreement. Four commits written in mid-frame, at a unique-word end and one cycle after it: the new fields start at exactly the model's symbols, with `COMMIT_PENDING` and 8 refused writes as specified | `make sim BUILD=large TEST=commit_lock SEED=21`, `make sim BUILD=small TEST=commit_uw SEED=23` |
 | A commit of `SPS` (2.00 to 2.0004) in LOCK, with a new session at the switch beat | All model frames of both channels delivered, 100% bit agreement, and the channel's 928 output beats from switch beat 5,331 on bit-identical to a clean start of the channel at that beat | `make sim BUILD=small TEST=commit_sps SEED=33` |
 | Modulation change in LOCK, 8PSK to QPSK, QPSK to BPSK and QPSK to 8PSK, from every ambiguity (16 channels) | 35,840 of 35,840 symbols delivered, every frame within the error bound of one frame | `make sim BUILD=large TEST=mod_change SEED=51` |
+| 8PSK with `ACQ` at its reset value at carrier offsets of 0.04 to 0.05 of either sign, 16 and 25 dB, 2.0 to 4.0 samples per symbol, 1,040 acquisitions in eight runs of the small build | Every acquisition reads LOCK at its symbol 3,000 and passes the comparison with the model, whose locks lie at a median symbol of 1,010 and at most 1,642 | `make sim BUILD=small TEST=acq_8psk_edge1 SEED=1` to `TEST=acq_8psk_edge8 SEED=8` |
 | Cycle slips of 45 degrees (8PSK) and 90 degrees (QPSK) before, inside and after a unique word | Every slip flagged on exactly the expected frame and counted once in `SLIPS`, 17,155 of 17,155 symbols delivered | `make sim BUILD=small TEST=uw_slip SEED=11` |
 | Bursts of one channel in consecutive cycles among 25 channels at full rate | Every second beat of a burst discarded, counted in `IN_DISCARDED` and raised as a `SPACING` event; every channel's output bit-identical to the same run without the extra beats | `make sim BUILD=large TEST=input_spacing SEED=91` |
 | Seven sessions at switch beats in consecutive cycles with an APB restart of another channel among them, and 17 or more restarts and sessions within 256 cycles | The restart waits for the switch beats and its new session is bit-identical to a clean start; `RESTART_BUSY` and the 256-cycle rule hold for every channel | `make sim BUILD=small TEST=restart_bus SEED=71`, `make sim BUILD=large TEST=restart_table SEED=73` |
