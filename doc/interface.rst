@@ -693,7 +693,8 @@ decision-directed detector, and 12.57, 25.13 and 50.18 per cycle per symbol for
 the frequency discriminator at ``M`` = 2, 4 and 8. The reset values of
 ``TLOOP``, ``CLOOP`` and ``ACQ`` give ``BLT`` = 0.005 for timing at roll-off
 0.20 and 0.002 for the carrier with QPSK, acquisition boosts of 1 and 2, and a
-frequency-loop gain ``K_f Kd`` of 2^-7 per symbol.
+frequency-loop gain ``K_f Kd`` of 2^-7 per symbol with QPSK (2^-8 with BPSK
+and 2^-6 with 8PSK).
 
 The Gardner detector takes its timing information from the band edge, so its
 slope grows almost in proportion to the roll-off. You must compute ``TLOOP``
