@@ -293,10 +293,9 @@ Weaknesses
      - The late start removes the walk of the loop while the timing loop
        settles, but not its random walk in noise at twice the 8PSK design
        gain. At the design gain none of 1,000 trials at 13 dB was lost. The
-       reset ``FLL_GAIN`` gives 8PSK a ``K_f Kd`` of 2^-6, not the 2^-7 that
-       the specification states for the reset value. Halving the 8PSK
-       discriminator would give 8PSK the design gain at reset, and is not
-       made.
+       reset ``FLL_GAIN`` gives 8PSK a ``K_f Kd`` of 2^-6, twice the 2^-7 of
+       BPSK's and QPSK's design. Halving the 8PSK discriminator would give
+       8PSK its design gain at reset, and is not made.
    * - The late start of the 8PSK frequency loop delays 8PSK acquisition.
        ``python3 -m dv.model.acq --mod 8psk --esn0 16 --frame 128 --uw 32
        --cfo-max 0.04 --trials 100 --fll-loop 0.0155 --jobs 2`` locks at a
