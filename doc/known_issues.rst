@@ -294,7 +294,7 @@ Weaknesses
        settles, but not its random walk in noise at twice the 8PSK design
        gain. At the design gain none of 1,000 trials at 13 dB was lost. The
        reset ``FLL_GAIN`` gives 8PSK a ``K_f Kd`` of 2^-6, twice the 2^-7 of
-       BPSK's and QPSK's design. Halving the 8PSK discriminator would give
+       the design gain. Halving the 8PSK discriminator would give
        8PSK its design gain at reset, and is not made.
    * - The late start of the 8PSK frequency loop delays 8PSK acquisition.
        ``python3 -m dv.model.acq --mod 8psk --esn0 16 --frame 128 --uw 32
