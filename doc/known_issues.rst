@@ -15,11 +15,11 @@ Features not yet built
    * - Item
      - Reason
    * - A layout of every unit but the demapper, the output unit, the
-       decimator, the timing back, the ingress, ``rrc_fold`` and
-       ``rrc_rail``. The timing front, control, carrier front, carrier back
-       and the three parts of the frame sync (``frame_sync_core``,
-       ``frame_sync_pairs`` and ``frame_sync_eval``) have not been laid out,
-       and the symbol gain has no clean layout. A run of ``rrc_filter`` before
+       decimator, the timing back, the timing front, the ingress, ``rrc_fold``,
+       ``rrc_rail`` and ``frame_sync_pairs``. The control, carrier front,
+       carrier back and two parts of the frame sync (``frame_sync_core`` and
+       ``frame_sync_eval``) have not been laid out, and the symbol gain has no
+       clean layout. A run of ``rrc_filter`` before
        its split was stopped in placement, because it synthesized to 64,467
        cells.
      - A layout of 26,000 to 57,000 cells takes two to three hours on the
@@ -122,13 +122,12 @@ Missed targets
        buffer budget with a larger margin, or a hold fix on the routed design,
        was not tried.
    * - Timing at 333 MHz after layout. The demapper, the output unit, the
-       decimator, the timing back, the ingress, ``rrc_fold`` and ``rrc_rail``
-       meet it at both corners (``make pnr UNIT=demapper``, ``make pnr
-       UNIT=output``, ``make pnr UNIT=decimator``, ``make pnr
-       UNIT=timing_back``, ``make pnr UNIT=ingress``, ``make pnr
-       UNIT=rrc_fold``, ``make pnr UNIT=rrc_rail``). No other unit has been laid out, and the new frame
-       sync paths of the carrier handover and the frame-position move have
-       been through the flow's synthesis step of the frame sync parts only.
+       decimator, the timing back, the timing front, the ingress,
+       ``rrc_fold``, ``rrc_rail`` and ``frame_sync_pairs`` meet it at both
+       corners (``make pnr UNIT=<unit>`` for each). No other unit has been
+       laid out, and the new frame sync paths of the carrier handover and the
+       frame-position move have been through the flow's synthesis step of the
+       frame sync parts only.
      - See the features not yet built.
 
 Failing tests

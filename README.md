@@ -227,8 +227,9 @@ The table gives the cells after the flow's synthesis step
 | frame_sync_pairs | 18966b8 | 23,529 | 0 |
 | frame_sync_eval | 18966b8 | 33,987 | 0 |
 
-The cell counts include the tiles. Both parts of the RRC filter have been
-laid out (table below), and the parts of the frame sync have not.
+The cell counts include the tiles. Both parts of the RRC filter and
+`frame_sync_pairs` have been laid out (table below), and the two other parts
+of the frame sync have not.
 
 Every unit port is timed as facing a register stage of the
 neighbouring unit, as the SDC states. Slack is in ps, WC is the slow corner
@@ -244,6 +245,7 @@ and BC the fast corner, and a positive worst slack is shown as it is.
 | rrc_rail | 881a67d | 26,015 | 3,080 | 43.0% | +251.1 | +160.9 | +1252.4 | +36.7 (0) | 0 | 0 | 21 min | 7.1 GB | Passes | `make pnr UNIT=rrc_rail` |
 | ingress | a564544 | 33,815 | 4,755 | 55.0% | +5.1 | +119.2 | +781.1 | +11.6 (0) | 0 | 0 | 30 min | 8.1 GB | Passes | `make pnr UNIT=ingress` |
 | timing_front | 3318b5e | 48,009 | 9,073 | 45.0% | +29.6 | +129.3 | +787.5 | +10.7 (0) | 0 | 0 | 111 min | 13.2 GB | Passes | `make pnr UNIT=timing_front` |
+| frame_sync_pairs | 18966b8 | 23,701 | 2,844 | 41.0% | +205.6 | +185.5 | +1260.3 | +49.7 (0) | 0 | 0 | 42 min | 6.7 GB | Passes | `make pnr UNIT=frame_sync_pairs` |
 | symbol_gain | 12d6fb1 | 28,753 | 3,490 | 36.0% | +883.0 | +103.8 | +1564.6 | -1.0 (-1.0) | 0 | 0 | 43 min | 7.9 GB | Fails hold at the fast corner | `make pnr UNIT=symbol_gain` |
 
 The cells are standard cells without fill, tap and the register-file tiles
@@ -251,10 +253,10 @@ The cells are standard cells without fill, tap and the register-file tiles
 the timing front, 12 in `rrc_fold`, 5 in the ingress, 2 in the symbol gain), and the area includes
 the tiles. The RTL of
 the decimator, the timing back, the timing front, both parts of the RRC
-filter and the ingress is the same at the commit of this README. The symbol gain runs at a core
+filter, the ingress and `frame_sync_pairs` is the same at the commit of this README. The symbol gain runs at a core
 utilization of 25% and a hold repair margin of 30 ps (`syn/config.mk`) and
 misses hold at the fast corner by 1.0 ps on one path (see the known issues).
-The eight other units and parts meet every condition of the layout: every net routed, no router violation, and positive
+The nine other units and parts meet every condition of the layout: every net routed, no router violation, and positive
 setup and hold slack at both corners. Earlier runs without the hold repair
 margin of 20 ps in `syn/config.mk` missed hold at the fast corner by 7.2 ps
 (demapper) and 18.0 ps (output unit), because the repair works on estimated
@@ -286,10 +288,10 @@ and runs at the top level, but these items stand between it and a release:
   after the acquired mark. No rule of the specification takes a channel out
   of SEARCH.
 - Only the demapper, the output unit, the decimator, the timing back, the
-  timing front, the ingress and the two parts of the RRC filter have a clean
-  layout. The symbol gain misses hold at the fast corner by 1.0 ps, and the
-  control, carrier front, carrier back and the three parts of the frame sync
-  have not been laid out.
+  timing front, the ingress, the two parts of the RRC filter and
+  `frame_sync_pairs` have a clean layout. The symbol gain misses hold at the
+  fast corner by 1.0 ps, and the control, carrier front, carrier back,
+  `frame_sync_core` and `frame_sync_eval` have not been laid out.
 
 ## Known issues
 
