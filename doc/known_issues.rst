@@ -444,9 +444,10 @@ Weaknesses
        against the release stage. The core writes the noise estimate into its
        estimate row and passes it on to ``noise_value``, and takes the VERIFY
        phase into the phase step register, each with little logic of its own.
-   * - Branch coverage is 90.5% of the arms of ``rtl/``, just above the floor
-       of 90%. The frame ROM of the refinement has 62.8% of its 129 arms hit, the handover stage machine 65.7% of 35 and the frame
-       sync's CORDIC 53.8% of 13 (``make coverage``).
+   * - Branch coverage is 94.9% of the arms of ``rtl/``. The handover stage
+       machine has 65.7% of its 35 arms hit, the frame sync's CORDIC 53.8% of
+       13 and the frame ROM of the refinement 89.9% of 129 (``make
+       coverage``).
      - Each ROM entry counts as an arm, and the tests run few frame lengths.
        The handover's restart and Wait paths are reached by the unit test and
        by few top-level tests.

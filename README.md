@@ -103,8 +103,8 @@ in ten of its 15 older sets (see the known issues).
 | --- | --- | --- |
 | Lint, both builds | Verilator `-Wall` and slang clean | `make lint` |
 | Elaboration, both builds | No latch, combinational loop, undriven or multiply driven net; large build 114 register-file tiles, small build 52 | `make elab` |
-| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 69 of 71 top-level tests pass, and `handover_step_frame` and `handover_step_word` fail with exactly their listed failures while every other check of theirs passes (XFAIL) | `make test` |
-| Coverage of the unit tests and the small build's top-level tests | 100% of 410 statement blocks and 90.6% of 806 branch arms of `rtl/`; 44 of 44 cover points hit. The two tests listed as failing are left out | `make coverage` after `make test` |
+| Continuous-integration list | 14 unit tests pass from all-zero and from random initial state; 77 of 79 top-level tests pass, and `handover_step_frame` and `handover_step_word` fail with exactly their listed failures while every other check of theirs passes (XFAIL) | `make test` |
+| Coverage of the unit tests and the small build's top-level tests | 100% of 412 statement blocks and 94.9% of 806 branch arms of `rtl/`; 44 of 44 cover points hit. The two tests listed as failing are left out | `make coverage` after `make test` |
 | One QPSK channel, 4.0 samples per symbol, Es/N0 10 dB, cfo 0.031, 200 ppm, random backpressure | SER 2.04e-3 against 1.56e-3 theory, lock at symbol 2,094, 99.99% bit agreement and 0.10 steps mean LLR difference against the reference model | `make sim BUILD=large TEST=qpsk_sps4 SEED=4` |
 | The same at 3.7 samples per symbol (anti-alias filter in use), Es/N0 raised to 14 dB after lock, no backpressure | All 44 model frames delivered, lock at symbol 1,068, 100% bit agreement and 0.13 steps mean LLR difference | `make sim BUILD=large TEST=qpsk_sps37 SEED=37` |
 | BPSK at 10 dB and 8PSK at 16 dB, otherwise as the first row | All 25 and 24 model frames, lock at symbol 1,070 and 1,582, 100% bit agreement, 0.26 and 0.09 steps mean LLR difference | `make sim BUILD=large TEST=bpsk_sps4 SEED=13`, `make sim BUILD=large TEST=8psk_sps4 SEED=14` |
