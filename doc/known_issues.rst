@@ -23,7 +23,14 @@ Features not yet built
        its split was stopped in placement, because it synthesized to 64,467
        cells.
      - A layout of 26,000 to 57,000 cells takes two to three hours on the
-       shared machine, and only two fit in its memory at once. The frame sync
+       shared machine, and only two fit in its memory at once. The control's
+       first run, with a halo of 2 um around its 19 tiles, failed in clock
+       tree synthesis, where four clock buffers found no legal site. The
+       second, with the 5 um now in ``syn/config.mk``, passed clock tree
+       synthesis and global routing, and was stopped by the machine's
+       out-of-memory handler at 13.8 GB in the third iteration of detailed
+       routing (1,951 violations left after the second), while another
+       layout ran beside it. The frame sync
        parts synthesize to 32,559, 23,529 and 33,987 cells (see the README,
        Layout), and ``rrc_fold`` grew from 17,715 cells after synthesis to
        30,066 after layout, so the core and the evaluation can come out near

@@ -69,10 +69,11 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 # Register-file macros behind ipk_ram_1r1w
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-# Keep 5 um around the decimator's 21 tiles, where with 2 um two clock buffers
-# found no legal site after clock tree synthesis. The output unit's macro
-# placement finds no tiling with 5 um, so the other units keep 2 um.
-ifeq ($(IPK_UNIT),decimator)
+# Keep 5 um around the tiles of the decimator (21) and the control (19), where
+# with 2 um clock buffers found no legal site after clock tree synthesis. The
+# output unit's macro placement finds no tiling with 5 um, so the other units
+# keep 2 um.
+ifneq ($(filter decimator control,$(IPK_UNIT)),)
 export MACRO_PLACE_HALO = 5 5
 else
 export MACRO_PLACE_HALO = 2 2
