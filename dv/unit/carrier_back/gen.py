@@ -20,7 +20,7 @@ LIMIT = 32.0
 ERROR_LIMIT = {2: 32.0, 4: 32.0, 8: 4.0}
 NUM_CH = 8
 # On-time output n carries symbol n - 8, and outputs from 352 on are marked as
-# acquired. The 8PSK frequency loop starts 128 outputs after the mark.
+# acquired. The 8PSK frequency loop starts 256 outputs after the mark.
 OUTPUT_LEAD = 8
 ACQUIRED_OUTPUT = 352
 FLL_START = {2: 0, 4: 0, 8: 256}
